@@ -1,0 +1,4 @@
+rtl/common/checkers/pl_fifo_checker.sv
+rtl/common/checkers/pl_axis_checker.sv
+rtl/common/checkers/pl_axil_checker.sv
+rtl/common/checkers/pl_common_binds.sv
