@@ -18,11 +18,6 @@ This document specifies what you see at the ports and registers of
 be built from it without reading the RTL. Field positions and codes agree with
 the package ``pl_pkg`` and with the software header ``include/pl_regs.h``.
 
-.. contents::
-   :local:
-   :depth: 2
-
-
 Conventions
 ===========
 
@@ -534,8 +529,9 @@ decision cycle.
 Each operation sees the state left by every operation that entered the lane
 before it, whatever the distance between them. Results of a decision are
 forwarded to the next operation on the same slot, account, port or order
-handle. A model can therefore apply lane operations one at a time in lane
-order.
+handle, so a replace directly behind a fill of the same order is checked
+against the filled quantity after that fill. A model can therefore apply lane
+operations one at a time in lane order.
 
 Lane reject reasons
 -------------------
@@ -707,3 +703,1100 @@ session's egress FIFO:
 A rejected message changes no state other than its port's sequence number,
 which the framer has already advanced. Its response is written by the lane
 with the decision stamp, and its session credit returns.
+
+
+Orders and exposure
+===================
+
+Order entries
+-------------
+
+Each order the gate has sent, or is about to send, has an entry in the order
+table, found by the handle in its token. The entry holds the fields below.
+You can read it through the order table (see `Table layouts`_).
+
+================ =============================================================
+Field            Meaning
+================ =============================================================
+state            0 free, 1 live, 2 finished
+port             Port the new order came from
+account          Account
+slot             Position slot
+symbol           Symbol
+session          Session
+side             0 buy, 1 sell
+price            Price in force (*p*)
+quantity         Quantity in force (*q*)
+filled           Filled quantity (*f*)
+new_price        Price of a pending replace (*p'*)
+new_qty          Quantity of a pending replace (*q'*)
+request          Outstanding request: 0 none, 1 new order, 2 replace
+request_expired  The outstanding request missed its ack deadline
+cancel           A cancel is outstanding
+cancel_expired   The outstanding cancel missed its ack deadline
+generation       Generation of the handle
+================ =============================================================
+
+A cancel is tracked apart from a new order or replace request, with its own
+pending bit and its own deadline timer, because both can be outstanding at
+once. An order is *live* from its admission until it is *finished*. A
+finished order can still have requests outstanding. An expired request is
+still outstanding: it waits for its answer like any other.
+
+Exposure arithmetic
+-------------------
+
+For every entry define:
+
+* ``held_price = max(p, p')`` while a replace is pending, otherwise ``p``;
+* ``held_qty = 0`` when the order is finished or free, otherwise
+  ``max(q, q') - f`` while a replace is pending and ``q - f`` when not;
+* ``held_notional = held_price * held_qty``.
+
+Each slot has a signed 32-bit ``position`` and the unsigned 32-bit values
+``open_buy`` and ``open_sell``. Each account has the 64-bit values open buy
+notional and open sell notional. After every lane operation:
+
+* ``open_buy`` of a slot is the sum of ``held_qty`` over the slot's buy
+  orders, and ``open_sell`` over its sell orders;
+* an account's open buy notional is the sum of ``held_notional`` over its buy
+  orders, and its open sell notional over its sell orders.
+
+A fill of quantity *x* adds *x* to the position of a buy order's slot and
+subtracts it for a sell. Every other change to the open values comes from a
+change in an entry's held values.
+
+For a new order or a replace, let ``dq`` and ``dn`` be the rise in the
+order's ``held_qty`` and ``held_notional`` that admitting it would cause. A
+new order has ``dq = q`` and ``dn = p * q``. A replace of an order with no
+request pending has ``dq = max(0, q' - q)`` and
+``dn = max(p, p') * (max(q, q') - f) - p * (q - f)``, which is positive when
+only the price rises. The checks are:
+
+* SLOT_LIMIT, only when ``dq > 0``: a buy fails when
+  ``position + open_buy + dq > long_cap`` and a sell when
+  ``open_sell + dq - position > short_cap``, with
+  ``long_cap = min(long_limit, 2^31 - 1)`` and
+  ``short_cap = min(short_limit, 2^31)``;
+* ACCOUNT_LIMIT, only when ``dn > 0``: the account's open notional on the
+  order's side plus ``dn`` exceeds the account's buy limit or sell limit.
+
+A replace therefore holds the larger of the old and new price and quantity
+until the exchange answers it, and it is checked on both its quantity rise
+for the slot and its notional rise for the account.
+
+The caps keep ``position``, ``open_buy`` and ``open_sell`` within their
+fields. Only a desk write of a position can break that, and position
+arithmetic then wraps modulo 2^32.
+
+Order lifecycle
+---------------
+
+The lane changes an entry only as listed here and under `Drop-copy records
+and their checks`_.
+
+========================= ====================================================
+Operation                 Effect on the entry
+========================= ====================================================
+New order admitted        Handle allocated, state live, request new order,
+                          fields from the message
+Replace admitted          ``p'``, ``q'`` stored, request replace
+Cancel admitted           cancel set
+Gate cancel written       cancel set, cancel_expired cleared
+Request starts on egress  The request's deadline timer starts (see
+                          `Ack-deadline wheel`_)
+Missed deadline report    request_expired or cancel_expired set, trip cause
+New order unwound         Exposure released, handle freed at once
+Replace unwound           Request cleared, old values kept. Finished if
+                          ``f = q``
+Cancel unwound            cancel cleared
+Release command           Handle freed (see `Releasing a handle`_)
+========================= ====================================================
+
+Handles
+-------
+
+A handle is taken when a new order passes the lane. It comes from the free
+list of handles freed since reset, or, when that is empty, from a counter of
+handles never used since reset (0, 1, 2 and so on). Which free handle a new
+order receives is not specified, and a model should accept any handle that
+is free at the decision. A handle freed by a lane operation can be absent
+from the free list for up to 3 further lane operations, so a test of
+TABLE_FULL must leave that gap. A handle taken from the counter starts at
+generation 0.
+
+A handle is freed exactly when its order is finished, no new order or replace
+request is outstanding, and no cancel is outstanding. Freeing increments the
+generation, returns the handle to the free list and lowers the port's handle
+count by one. Each handle is freed once per allocation. In particular:
+
+* a cancel crossing a full fill keeps the handle until the exchange answers
+  the cancel;
+* a fill before the exchange's ack keeps the handle until the ack;
+* an unsolicited CANCELLED keeps the handle while a cancel is still pending,
+  until the cancel's own answer.
+
+Releasing a handle
+------------------
+
+An expired request may never be answered, which would hold its handle and
+the port's quota until reset. The risk desk can free such a handle with the
+release command, an order table write (see `Table access`_). The command
+frees the handle when all of these hold:
+
+* the order is finished;
+* every outstanding request of the entry has expired;
+* the generation in the command's data equals the entry's.
+
+Otherwise the command sets its error bit and changes nothing. An answer that
+arrives after the release names an unknown token.
+
+
+Drop-copy records and their checks
+==================================
+
+Each drop-copy record of a type from 1 to 7 names an order by its token and
+is checked against that order's entry in the lane. A record that passes its
+checks is applied. A record that fails is not applied at all, and it is a
+trip cause (see `Anomalies`_). A HEARTBEAT record only feeds the drop-copy
+watchdog. Every record, of any type and well formed or not, also counts as a
+heartbeat for that watchdog.
+
+Checks
+------
+
+The checks are made in this order, and the first failure decides the cause:
+
+1. The token must be current. Otherwise the cause is an unknown token.
+2. The record's session, side and symbol must equal the entry's.
+3. The type's own requirements in the table below, other than overfill.
+4. The type's overfill condition, if any.
+
+=============== =============================================== ==============
+Type            Requires                                        Overfill when
+=============== =============================================== ==============
+ACK             request is new order, price = *p*,
+                quantity = *q*
+EXCH_REJECT     request is new order
+FILL            state live, quantity > 0, buy: price            ``f + quantity
+                ``<= held_price``, sell: price ``>= p`` (or     > max(q, q')``
+                ``>= min(p, p')`` while a replace is pending),  while a replace
+                cum_quantity = ``f + quantity``                 is pending,
+                                                                otherwise
+                                                                ``f + quantity
+                                                                > q``
+CANCELLED       state live. Solicited: cancel set
+REPLACED        request is replace, price = *p'*, quantity =    ``f > q'``
+                *q'*
+CANCEL_REJECT   cancel set
+REPLACE_REJECT  request is replace
+=============== =============================================== ==============
+
+Whether a request has expired does not matter to these checks. A late answer
+to an expired request is applied normally.
+
+Effects
+-------
+
+=============== ==============================================================
+Type            Effect
+=============== ==============================================================
+ACK             Request cleared
+EXCH_REJECT     Request cleared, state finished
+FILL            ``f`` rises by the quantity, the slot's position moves. With no
+                replace pending, state finished when ``f = q``
+CANCELLED       State finished. Solicited: cancel cleared. Unsolicited: a
+                pending cancel stays until its own answer
+REPLACED        ``p = p'``, ``q = q'``, request cleared, state finished when
+                ``f = q``
+CANCEL_REJECT   Cancel cleared
+REPLACE_REJECT  Request cleared, old values kept, state finished when
+                ``f = q``
+=============== ==============================================================
+
+Clearing a request or a cancel also clears its expired bit and stops its
+deadline timer. After every effect the handle is freed if the rule in
+`Handles`_ allows it.
+
+Anomalies
+---------
+
+======================= ====================================== ===============
+Cause                   Raised by                              Scope tripped
+======================= ====================================== ===============
+DC_UNKNOWN_TOKEN 0x0C   A record naming an unknown token       Global
+DC_FIELD_MISMATCH 0x0D  Any other failed check except overfill The order's
+                                                               account
+DC_OVERFILL 0x0E        An overfill                            The order's
+                                                               account
+DC_ACK_DEADLINE 0x0F    A missed ack deadline                  The order's
+                                                               account
+======================= ====================================== ===============
+
+The cause cycle of a drop-copy anomaly is the record's lane decision cycle.
+
+Record timing and malformed records
+-----------------------------------
+
+A record enters the lane a fixed ``DC_LANE_LATENCY`` cycles after its last
+beat is accepted, so its effect is ordered exactly against the strategy
+messages around it. A record whose ``tlast`` is not on beat 3, or whose type
+is 0 or above 8, is discarded whole: it is neither checked nor applied, it is
+not a trip cause, and it is counted in the feed statistics. After a short
+record the next beat is taken as beat 0 of a new record.
+
+``dropcopy_tready`` is high whenever initialization is done.
+
+
+Reference prices
+================
+
+The reference-price stream writes each symbol's reference price and sets the
+symbol's bit in a 4,096-bit price valid vector. Only a symbol whose bit is set
+has a reference price. Reset clears the vector, and so does every gap in the
+feed's sequence numbers, in one cycle, so after a gap an order on any symbol
+is rejected NO_PRICE until that symbol is priced again.
+
+The first price record after reset sets the expected sequence number. For
+every later price record, when ``seq`` differs from the expected number the
+whole vector is cleared first, and then the record is applied. In both cases
+the expected number becomes ``seq + 1`` (modulo 2^32). A heartbeat record
+takes no sequence number and only feeds the reference-price watchdog. A
+record whose ``tlast`` is not on beat 1, or whose type is not 1 or 2, is
+discarded without any effect.
+
+A price record takes effect for orders whose symbol read comes after it. The
+order between a price record and a strategy message that arrive within a few
+cycles of each other is free. ``refprice_tready`` is high whenever
+initialization is done.
+
+
+Egress and responses
+====================
+
+Egress FIFOs
+------------
+
+The lane writes each admitted message, with its token filled in, into the
+egress FIFO of its session. The FIFO holds 8 messages. A message *starts*
+when its first beat is presented with ``egress_tvalid`` high. Once a message
+has started it always completes. Its beats are presented in consecutive
+cycles as ``egress_tready`` allows, with ``tvalid`` held high from the first
+beat to the last.
+
+When a strategy message starts, its ack is written to the response path with
+the stamp of its lane decision, and its deadline timer starts. A gate cancel
+gets no response. When the last beat of any message leaves, its session
+credit returns and its CRC-32 is pushed into the session's in-flight FIFO.
+
+A session holds back its next start while the echo comparator holds it (see
+`Echo comparison`_). No other condition delays a start.
+
+Killed messages
+---------------
+
+A message in the egress path belongs to the same scopes as in the lane. A
+scope is *closed* to a message when the scope is tripped, or when it is
+cancel-only and the message is a new order or a replace. Gate cancels are
+never closed.
+
+* When the lane writes a message whose scope is closed, the message is
+  dropped at the write. Its session credit returns at once.
+* When a scope becomes closed, every message of the scope that is queued and
+  has not started is marked dead in the same cycle. A dead entry keeps its
+  session credit until it is removed from the FIFO, and it is removed when it
+  reaches the head, without being sent.
+
+For each dropped or dead message the egress mux writes one KILLED reject
+(stamp of the drop or marking cycle) and queues one unwind to the lane, both
+at the time of the drop or marking. The unwind undoes the message's commit as
+listed under `Order lifecycle`_. Tokens taken from the rate buckets are not
+given back.
+
+Response order
+--------------
+
+Each port has one response FIFO of 8 messages, fed from four places: the
+framer's rejects, the lane's rejects, and the acks and KILLED rejects of the
+egress mux. The response credit guarantees it space.
+
+Every strategy message except a well-formed heartbeat gets exactly one
+response, which is one of:
+
+* a framer reject;
+* a lane reject;
+* an ack, when it starts on its session;
+* a KILLED reject from the egress mux.
+
+The order of responses from one source to one port follows the order of the
+messages. Between sources the order is free, so a lane reject can overtake
+an earlier message's ack. Match responses to messages by type and sequence
+number.
+
+A port whose response stream stalls holds back only its own ingress, once its
+credits are used up.
+
+
+Echo comparison
+===============
+
+Each session's encoder returns a copy of every message it sent on the echo
+stream, as one echo message per ``tlast``. The comparator checks that the
+echoes match what was sent, in order.
+
+For every message that leaves a session, its CRC-32 is pushed into the
+session's in-flight FIFO (64 entries) when its last beat leaves. The CRC is
+zlib's ``crc32()`` over the message bytes, in the byte order given under
+`Conventions`_. The CRC of each echo message is computed the same way and
+compared with the head of the FIFO and with the entry after it.
+
+=============================== =========================== ================
+Echo                            Action                      Trip cause
+=============================== =========================== ================
+Matches the head                Head popped
+Matches the next entry only     Both popped                 ECHO_MISSING
+Matches neither                 Nothing popped              ECHO_MISMATCH
+Arrives with the FIFO empty     Nothing popped              ECHO_EXTRA
+(none) Head older than          Head popped                 ECHO_MISSING
+``echo_timeout`` cycles
+=============================== =========================== ================
+
+An entry's age counts from the cycle it was pushed. An ``echo_timeout`` of 0
+turns ageing off. The scope of every echo cause is the session, and the cause
+cycle is the cycle in which the echo's last beat is accepted (for ageing, the
+cycle the head's age reaches the timeout).
+
+After an echo trip the comparator holds starts on the session, waits one
+``echo_timeout`` for late echoes, and then empties its FIFO. Echoes that
+arrive meanwhile are dropped without comparison. When the FIFO is empty the
+hold is lifted and the session's echo cause has cleared, so the session can be
+reset. A full in-flight FIFO also holds starts, until an entry is popped.
+
+``echo_tready`` is high whenever initialization is done.
+
+
+Kill controller
+===============
+
+Scopes
+------
+
+There are 53 scopes.
+
+=========== ========== =======================================================
+Scope       Number     Closes
+=========== ========== =======================================================
+Port *p*    0 to 15    Messages from port *p*
+Account *a* 16 to 47   Messages of account *a* (number 16 + *a*)
+Session *s* 48 to 51   Messages for session *s* (number 48 + *s*)
+Global      52         Every strategy message
+=========== ========== =======================================================
+
+Each scope is in one of three states, and after reset every scope is armed.
+
+=========== ====== ===========================================================
+State       Code   Effect
+=========== ====== ===========================================================
+ARMED       0      Open
+TRIPPED     1      Closed to every strategy message
+CANCEL_ONLY 2      Closed to new orders and replaces, open to cancels
+=========== ====== ===========================================================
+
+Each scope also has a kill action, inhibit only (0) or cancel-on-kill (1). The
+action is read when the scope trips.
+
+Trip causes
+-----------
+
+=========================== ===== ================================ ===========
+Cause                       Code  Raised by                        Scope
+=========================== ===== ================================ ===========
+MANUAL_DESK                 0x01  TRIP write on the desk port      Written
+MANUAL_SAFETY               0x02  TRIP write on the safety port    Written
+WDOG_PORT                   0x03  Port watchdog expiry             The port
+WDOG_DESK                   0x04  Desk watchdog expiry             Global
+WDOG_SAFETY                 0x05  Safety watchdog expiry           Global
+WDOG_DROPCOPY               0x06  Drop-copy watchdog expiry        Global
+WDOG_ECHO                   0x07  Echo watchdog expiry             The session
+WDOG_REFPRICE               0x08  Reference-price watchdog expiry  Global
+ECHO_MISMATCH               0x09  See `Echo comparison`_           The session
+ECHO_MISSING                0x0A  See `Echo comparison`_           The session
+ECHO_EXTRA                  0x0B  See `Echo comparison`_           The session
+DC_UNKNOWN_TOKEN            0x0C  See `Anomalies`_                 Global
+DC_FIELD_MISMATCH           0x0D  See `Anomalies`_                 Account
+DC_OVERFILL                 0x0E  See `Anomalies`_                 Account
+DC_ACK_DEADLINE             0x0F  See `Anomalies`_                 Account
+=========================== ===== ================================ ===========
+
+Every trip sets its scope to TRIPPED, whatever its state, changes the nonce
+and writes a record into the event ring. A trip of a scope that is already
+tripped does the same. When several trips arrive in one cycle all are
+applied, the nonce changes once, and their records are written in this
+order: desk, safety, watchdogs from 0 to 23, echo sessions 0 to 3, lane.
+
+A scope's cause has *cleared* when every watchdog and echo cause that has
+tripped it since its last reset has cleared. Manual and drop-copy causes
+clear at once. An echo cause clears when the comparator has emptied its FIFO
+after the trip, and a watchdog cause when its source's next heartbeat
+arrives or its timeout is set to 0.
+
+Kill bound
+----------
+
+No strategy message of a tripped scope starts on egress more than 8 cycles
+after the cycle of the trip cause. A message that has started completes. The cause cycles are:
+
+================ =============================================================
+Cause            Cause cycle
+================ =============================================================
+Manual           The cycle in which both the TRIP write's address and data are
+                 accepted
+Watchdog         The cycle in which the count reaches the timeout
+Echo             The cycle the echo's last beat is accepted, or the cycle the
+                 head's age reaches the timeout
+Drop copy        The record's lane decision cycle
+Missed deadline  The report's lane decision cycle
+================ =============================================================
+
+The path is counted register by register from cause cycle *c*.
+
+====== =======================================================================
+Cycle  Register
+====== =======================================================================
+c      The cause is detected in its unit (write accepted, count equal to the
+       timeout, echo CRC final, lane decision made)
+c+1    The unit's trip request register
+c+2    The kill controller's scope state register
+c+3    The registered kill state vector, fanned out to the lane and the
+       egress mux
+c+4    Egress: entries of the scope marked dead, and the start of every
+       unstarted message of the scope blocked
+====== =======================================================================
+
+The first cycle in which no new message of the scope can start is therefore
+*c* + 4, which leaves 4 cycles of the 8-cycle bound in hand. The lane sees the
+new kill state from *c* + 3 and rejects later messages of the scope with
+KILLED. A message the lane passed earlier is dropped when it is written into
+the FIFO.
+
+Mass-cancel walk
+----------------
+
+When a scope with the cancel-on-kill action trips, it joins the set of walked
+scopes. The walk starts once every unwind from that trip's flush has passed
+through the lane, so every live order of the scope it reads has been sent or
+has started.
+
+The walk reads the order table from handle 0 up to the highest handle ever
+allocated since reset, through the lane. For each live order that belongs to
+a walked scope and has no cancel outstanding (an expired cancel counts as not
+outstanding), it writes a gate cancel into the order's session FIFO. A gate
+cancel takes its session credit ahead of any grant. When the session has no
+free credit, the walk leaves the order for its next pass and goes on, so one
+stalled session never holds up the others. Writing a gate cancel sets the
+entry's cancel bit like any cancel.
+
+The walk repeats passes. A session's walk is *complete* after one full pass
+that left no order of that session. When a scope joins during a walk, every
+session's walk becomes incomplete again, and the walk must cover every handle
+once more from its current position before any session can complete. The
+walk ends when every session is complete, and the set of walked scopes is
+then cleared. A full order table has no effect on the walk, because the walk
+allocates no handles. Gate cancels are sent whatever the session's mode and
+scope states.
+
+Hardware inhibit outputs
+------------------------
+
+``session_inhibit[s]`` is high while either of these holds:
+
+* session scope *s* or the global scope is TRIPPED, and the walk for that
+  trip (if its action is cancel-on-kill) is complete for session *s* and its
+  gate cancels have left the session's FIFO, or the walk timeout has expired;
+* the block is in reset or its initialization is not done.
+
+The walk timeout counts ``walk_timeout`` cycles from the trip. With a timeout
+of 0 the output waits for the walk alone. With the inhibit-only action the
+output rises in the cycle after the scope state changes. It falls when the
+scope leaves TRIPPED.
+
+Two-key reset
+-------------
+
+A tripped scope can be returned to service only by both control ports
+together:
+
+1. Each port writes RESET_KEY with the scope number in ``[31:24]`` and the
+   current nonce in ``[23:0]``.
+2. The second key must be accepted at most ``reset_window`` cycles after the
+   first (with 0, in the same cycle), name the same scope, and arrive while
+   the scope is TRIPPED and its cause has cleared.
+
+The scope then becomes CANCEL_ONLY, the nonce changes, both keys are cleared
+and an event ring record is written. The desk then re-arms the scope with an
+ARM write, which moves it from CANCEL_ONLY to ARMED.
+
+The nonce is 24 bits, starts at 0 after reset and rises by 1 in every cycle
+with any trip or reset. Each port holds at most one key. A key is compared
+with the nonce at the start of its cycle. A key with the wrong nonce is
+discarded, a new key from the same port replaces the old one, and every held
+key is discarded when the nonce changes or its window expires. When the second
+key finds the scope not tripped or its cause not cleared, the reset is
+refused and both keys are cleared. A trip of any scope in the same cycle as
+the second key wins, and the reset is refused.
+
+
+Ack-deadline wheel
+==================
+
+Every new order, replace and cancel the gate sends, gate cancels included,
+expects an answer from the exchange. A timer wheel times each outstanding
+request from the cycle its message starts on egress. Each handle has two
+timers, one for its new order or replace request and one for its cancel.
+
+When a message starts, the egress mux reports the handle and the kind of
+timer on a start queue. The wheel links the handle's timer into the bucket of
+its due time (the start cycle plus ``ack_timeout``) through per-handle
+previous and next pointers and stores the due time. When the lane clears a
+request or a cancel, it unlinks that timer at once, so the wheel never holds
+an answered request and never delays a free.
+
+The wheel has 1,024 buckets of 256 cycles. When a bucket falls due, the wheel
+walks its list. A timer that is not yet due, because its timeout is longer
+than the wheel span or the wheel has fallen behind, is linked again into the
+bucket of its own due time. A timer that is due is unlinked and reported to
+the lane as a missed deadline, with its handle and kind. The lane discards
+the report if an earlier lane operation has already cleared the request.
+Otherwise it sets the expired bit and raises DC_ACK_DEADLINE for the order's
+account.
+
+A report is never made before the due time. It is made at most 256 cycles
+after it, plus one cycle for every other timer linked in the same bucket, plus
+16 cycles for each earlier report still waiting for a lane slot. An ``ack_timeout`` of 0 turns the wheel off: no timer is started and no
+deadline is missed. A change of ``ack_timeout`` applies to requests that start
+after it.
+
+The wheel works on its own RAM ports and needs a lane slot only for its
+reports.
+
+==================== ===================== ===================================
+Interface            Direction             Carries
+==================== ===================== ===================================
+Start queue          Egress to wheel       Handle, timer kind (request or
+                                           cancel), start cycle
+Unlink               Lane to wheel         Handle, timer kind
+Missed deadline      Wheel to lane         Handle, timer kind
+==================== ===================== ===================================
+
+
+Registers
+=========
+
+Both control ports see the same map of 32-bit registers at byte offsets. The
+risk desk port writes the configuration. Either port can read every
+register, trip a scope, write its own reset key and heartbeat, and run its
+own table commands and event ring reads.
+
+Access rules
+------------
+
+Each port handles one read and one write at a time. The read and write
+channels are independent, and a write's address and data may arrive in
+either order. The access types are:
+
+====== =======================================================================
+Type   Meaning
+====== =======================================================================
+RO     Read only. A write gets SLVERR and has no effect
+RW     Read and write from the desk port. A write from the safety port gets
+       SLVERR and has no effect
+W      Write from either port. Reads return 0 with OKAY
+WD     Write from the desk port only. Reads return 0 with OKAY
+P      Per port: each port has its own copy, read and written from that port
+====== =======================================================================
+
+An access to an address that is not in the map gets SLVERR, and a read of it
+returns 0. A write whose ``wstrb`` is not ``0xF`` gets SLVERR and has no
+effect. The two lowest address bits are ignored. A TRIP, ARM or RESET_KEY
+write that names a scope above 52 gets SLVERR and has no effect. Every SLVERR
+stores its address in that port's ERROR_ADDR. Bits not named in a register
+read as 0 and are ignored on write.
+
+A configuration write takes effect by the cycle after its write response.
+A lane decision made after that uses the new value. Its order against
+decisions already in the lane is free.
+
+A 64-bit value is split into a low word at the lower address and a high word
+above it. Each half of a 64-bit limit takes effect when it is written, so
+change a limit in the order that keeps it safe in between. Reading the low
+word of an open notional also captures its high word, and the next read of
+the high word on the same port returns the captured half, so the two reads
+form one value.
+
+Common registers
+----------------
+
+====== ============== ====== =========== =====================================
+Offset Name           Type   Reset       Fields
+====== ============== ====== =========== =====================================
+0x0000 ID             RO     0x504C5054  Block identifier
+0x0004 VERSION        RO     0x00010000  Version
+0x0008 STATUS         RO     0           [0] initialization done,
+                                         [1] some scope tripped,
+                                         [2] mass-cancel walk active
+0x0010 HEARTBEAT      W                  Any write feeds this port's
+                                         watchdog
+0x0014 NONCE          RO     0           [23:0] arm nonce
+0x0018 RESET_KEY      W                  [31:24] scope, [23:0] nonce
+0x001C TRIP           W                  [7:0] scope to trip
+0x0020 ARM            WD                 [7:0] scope to re-arm
+0x0024 RESET_WINDOW   RW     0           Two-key window in cycles
+0x0028 ECHO_TIMEOUT   RW     0           Echo ageing in cycles, 0 off
+0x002C ACK_TIMEOUT    RW     0           Ack deadline in cycles, 0 off
+0x0030 WALK_TIMEOUT   RW     0           Walk timeout in cycles, 0 off
+0x0034 ERROR_ADDR     RO P   0           [15:0] address of the last SLVERR
+0x0040 SESSION_MODE   RW     2           [1:0] mode of session *s* at
+       + 4 *s*                           0x0040 + 4 *s*: 0 live, 1
+                                         cancel-only, 2 inhibited (3 reads
+                                         back and acts as inhibited)
+0x0060 KILL_ACTION0   RW     0           Bit *i*: action of scope *i*, 0 to 31
+0x0064 KILL_ACTION1   RW     0           Bit *i*: action of scope 32 + *i*,
+                                         [20:0]
+0x0070 SCOPE_STATE    RO     0           Word *k*: bits [2i+1:2i] hold the
+       + 4 *k*                           state of scope 16 *k* + *i*
+====== ============== ====== =========== =====================================
+
+An ARM write moves a CANCEL_ONLY scope to ARMED and does nothing to a scope
+in another state. A TRIP write in the same cycle as an ARM of the same scope
+wins.
+
+Port registers
+--------------
+
+Port *p* has a block at ``0x0200 + 0x20 * p``. All are RW with reset value 0.
+
+====== ================= ======= =============================================
+Offset Name              Bits    Meaning
+====== ================= ======= =============================================
++0x00  PORT_WEIGHT       [3:0]   Fair-queuing weight, 0 taken as 1
++0x04  PORT_RATE         [16:0]  Rate bucket gain, 1/65,536 token per cycle
++0x08  PORT_DEPTH        [15:0]  Rate bucket depth in tokens
++0x0C  PORT_CANCEL_RATE  [16:0]  Cancel bucket gain, 1/65,536 token per cycle
++0x10  PORT_CANCEL_DEPTH [15:0]  Cancel bucket depth in tokens
++0x14  PORT_QUOTA        [14:0]  Handles the port may hold
+====== ================= ======= =============================================
+
+A rate, depth or quota of 0 rejects every new order of the port, so a port
+must be configured before it can trade.
+
+Watchdog registers
+------------------
+
+Watchdog *i* has its timeout at ``0x0400 + 4 * i``, RW, 32 bits, reset 0 (off).
+
+========= ====================================================================
+Watchdog  Source
+========= ====================================================================
+0 to 15   Strategy port *i*
+16        Desk port
+17        Safety port
+18        Drop-copy stream
+19 to 22  Echo stream of session *i* - 19
+23        Reference-price stream
+========= ====================================================================
+
+Account registers
+-----------------
+
+Account *a* has a block at ``0x0800 + 0x40 * a``. Reset values are 0.
+
+====== ===================== ==== ======== ===================================
+Offset Name                  Type Bits     Meaning
+====== ===================== ==== ======== ===================================
++0x00  ACCT_BUY_LIMIT_LO     RW   [31:0]   Buy notional limit, low word
++0x04  ACCT_BUY_LIMIT_HI     RW   [31:0]   High word
++0x08  ACCT_SELL_LIMIT_LO    RW   [31:0]   Sell notional limit, low word
++0x0C  ACCT_SELL_LIMIT_HI    RW   [31:0]   High word
++0x10  ACCT_MAX_NOTIONAL_LO  RW   [31:0]   Maximum order notional, low word
++0x14  ACCT_MAX_NOTIONAL_HI  RW   [31:0]   High word
++0x18  ACCT_MAX_QTY          RW   [31:0]   Maximum order quantity
++0x1C  ACCT_RATE             RW   [16:0]   Rate bucket gain
++0x20  ACCT_DEPTH            RW   [15:0]   Rate bucket depth in tokens
++0x24  ACCT_TENANT           RW   [2:0]    Tenant of the account
++0x28  ACCT_OPEN_BUY_LO      RO   [31:0]   Open buy notional, low word
++0x2C  ACCT_OPEN_BUY_HI      RO   [31:0]   High word
++0x30  ACCT_OPEN_SELL_LO     RO   [31:0]   Open sell notional, low word
++0x34  ACCT_OPEN_SELL_HI     RO   [31:0]   High word
+====== ===================== ==== ======== ===================================
+
+Tenant windows
+--------------
+
+Each account belongs to one of 8 tenants. The window of tenant *t* at
+``0x4000 + 0x800 * t`` mirrors the 32 account blocks, so account *a*'s
+register at offset *x* is read at ``0x4000 + 0x800 * t + 0x40 * a + x``. A
+read answers only when account *a* belongs to tenant *t*. Any other read in
+the window returns 0 with SLVERR. Every write to a window gets SLVERR.
+
+Table access
+------------
+
+The slot, symbol and order tables are reached through table commands, which
+run in the lane. Each port has its own command registers.
+
+====== ============ ===== ====== =============================================
+Offset Name         Type  Reset  Fields
+====== ============ ===== ====== =============================================
+0x0100 TABLE_CMD    P     0      [1:0] table (0 slot, 1 symbol, 2 order),
+                                 [4] write, [8] go on write and busy on read,
+                                 [9] error (read only)
+0x0104 TABLE_INDEX  P     0      [13:0] entry index
+0x0120 TABLE_DATA   P     0      Word *i* at 0x0120 + 4 *i* (*i* = 0 to 7)
+       + 4 *i*                   holds table bits [32i+31:32i]
+====== ============ ===== ====== =============================================
+
+To read an entry, write TABLE_INDEX, then write TABLE_CMD with the table, write
+= 0 and go = 1, and poll until busy reads 0. TABLE_DATA then holds the entry.
+To write, fill TABLE_DATA first and set write = 1. A TABLE_CMD write with go =
+0 only stores the table and write fields. Writing TABLE_CMD, TABLE_INDEX or
+TABLE_DATA while busy gets SLVERR. Once initialization is done a command
+finishes within 40 cycles. A command issued before that waits for it.
+
+A command ends with its error bit set, and without effect, when the table
+number is 3, the index is at or above the table's depth, the safety port
+writes, or an order table write is refused as under `Releasing a handle`_.
+When both ports start a command in the same cycle, the desk's enters the lane
+first.
+
+Table layouts
+-------------
+
+Slot table (bits of the 256-bit data):
+
+=========== =============== ==== ============================================
+Bits        Field           Type Meaning
+=========== =============== ==== ============================================
+[31:0]      long_limit      RW   Long limit, unsigned
+[63:32]     short_limit     RW   Short limit, unsigned
+[95:64]     position        RW   Position, signed
+[127:96]    open_buy        RO   Held buy quantity
+[159:128]   open_sell       RO   Held sell quantity
+[164:160]   account         RW   Owning account
+[187:176]   symbol          RW   Symbol
+=========== =============== ==== ============================================
+
+Symbol table:
+
+=========== =============== ==== ============================================
+Bits        Field           Type Meaning
+=========== =============== ==== ============================================
+[31:0]      ref_price       RO   Reference price
+[47:32]     band_fraction   RW   Collar band in 1/65,536 of the price
+[48]        restricted      RW   Restricted flag
+[49]        price_valid     RO   Price valid bit
+=========== =============== ==== ============================================
+
+Order table (read only, apart from the release command):
+
+=========== =============== ==================================================
+Bits        Field           Meaning
+=========== =============== ==================================================
+[31:0]      price           *p*
+[63:32]     quantity        *q*
+[95:64]     filled          *f*
+[127:96]    new_price       *p'*
+[159:128]   new_qty         *q'*
+[172:160]   slot
+[187:176]   symbol
+[196:192]   account
+[203:200]   port
+[209:208]   session
+[212]       side
+[217:216]   state           0 free, 1 live, 2 finished
+[219:218]   request         0 none, 1 new order, 2 replace
+[220]       cancel          Cancel outstanding
+[221]       request_expired
+[222]       cancel_expired
+[233:224]   generation
+=========== =============== ==================================================
+
+A write sets only the RW fields. A read returns the entry as left by every
+earlier lane operation. After reset every slot and symbol entry reads as
+zero. A free handle reads 0 in every field except its generation.
+
+Statistics
+----------
+
+Every counter is 32 bits, read only, reset to 0, and wraps.
+
+=================== ==========================================================
+Address             Counter
+=================== ==========================================================
+0x1000 + 0x20 *p*   Port *p*: messages whose last beat was accepted, well formed
+                    or not, heartbeats included
++0x04               Port *p*: acks sent
++0x08               Port *p*: rejects sent, KILLED included
++0x0C               Port *p*: KILLED rejects sent
+0x1200 + 0x20 *s*   Session *s*: messages sent, gate cancels included
++0x04               Session *s*: echoes matched
++0x08               Session *s*: echo faults
++0x0C               Session *s*: gate cancels sent
+0x1280              Drop-copy records applied
+0x1284              Drop-copy records discarded as malformed
+0x1288              Reference-price records applied
+0x128C              Reference-price sequence gaps
+=================== ==========================================================
+
+A response is counted when its last beat is accepted, and a sent message when
+its last beat leaves.
+
+Event ring
+----------
+
+The kill controller writes a 128-bit record for every trip, every completed
+two-key reset and every re-arm into a ring of 256 records. Record *n* (from 0
+after reset) is stored at index *n* mod 256.
+
+====== ============== ===== ====== ===========================================
+Offset Name           Type  Reset  Fields
+====== ============== ===== ====== ===========================================
+0x1300 RING_COUNT     RO    0      Records written since reset
+0x1304 RING_SELECT    RW P  0      [7:0] index to read
+0x1310 RING_WORD      RO           Word *i* (*i* = 0 to 3) of the selected
+       + 4 *i*                     record
+====== ============== ===== ====== ===========================================
+
+RING_SELECT may be written from either port, each for itself.
+
+========= ============ =======================================================
+Bits      Field        Meaning
+========= ============ =======================================================
+[7:0]     serial       Low 8 bits of *n*
+[13:8]    scope        Scope number
+[23:16]   cause        Trip cause, 0 for a reset or re-arm
+[31:24]   kind         1 trip, 2 two-key reset, 3 re-arm
+[63:32]   detail       Depends on the cause, below
+[127:64]  time         ``tod`` in the cycle the scope state changed
+========= ============ =======================================================
+
+=================== ==========================================================
+Cause               Detail
+=================== ==========================================================
+Manual              0
+Watchdog            Watchdog number
+Echo mismatch,      CRC of the echo
+extra
+Echo missing        CRC of the missing head
+Drop-copy anomaly   [13:0] handle from the token, [19:16] record type
+Missed deadline     [13:0] handle, [20] 1 when the expired timer was a cancel
+=================== ==========================================================
+
+Records of one cycle are written in the order given under `Trip causes`_, and
+the ring can fall a few cycles behind the scope states. RING_COUNT counts only
+records already written.
+
+
+Watchdogs
+=========
+
+There are 24 heartbeat watchdogs, numbered as under `Watchdog registers`_.
+Each counts the cycles since its source's last heartbeat and expires once
+when the count reaches its timeout. A timeout of 0 turns the watchdog off.
+
+=================== ===========================================================
+Source              Heartbeat
+=================== ===========================================================
+Strategy port       A well-formed strategy heartbeat (other messages do not
+                    count)
+Desk, safety        A HEARTBEAT write from that control port
+Drop copy           Any record, well formed or not
+Echo of session *s* Any echo message. The count is held at 0 while the
+                    session's in-flight FIFO is empty
+Reference price     Any record, well formed or not
+=================== ===========================================================
+
+The count restarts at 0 at reset release, at each heartbeat and at each write
+of the timeout. A heartbeat in the cycle in which the count would reach the
+timeout prevents the expiry. After expiring, a watchdog trips its scope (see
+`Trip causes`_) and does not count again until its next heartbeat, which also
+clears its cause. A watchdog that is off counts as cleared.
+
+
+Ordering and concurrent requests
+================================
+
+Message order
+-------------
+
+* A port's messages of one class (orders, or cancels) are granted in arrival
+  order, because only the head of a queue can be granted.
+* Messages of one port, class and session are decided in the lane and sent on
+  egress in arrival order.
+* A port's cancels can overtake its orders, and its messages for different
+  sessions can be decided in either order.
+* Each session sends messages in the order the lane wrote them, and gate
+  cancels take their place in that order.
+* Response order is given under `Response order`_.
+* Drop-copy records are applied in arrival order, at a fixed distance from
+  their last beat.
+
+When ``tod`` counts cycles, the decision stamp of an operation gives its
+decision cycle, and successive decisions have rising stamps. A model can then
+replay the rate buckets exactly.
+
+Requests that meet in one cycle
+-------------------------------
+
+The table lists every register, table entry and queue that two requests can
+reach in the same cycle, and the outcome.
+
+================================= ============================================
+Resource and requests             Outcome
+================================= ============================================
+Session credit: a gate cancel     The gate cancel takes the credit first. The
+and a grant                       grant needs a second free credit
+Session credit: several returns   All are counted in that cycle
+Egress FIFO: a lane write of a    The message is dropped at the write
+closed scope's message
+Egress FIFO: a start and the      A message that has not started by the
+marking of its scope              marking cycle is marked dead
+Response FIFO: framer, lane and   All are taken in that cycle, in a free order
+up to four egress responses
+Order entry: any two lane         Applied in lane order. The later sees the
+operations on one handle          earlier's result
+Slot, account, port counters and  Applied in lane order with forwarding
+rate buckets
+Rate bucket: refill and a         The check needs 65,536 units at the start of
+passing decision                  the cycle. The new level is
+                                  ``min(level + rate, depth * 65536) - 65536``
+Cancel bucket: refill, a debit    The new level is the refilled level less the
+and a refund                      debit plus the refund, capped at the depth
+Scope state: a trip and the       The trip wins and the reset is refused
+second key
+Scope state: a trip and an ARM    The trip wins
+Scope state: TRIP writes from     Both are applied, the desk's record first
+both ports
+Nonce: several trips and resets   The nonce rises by 1 once
+Price valid vector: a gap and the The vector is cleared and then the record's
+gap's own record                  bit is set
+Symbol entry: a price record and  Both take effect. They write different
+a table write                     fields
+Symbol entry: a price record and  Free. A price record takes effect for
+a strategy message                messages whose symbol read follows it
+Table commands from both ports    The desk's enters the lane first
+Watchdog: a heartbeat and expiry  The heartbeat wins
+In-flight FIFO: a push and an     An echo is compared with every entry whose
+echo                              last beat left in the same cycle or earlier
+In-flight FIFO: an echo match and The match wins and the head is popped
+the head's age reaching timeout   without a trip
+Configuration write and a lane    Free, until the write response is sent
+decision
+Ack-deadline wheel: a start and   The wheel links every start within 8 cycles,
+the start's answer                before its answer can reach the lane. A
+                                  report that finds its request answered is
+                                  discarded
+================================= ============================================
+
+
+Reset and initialization
+========================
+
+The block has one reset domain. ``rst_n`` is asserted asynchronously, and its
+release is synchronized inside the block by two registers.
+
+While ``rst_n`` is low every output is at its reset value: every ``tready``,
+``tvalid``, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` is
+low and every ``session_inhibit`` bit is high. A message cut by the reset is
+lost. After reset every stream begins with beat 0 of a new message.
+
+Cycle 0 below is the first rising edge of ``clk`` with ``rst_n`` high.
+
+========================== ===================================================
+Cycle                      Event
+========================== ===================================================
+2                          Internal reset released. The token epoch is
+                           sampled from ``tod[23:0]`` in this cycle
+4                          The control ports accept transfers. Registers read
+                           their reset values
+At most SLOT_DEPTH + 16    Initialization done. Every input stream may raise
+                           ``tready``, STATUS[0] reads 1, table commands run,
+                           and ``session_inhibit`` follows the kill state
+========================== ===================================================
+
+During initialization the slot table and the symbol table are cleared, one
+entry of each per cycle. No input stream accepts a transfer before then.
+
+Reset leaves nothing from before it observable, whatever the RAMs still hold:
+
+* the order table is empty, handles come from the counter from 0, and tokens
+  carry the new epoch;
+* slot and symbol entries read as zero, and the price valid vector is clear;
+* every queue and FIFO is empty, and every response and session credit is
+  free;
+* every scope is armed, the nonce is 0 and no key is held;
+* every session is inhibited, and every other configuration register is 0;
+* every rate and cancel bucket is empty, every port expects sequence number
+  0, and the price feed's expected number is unset;
+* the wheel, the event ring, the watchdog counts and the statistics are
+  cleared.
+
+
+Latency and targets
+===================
+
+Idle latency
+------------
+
+The designed path of a new order through an idle gate, from its first
+ingress beat in cycle 0, is:
+
+=============================================== ======= =====
+Step                                            Cycles  Total
+=============================================== ======= =====
+4-beat order received, checked and queued       5       5
+Request word formed                             1       6
+Sort, 10 levels                                 5       11
+Merge with inserters, 5 levels                  3       14
+Grant                                           1       15
+Into the admission queue                        1       16
+Lane                                            9       25
+Egress FIFO and first beat                      2       27
+=============================================== ======= =====
+
+A lane reject leaves the lane in cycle 25, and its first response beat is out
+by cycle 27.
+
+A drop-copy record enters the lane's select stage 2 cycles after its last
+beat is accepted, and its decision is made 6 cycles later. So
+``DC_LANE_LATENCY`` is 2, and an anomaly's cause cycle is 8 cycles after the
+record's last beat.
+
+Targets
+-------
+
+======================= ======================================================
+Target                  Requirement
+======================= ======================================================
+Idle latency            A passing new order's first egress beat, and a
+                        reject's first response beat, at most 32 cycles after
+                        its first ingress beat
+Isolation               While port 0 floods new orders and cancels at line
+                        rate, every port within its contracted rate keeps a
+                        99th-percentile latency of at most 96 cycles and sees
+                        no reject it would not get alone
+Fairness                With all ports backlogged on one session at weights 1
+                        to 8, each port's share of every 4,096-message window
+                        is within 2 percent of session capacity of its
+                        weighted share
+Kill                    No new message starts in a killed scope more than 8
+                        cycles after the cause
+======================= ======================================================
+
+The invariants that must hold at all times are:
+
+* nothing leaves a closed scope later than the kill bound;
+* every egressed order has exactly one table entry and one CRC record, and
+  every handle returns to the free list exactly once per allocation;
+* no admitted order takes a slot's or an account's worst-case exposure past
+  its limit;
+* free session credits plus messages held equal 8 for every session.
