@@ -1,0 +1,74 @@
+# Puelo-PTR build and checks
+
+SHELL := bash
+.DEFAULT_GOAL := ci
+
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+VERILATOR_JOBS ?= 2
+SLANG ?= slang
+TEST_TIMEOUT ?= 900
+
+include tools/tools.mk
+
+# Use the full design once the top level exists, else the package and common blocks
+ifneq ($(wildcard rtl/pl_top.f),)
+RTL_F := rtl/pl_top.f
+CHECKERS_F := rtl/pl_checkers.f
+TOPS := pl_top
+else
+RTL_F := rtl/pl_common_only.f
+CHECKERS_F := rtl/common/checkers.f
+TOPS := pl_fifo pl_skid pl_crc32_64 pl_ram_1r1w pl_ram_1rw pl_reset_sync
+endif
+
+LINT_VLT := $(sort $(shell find rtl -name lint.vlt))
+
+# Each dv/<name>/test.mk appends its targets to TESTS. A test target T must also have
+# build-T, which only builds, so that a build error can be told from a failing run.
+# Builds that several tests share go in TEST_BUILDS and are made before the tests run.
+TESTS :=
+TEST_BUILDS :=
+-include $(wildcard dv/*/test.mk)
+
+.PHONY: ci lint lint-verilator lint-slang elab test mutants clean check-tools
+
+ci: lint test elab mutants
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for top in $(TOPS); do \
+	  echo "lint: verilator -Wall, top $$top"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module $$top || exit 1; \
+	done
+	@echo "lint: verilator clean"
+
+lint-slang:
+	@echo "lint: slang, shipped build"
+	@$(SLANG) -q -Wextra -Werror $(foreach top,$(TOPS),--top $(top)) -f $(RTL_F)
+	@echo "lint: slang, shipped build with checkers"
+	@$(SLANG) -q -Wextra -Werror $(foreach top,$(TOPS),--top $(top)) -f $(RTL_F) -f $(CHECKERS_F)
+	@echo "lint: slang clean"
+
+elab:
+	@echo "elab: $(TOPS) from $(RTL_F)"
+	@$(call ELAB_CMD,$(TOPS),$(RTL_F))
+	@echo "elab: passed"
+
+test:
+	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh "$(TEST_BUILDS)" $(TESTS)
+
+mutants:
+	@JOBS=$(JOBS) scripts/mutants/run.sh --units dv/mutants/units.txt
+
+check-tools:
+	@missing=0; \
+	for tool in $(VERILATOR) $(SLANG) $(TOOLS_REQUIRED); do \
+	  if command -v $$tool >/dev/null; then echo "found $$tool"; \
+	  else echo "missing tool: $$tool" >&2; missing=1; fi; \
+	done; \
+	exit $$missing
+
+clean:
+	rm -rf build obj_dir

@@ -1,0 +1,2 @@
+rtl/pl_pkg.sv
+-f rtl/common/files.f

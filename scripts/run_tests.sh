@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Run the listed test targets and summarize
+#
+# Usage: run_tests.sh "SHARED_BUILDS" TEST...
+# A test passes when its make target exits 0. Tests named in dv/known_failures.txt are
+# reported but do not fail the run.
+set -uo pipefail
+
+shared_builds=$1
+shift
+jobs=${JOBS:-$(nproc)}
+timeout_s=${TEST_TIMEOUT:-900}
+log_dir=build/logs
+known_file=dv/known_failures.txt
+
+# Sub-makes start clean rather than joining the caller's job server
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+mkdir -p "$log_dir"
+rm -f "$log_dir"/*.status
+
+if [ $# -eq 0 ]; then
+  echo "test: no tests listed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Build shared products once so parallel tests do not race on them
+if [ -n "${shared_builds// /}" ]; then
+  echo "test: building shared products: $shared_builds"
+  # shellcheck disable=SC2086
+  if ! make --no-print-directory -j "$jobs" $shared_builds >"$log_dir/shared-builds.log" 2>&1; then
+    echo "test: a shared build failed, see $log_dir/shared-builds.log"
+  fi
+fi
+
+run_one() {
+  local name=$1
+  local start status rc summary
+  start=$(date +%s)
+  timeout "$TEST_TIMEOUT_S" make --no-print-directory "$name" >"$LOG_DIR/$name.log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ]; then
+    status=passed
+  elif [ $rc -eq 124 ]; then
+    status=timeout
+  else
+    status=failed
+  fi
+  echo "$status" >"$LOG_DIR/$name.status"
+  summary=$(grep -E '[0-9]+ passed, [0-9]+ failed' "$LOG_DIR/$name.log" | tail -n 1)
+  printf '  %-32s %-8s %4ds  %s\n' "$name" "$status" $(($(date +%s) - start)) "$summary"
+}
+export -f run_one
+export TEST_TIMEOUT_S=$timeout_s LOG_DIR=$log_dir
+
+echo "test: running $# tests, $jobs at a time, logs in $log_dir"
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+# Summarize against the known failures
+passed=0
+failed=0
+known=0
+unexpected_pass=0
+echo "test: summary"
+for name in "$@"; do
+  status=$(cat "$log_dir/$name.status" 2>/dev/null || echo missing)
+  reason=""
+  if [ -f "$known_file" ]; then
+    reason=$(awk -v t="$name" '$1 == t { $1 = ""; sub(/^ +/, ""); print; exit }' "$known_file")
+  fi
+  if [ "$status" = passed ]; then
+    passed=$((passed + 1))
+    if [ -n "$reason" ]; then
+      unexpected_pass=$((unexpected_pass + 1))
+      echo "  $name: passed, but is listed as a known failure ($reason)"
+    fi
+  elif [ -n "$reason" ]; then
+    known=$((known + 1))
+    echo "  $name: known failure ($status): $reason"
+  else
+    failed=$((failed + 1))
+    echo "  $name: $status, see $log_dir/$name.log"
+    tail -n 5 "$log_dir/$name.log" 2>/dev/null | sed 's/^/    | /'
+  fi
+done
+
+echo "$passed passed, $failed failed, $known known failures"
+[ $failed -eq 0 ]
