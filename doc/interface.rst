@@ -466,43 +466,46 @@ inserter, following the conflict resolution of section "Switching network
 with conflict resolution" of the same paper. A word formed in cycle *t* is
 granted in cycle *t* + 10.
 
-A port learns of a grant only when it lands, so copies of its old head are
-still in the pipeline. The grant stage therefore applies two rules:
+A port learns of a grant only one cycle after the grant stage, so copies of
+its old head are still in the pipeline. The grant stage therefore checks each
+word against its port's *effective head* of the queue the word names. That is
+the queue's head, or the message behind it when a grant of the previous cycle
+pops that queue now. A word whose effective head is missing or belongs to
+another session is skipped, and each session is granted to the first
+remaining word of that session above its inserter, in the same cycle. The
+grant binds to that effective head, not to the message whose copy won, so a
+landing grant always finds its message and no grant is ever dropped. A
+skipped priority word gets its cancel token back like a losing one.
 
-* A word is discarded at the grant stage if its port no longer has a queued
-  message for that session at the head of the queue the word names (including
-  one already bound by a grant in the same cycle). The session is then
-  granted to the first remaining word of that session above its inserter, in
-  the same cycle.
-* A grant binds to the port's current head of the granted class when it
-  lands, not to the message whose copy won. If that head belongs to another
-  session or the queue is empty, the grant is dropped and the credit
-  returned.
-
-Tags are charged at landing, so long-run shares are exact and a port can run
-ahead of its share only by the grants that land while its stale words are in
-the pipeline.
-
-A granted message moves into its session's admission queue (8 deep). The
-lane takes messages from the admission queues.
+A grant lands one cycle after the grant stage. The port's queue is then
+popped, the message is written into its session's admission queue (8 deep),
+and the tags are charged. A credit returned in cycle *t* can be used by a
+grant in cycle *t* + 1. The lane takes messages from the admission queues.
 
 Fairness bound
 --------------
 
-Take one session with a set of ports, all backlogged on it with new orders,
-with weights *w_i* and total weight *W*. Over any window of *N* granted
-messages, the number *n_i* granted to port *i* satisfies
+Take one session with *P* ports, all backlogged on it with new orders, and
+let ``c_i = 4 * step(w_i)`` be port *i*'s charge per order. Because tags are
+charged at landing, a word can carry a start tag that is up to *K* of its own
+port's charges old, where *K* is the number of grants on the session in the
+10 cycles whose charges a word's tag cannot yet see. The start-time fair
+queuing bound with *K* stale grants is, for any two ports *i* and *j* over
+any interval,
 
-    ``| n_i - N * w_i / W | <= 2 + P * w_i / W + 2 * D``
+    ``| n_i * c_i - n_j * c_j | <= (K + 1) * (c_i + c_j)``
 
-where *P* is the number of backlogged ports and *D* = 10 is the arbiter depth
-in cycles. The first two terms are the start-time fair queuing bound for
-messages of equal size. The last term covers grants landing while a stale
-word is in flight, at most *D* for the port itself and *D* for the others
-together. For 16 ports with weights 1 to 8 (each weight twice, *W* = 72) the
-bound is at most 24 messages, which is 0.6 percent of a 4,096-message window
-against the target of 2 percent.
+and so, over any window of *N* messages, with ``share_i`` the port's weighted
+share,
 
+    ``| n_i - N * share_i | <= (K + 1) * (1 + P * share_i) + 1``
+
+where the final 1 covers the rounding of ``step``. *K* is never above 10. In
+steady state a session grants one order every 4 cycles (8 credits, 4 beats
+per order), and *K* is at most 3. For 16 ports with weights from 1 to 8 the
+largest share is 8/23, so the bound is at most 74 messages (1.8 percent of a
+4,096-message window) in any case and at most 27 messages (0.7 percent) in
+steady state, against the target of 2 percent.
 
 Check lane
 ==========
@@ -942,8 +945,9 @@ A record enters the lane a fixed ``DC_LANE_LATENCY`` cycles after its last
 beat is accepted, so its effect is ordered exactly against the strategy
 messages around it. A record whose ``tlast`` is not on beat 3, or whose type
 is 0 or above 8, is discarded whole: it is neither checked nor applied, it is
-not a trip cause, and it is counted in the feed statistics. After a short
-record the next beat is taken as beat 0 of a new record.
+not a trip cause, and it is counted in the feed statistics. A short record
+ends at its early ``tlast``, and a long one is consumed up to its late
+``tlast``.
 
 ``dropcopy_tready`` is high whenever initialization is done.
 
@@ -1541,8 +1545,10 @@ Address             Counter
 +0x04               Session *s*: echoes matched
 +0x08               Session *s*: echo faults
 +0x0C               Session *s*: gate cancels sent
-0x1280              Drop-copy records applied
-0x1284              Drop-copy records discarded as malformed
+0x1280              Drop-copy records that entered the lane, anomalies
+                    included
+0x1284              Drop-copy records discarded (short, long or unknown
+                    type)
 0x1288              Reference-price records applied
 0x128C              Reference-price sequence gaps
 =================== ==========================================================
