@@ -40,8 +40,6 @@ The time of day (``tod``) is an input. The block samples it but never
 interprets it, so it need not count cycles. A *stamp* is ``tod[31:0]`` sampled
 in a stated cycle. Every timeout in this document is counted in clock cycles.
 
-Numbers written like ``0x10`` are hexadecimal.
-
 
 Top-level ports
 ===============
@@ -77,32 +75,70 @@ tod       in     64     Time of day, sampled for stamps, the token epoch and
 Streams
 -------
 
-Each stream has the signals ``<name>_tvalid``, ``<name>_tready``,
-``<name>_tdata[63:0]`` and ``<name>_tlast``. Per-port and per-session
-streams are packed arrays indexed by port (0 to 15) or session (0 to 3).
+Per-port streams are packed arrays indexed by port *p* (0 to 15) and
+per-session streams by session *s* (0 to 3), so that ``ingress_tdata`` is
+``[15:0][63:0]``.
 
-============= ======= ========= ==============================================
-Stream        Count   Dir       Carries
-============= ======= ========= ==============================================
-ingress       16      in        Strategy messages from port *p*
-response      16      out       Acks and rejects to port *p*
-egress        4       out       Messages sent on session *s*
-echo          4       in        A copy of what the encoder of session *s* sent
-dropcopy      1       in        Exchange records, already decoded
-refprice      1       in        Reference prices
-============= ======= ========= ==============================================
+=================== ===== ============= =======================================
+Port                Dir   Width         Meaning
+=================== ===== ============= =======================================
+ingress_tvalid      in    16            Strategy messages from port *p*
+ingress_tready      out   16
+ingress_tdata       in    16 x 64
+ingress_tlast       in    16
+response_tvalid     out   16            Acks and rejects to port *p*
+response_tready     in    16
+response_tdata      out   16 x 64
+response_tlast      out   16
+egress_tvalid       out   4             Messages sent on session *s*
+egress_tready       in    4
+egress_tdata        out   4 x 64
+egress_tlast        out   4
+echo_tvalid         in    4             Copy of what the encoder of session
+                                        *s* sent
+echo_tready         out   4
+echo_tdata          in    4 x 64
+echo_tlast          in    4
+dropcopy_tvalid     in    1             Exchange records, already decoded
+dropcopy_tready     out   1
+dropcopy_tdata      in    64
+dropcopy_tlast      in    1
+refprice_tvalid     in    1             Reference prices
+refprice_tready     out   1
+refprice_tdata      in    64
+refprice_tlast      in    1
+=================== ===== ============= =======================================
 
 Control ports
 -------------
 
-There are two AXI4-Lite slaves with 16-bit addresses and 32-bit data. The
-risk desk port uses the prefix ``desk_`` and the safety controller port the
-prefix ``safety_``. Each has the five channels ``aw`` (``awvalid``,
-``awready``, ``awaddr[15:0]``, ``awprot[2:0]``), ``w`` (``wvalid``,
-``wready``, ``wdata[31:0]``, ``wstrb[3:0]``), ``b`` (``bvalid``, ``bready``,
-``bresp[1:0]``), ``ar`` (``arvalid``, ``arready``, ``araddr[15:0]``,
-``arprot[2:0]``) and ``r`` (``rvalid``, ``rready``, ``rdata[31:0]``,
-``rresp[1:0]``). The protection bits are ignored.
+There are two AXI4-Lite slaves, one for the risk desk (prefix ``desk_``) and
+one for an independent safety controller (prefix ``safety_``). Each has the
+signals below. The protection bits are ignored.
+
+=============== ===== ====== =================================================
+Signal          Dir   Width  Channel
+=============== ===== ====== =================================================
+awvalid         in    1      Write address
+awready         out   1
+awaddr          in    16
+awprot          in    3
+wvalid          in    1      Write data
+wready          out   1
+wdata           in    32
+wstrb           in    4
+bvalid          out   1      Write response
+bready          in    1
+bresp           out   2
+arvalid         in    1      Read address
+arready         out   1
+araddr          in    16
+arprot          in    3
+rvalid          out   1      Read data
+rready          in    1
+rdata           out   32
+rresp           out   2
+=============== ===== ====== =================================================
 
 Hardware inhibit
 ----------------
@@ -657,18 +693,8 @@ BELOW_FILLED
 Exposure checks
 ---------------
 
-The exposure checks are worst case. They are given in full under `Exposure
-arithmetic`_. In short, a new order or a replace that raises its order's held
-quantity by ``dq > 0`` passes the slot check when
-
-* buy: ``position + open_buy + dq <= long_cap``;
-* sell: ``open_sell + dq - position <= short_cap``;
-
-with ``long_cap = min(long_limit, 2^31 - 1)`` and
-``short_cap = min(short_limit, 2^31)``. A message that raises its order's
-held notional by ``dn > 0`` passes the account check when the account's open
-notional on its side plus ``dn`` is at most the account's limit for that side.
-A message that raises neither passes both.
+SLOT_LIMIT and ACCOUNT_LIMIT are worst-case checks on the slot's position and
+the account's open notional. They are defined under `Exposure arithmetic`_.
 
 Rate buckets
 ------------
@@ -1806,3 +1832,86 @@ The invariants that must hold at all times are:
 * no admitted order takes a slot's or an account's worst-case exposure past
   its limit;
 * free session credits plus messages held equal 8 for every session.
+
+
+Unit interfaces
+===============
+
+The arbiter and the exposure unit have testbenches of their own. Their
+boundaries are specified here. Every other unit is verified at ``pl_top``.
+
+Framer to arbiter
+-----------------
+
+Each framer exports the heads of its two queues to the arbiter. All framer
+outputs are registered.
+
+=============================== ===== ========= ==============================
+Signal                          Dir   Width     Meaning
+=============================== ===== ========= ==============================
+frm_arb_order_valid             out   1         The order queue is not empty
+frm_arb_order_msg               out   pl_msg_t  Order queue head
+frm_arb_order_next_valid        out   1         A second order is queued
+frm_arb_order_next_session      out   2         Session of the second order
+frm_arb_cancel_valid            out   1         The cancel queue is not empty
+frm_arb_cancel_msg              out   pl_msg_t  Cancel queue head
+frm_arb_cancel_next_valid       out   1         A second cancel is queued
+frm_arb_cancel_next_session     out   2         Session of the second cancel
+arb_frm_order_pop               in    1         Remove the order head at this
+                                                clock edge
+arb_frm_cancel_pop              in    1         Remove the cancel head at
+                                                this clock edge
+=============================== ===== ========= ==============================
+
+A head changes only in the cycle after a pop, or when a message is pushed into
+an empty queue. A message is pushed at the clock edge that ends the cycle in
+which its last beat leaves the framer's input buffer, so a 4-beat order whose
+beat 0 is accepted in cycle 0 is a queue head in cycle 5. A pop is only given
+while the queue is not empty.
+
+Arbiter
+-------
+
+The arbiter (``pl_arbiter``) takes the framer signals above as arrays indexed
+by port, and the configuration fields ``port_weight``, ``port_cancel_rate``
+and ``port_cancel_depth``.
+
+=============================== ===== ============= ==========================
+Signal                          Dir   Width         Meaning
+=============================== ===== ============= ==========================
+arb_frm_order_pop               out   16            Registered pop pulse, one
+                                                    cycle after the grant
+                                                    stage
+arb_frm_cancel_pop              out   16            Registered pop pulse
+arb_lane_valid                  out   4             Admission queue *s* is not
+                                                    empty
+arb_lane_msg                    out   4 x pl_msg_t  Admission queue heads
+lane_arb_pop                    in    4             Pop the head at this edge
+lane_arb_credit_valid           in    1             The lane rejected a
+                                                    granted message
+lane_arb_credit_session         in    2             Its session
+egr_arb_credit_count            in    4 x 2         Credits returned by egress
+                                                    this cycle, 0 to 3 per
+                                                    session
+lane_arb_gate_request           in    4             The walk wants one credit
+                                                    for a gate cancel
+arb_lane_gate_grant             out   4             A credit was free and is
+                                                    taken at this edge, ahead
+                                                    of any grant
+=============================== ===== ============= ==========================
+
+For the order in the framer example above, the request word is formed in cycle
+5, the grant stage is cycle 15, the framer pop and admission queue write happen
+at the edge that ends cycle 15, and ``arb_lane_valid`` is high in cycle 16.
+``arb_lane_gate_grant`` is combinational from ``lane_arb_gate_request``, so
+the lane must not form the request from the grant in the same cycle.
+
+The arbiter's testbench checks, against a model of start-time fair queuing
+with the effective-head rule of `Sort, merge and grant`_:
+
+* at most one grant per session per cycle, and only with a free credit;
+* every landing grant finds its message, and no message is granted twice or
+  lost;
+* free credits plus messages held equal 8 per session;
+* priority cancels never exceed the cancel bucket's tokens;
+* the fairness bound and the idle timing above.
