@@ -1046,9 +1046,9 @@ given back.
 Response order
 --------------
 
-Each port has one response FIFO of 8 messages, fed from four places: the
-framer's rejects, the lane's rejects, and the acks and KILLED rejects of the
-egress mux. The response credit guarantees it space.
+Each port has one response FIFO of 8 messages. It is fed by six sources: the
+port's framer, the lane, and the egress mux of each of the four sessions,
+which writes acks and KILLED rejects. The response credit guarantees it space.
 
 Every strategy message except a well-formed heartbeat gets exactly one
 response, which is one of:
@@ -1058,8 +1058,9 @@ response, which is one of:
 * an ack, when it starts on its session;
 * a KILLED reject from the egress mux.
 
-The order of responses from one source to one port follows the order of the
-messages. Between sources the order is free, so a lane reject can overtake
+Responses from one source to one port keep the order of the events that
+produce them (framer checks, lane decisions, or starts and kills on one
+session). Between sources the order is free, so a lane reject can overtake
 an earlier message's ack. Match responses to messages by type and sequence
 number.
 
@@ -1087,7 +1088,7 @@ Matches the head                Head popped
 Matches the next entry only     Both popped                 ECHO_MISSING
 Matches neither                 Nothing popped              ECHO_MISMATCH
 Arrives with the FIFO empty     Nothing popped              ECHO_EXTRA
-(none) Head older than          Head popped                 ECHO_MISSING
+(none) Head older than          None before the flush       ECHO_MISSING
 ``echo_timeout`` cycles
 =============================== =========================== ================
 
@@ -1906,8 +1907,8 @@ at the edge that ends cycle 15, and ``arb_lane_valid`` is high in cycle 16.
 ``arb_lane_gate_grant`` is combinational from ``lane_arb_gate_request``, so
 the lane must not form the request from the grant in the same cycle.
 
-The arbiter's testbench checks, against a model of start-time fair queuing
-with the effective-head rule of `Sort, merge and grant`_:
+Measured against a model of start-time fair queuing with the effective-head
+rule of `Sort, merge and grant`_, the arbiter guarantees:
 
 * at most one grant per session per cycle, and only with a free credit;
 * every landing grant finds its message, and no message is granted twice or
