@@ -1234,22 +1234,24 @@ once more from its current position before any session can complete. The
 walk ends when every session is complete, and the set of walked scopes is
 then cleared. A full order table has no effect on the walk, because the walk
 allocates no handles. Gate cancels are sent whatever the session's mode and
-scope states.
+scope states. A scope that is reset during a walk stays in the walked set
+until the walk ends.
 
 Hardware inhibit outputs
 ------------------------
 
-``session_inhibit[s]`` is high while either of these holds:
+``session_inhibit[s]`` is high while the block is in reset or its
+initialization is not done. After that it is high while session scope *s* or
+the global scope is TRIPPED and, for that scope, one of these holds:
 
-* session scope *s* or the global scope is TRIPPED, and the walk for that
-  trip (if its action is cancel-on-kill) is complete for session *s* and its
-  gate cancels have left the session's FIFO, or the walk timeout has expired;
-* the block is in reset or its initialization is not done.
+* its kill action is inhibit only;
+* the walk is complete for session *s* and every gate cancel it wrote for
+  session *s* has left the FIFO;
+* ``walk_timeout`` cycles have passed since the trip (never, with a timeout
+  of 0).
 
-The walk timeout counts ``walk_timeout`` cycles from the trip. With a timeout
-of 0 the output waits for the walk alone. With the inhibit-only action the
-output rises in the cycle after the scope state changes. It falls when the
-scope leaves TRIPPED.
+The output rises in the cycle after the condition is met and falls in the
+cycle after the scope leaves TRIPPED.
 
 Two-key reset
 -------------
