@@ -1175,7 +1175,8 @@ Kill bound
 ----------
 
 No strategy message of a tripped scope starts on egress more than 8 cycles
-after the cycle of the trip cause. A message that has started completes. The cause cycles are:
+after the cycle of the trip cause. A message that has started completes. The
+cause cycles are:
 
 ================ =============================================================
 Cause            Cause cycle
@@ -1344,7 +1345,8 @@ RO     Read only. A write gets SLVERR and has no effect
 RW     Read and write from the desk port. A write from the safety port gets
        SLVERR and has no effect
 W      Write from either port. Reads return 0 with OKAY
-WD     Write from the desk port only. Reads return 0 with OKAY
+WD     Write from the desk port. Reads return 0 with OKAY. A write from the
+       safety port gets SLVERR and has no effect
 P      Per port: each port has its own copy, read and written from that port
 ====== =======================================================================
 
@@ -1419,8 +1421,8 @@ Offset Name              Bits    Meaning
 +0x14  PORT_QUOTA        [14:0]  Handles the port may hold
 ====== ================= ======= =============================================
 
-A rate, depth or quota of 0 rejects every new order of the port, so a port
-must be configured before it can trade.
+A rate or depth of 0 rejects every new order and replace of the port, and a
+quota of 0 every new order, so a port must be configured before it can trade.
 
 Watchdog registers
 ------------------
