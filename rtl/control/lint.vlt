@@ -1,0 +1,23 @@
+`verilator_config
+
+// The control package serves all control modules, so a build of one of them leaves constants unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/control/pl_control_pkg.sv"
+
+// The address decoder ignores the byte lane bits, and the access helpers read only the register group.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_control_pkg.sv"
+
+// The configuration struct carries every unit's settings; these modules read only their own fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_kill.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_watchdog.sv" -match "*'cfg'*"
+
+// AXI protection attributes are accepted and ignored, as every register is open to both ports.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_axil_slave.sv" -match "*prot'*"
+
+// Configuration writes never reach a tenant window, so the tenant field is not read here.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_reg_config.sv" -match "*'write_decode'*"
+
+// The batch FIFO flags are watched by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_kill_ring.sv" -match "*'batch_*'*"
+
+// Statistics words are aligned, so the byte lane bits of the address are not decoded.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_stats.sv" -match "*'reg_stats_addr'*"

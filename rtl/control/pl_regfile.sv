@@ -1,0 +1,333 @@
+// Register file
+
+module pl_regfile
+  import pl_pkg::*;
+  import pl_control_pkg::*;
+(
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  init_done,
+    input  logic                                                  desk_awvalid,
+    output logic                                                  desk_awready,
+    input  logic          [      AXIL_ADDR_W-1:0]                 desk_awaddr,
+    input  logic          [                  2:0]                 desk_awprot,
+    input  logic                                                  desk_wvalid,
+    output logic                                                  desk_wready,
+    input  logic          [      AXIL_DATA_W-1:0]                 desk_wdata,
+    input  logic          [    AXIL_DATA_W/8-1:0]                 desk_wstrb,
+    output logic                                                  desk_bvalid,
+    input  logic                                                  desk_bready,
+    output logic          [                  1:0]                 desk_bresp,
+    input  logic                                                  desk_arvalid,
+    output logic                                                  desk_arready,
+    input  logic          [      AXIL_ADDR_W-1:0]                 desk_araddr,
+    input  logic          [                  2:0]                 desk_arprot,
+    output logic                                                  desk_rvalid,
+    input  logic                                                  desk_rready,
+    output logic          [      AXIL_DATA_W-1:0]                 desk_rdata,
+    output logic          [                  1:0]                 desk_rresp,
+    input  logic                                                  safety_awvalid,
+    output logic                                                  safety_awready,
+    input  logic          [      AXIL_ADDR_W-1:0]                 safety_awaddr,
+    input  logic          [                  2:0]                 safety_awprot,
+    input  logic                                                  safety_wvalid,
+    output logic                                                  safety_wready,
+    input  logic          [      AXIL_DATA_W-1:0]                 safety_wdata,
+    input  logic          [    AXIL_DATA_W/8-1:0]                 safety_wstrb,
+    output logic                                                  safety_bvalid,
+    input  logic                                                  safety_bready,
+    output logic          [                  1:0]                 safety_bresp,
+    input  logic                                                  safety_arvalid,
+    output logic                                                  safety_arready,
+    input  logic          [      AXIL_ADDR_W-1:0]                 safety_araddr,
+    input  logic          [                  2:0]                 safety_arprot,
+    output logic                                                  safety_rvalid,
+    input  logic                                                  safety_rready,
+    output logic          [      AXIL_DATA_W-1:0]                 safety_rdata,
+    output logic          [                  1:0]                 safety_rresp,
+    output pl_cfg_t                                               cfg,
+    output logic          [NUM_CONTROL_PORTS-1:0]                 reg_kill_trip_valid,
+    output logic          [NUM_CONTROL_PORTS-1:0][   SCOPE_W-1:0] reg_kill_trip_scope,
+    output logic          [NUM_CONTROL_PORTS-1:0]                 reg_kill_key_valid,
+    output logic          [NUM_CONTROL_PORTS-1:0][          31:0] reg_kill_key,
+    output logic                                                  reg_kill_arm_valid,
+    output logic          [          SCOPE_W-1:0]                 reg_kill_arm_scope,
+    input  logic          [       NUM_SCOPES-1:0][           1:0] kill_reg_scope_state,
+    input  logic          [          NONCE_W-1:0]                 kill_reg_nonce,
+    output logic          [                  7:0]                 reg_kill_ring_select,
+    input  pl_event_t                                             kill_reg_ring_record,
+    input  logic          [                 31:0]                 kill_reg_ring_count,
+    output logic                                                  reg_lane_req_valid,
+    output pl_table_req_t                                         reg_lane_req,
+    input  logic                                                  lane_reg_req_ready,
+    input  logic                                                  lane_reg_rsp_valid,
+    input  pl_table_rsp_t                                         lane_reg_rsp,
+    input  logic          [     NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_buy,
+    input  logic          [     NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_sell,
+    output logic          [      AXIL_ADDR_W-1:0]                 reg_stats_addr,
+    input  logic          [      AXIL_DATA_W-1:0]                 stats_reg_rdata,
+    output logic          [NUM_CONTROL_PORTS-1:0]                 reg_wdog_heartbeat
+);
+
+  localparam int unsigned STRB_W = AXIL_DATA_W / 8;
+  localparam int unsigned KEY_SCOPE_LSB = 24;
+  localparam int unsigned KEY_SCOPE_W = 8;
+  localparam int unsigned RING_SELECT_W = 8;
+
+  // Port-side requests
+  logic [NUM_CONTROL_PORTS-1:0] write_valid;
+  logic [NUM_CONTROL_PORTS-1:0][AXIL_ADDR_W-1:0] write_addr;
+  logic [NUM_CONTROL_PORTS-1:0][AXIL_DATA_W-1:0] write_data;
+  logic [NUM_CONTROL_PORTS-1:0][STRB_W-1:0] write_strb;
+  logic [NUM_CONTROL_PORTS-1:0] write_error;
+  logic [NUM_CONTROL_PORTS-1:0] write_apply;
+  pl_reg_decode_t [NUM_CONTROL_PORTS-1:0] write_decode;
+  logic [NUM_CONTROL_PORTS-1:0] read_request;
+  logic [NUM_CONTROL_PORTS-1:0][AXIL_ADDR_W-1:0] read_addr;
+  logic [NUM_CONTROL_PORTS-1:0] read_issue;
+  logic [NUM_CONTROL_PORTS-1:0] read_done;
+  logic [NUM_CONTROL_PORTS-1:0][AXIL_ADDR_W-1:0] error_addr;
+
+  // Table access
+  logic [NUM_CONTROL_PORTS-1:0] table_busy;
+  logic [NUM_CONTROL_PORTS-1:0][AXIL_DATA_W-1:0] table_cmd_word;
+  logic [NUM_CONTROL_PORTS-1:0][HANDLE_W-1:0] table_index;
+  logic [NUM_CONTROL_PORTS-1:0][TABLE_DATA_W-1:0] table_data;
+
+  // Shared read pipeline
+  logic issue_port_r1;
+  logic issue_valid_r1;
+  pl_reg_decode_t issue_decode_r1;
+  logic [AXIL_DATA_W-1:0] local_data_r1;
+  logic local_error_r1;
+  logic local_stats_r1;
+  logic valid_r2_q;
+  logic port_r2_q;
+  logic [AXIL_DATA_W-1:0] data_r2_q;
+  logic error_r2_q;
+  logic stats_r2_q;
+  logic [AXIL_DATA_W-1:0] read_data_r2;
+
+  logic [RING_SELECT_W-1:0] ring_select_q;
+  pl_cfg_t cfg_q;
+
+  // Desk port
+  pl_axil_slave u_desk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .awvalid     (desk_awvalid),
+      .awready     (desk_awready),
+      .awaddr      (desk_awaddr),
+      .awprot      (desk_awprot),
+      .wvalid      (desk_wvalid),
+      .wready      (desk_wready),
+      .wdata       (desk_wdata),
+      .wstrb       (desk_wstrb),
+      .bvalid      (desk_bvalid),
+      .bready      (desk_bready),
+      .bresp       (desk_bresp),
+      .arvalid     (desk_arvalid),
+      .arready     (desk_arready),
+      .araddr      (desk_araddr),
+      .arprot      (desk_arprot),
+      .rvalid      (desk_rvalid),
+      .rready      (desk_rready),
+      .rdata       (desk_rdata),
+      .rresp       (desk_rresp),
+      .write_valid (write_valid[CONTROL_DESK]),
+      .write_addr  (write_addr[CONTROL_DESK]),
+      .write_data  (write_data[CONTROL_DESK]),
+      .write_strb  (write_strb[CONTROL_DESK]),
+      .write_error (write_error[CONTROL_DESK]),
+      .read_request(read_request[CONTROL_DESK]),
+      .read_addr   (read_addr[CONTROL_DESK]),
+      .read_issue  (read_issue[CONTROL_DESK]),
+      .read_done   (read_done[CONTROL_DESK]),
+      .read_data   (read_data_r2),
+      .read_error  (error_r2_q),
+      .error_addr  (error_addr[CONTROL_DESK])
+  );
+
+  // Safety port
+  pl_axil_slave u_safety (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .awvalid     (safety_awvalid),
+      .awready     (safety_awready),
+      .awaddr      (safety_awaddr),
+      .awprot      (safety_awprot),
+      .wvalid      (safety_wvalid),
+      .wready      (safety_wready),
+      .wdata       (safety_wdata),
+      .wstrb       (safety_wstrb),
+      .bvalid      (safety_bvalid),
+      .bready      (safety_bready),
+      .bresp       (safety_bresp),
+      .arvalid     (safety_arvalid),
+      .arready     (safety_arready),
+      .araddr      (safety_araddr),
+      .arprot      (safety_arprot),
+      .rvalid      (safety_rvalid),
+      .rready      (safety_rready),
+      .rdata       (safety_rdata),
+      .rresp       (safety_rresp),
+      .write_valid (write_valid[CONTROL_SAFETY]),
+      .write_addr  (write_addr[CONTROL_SAFETY]),
+      .write_data  (write_data[CONTROL_SAFETY]),
+      .write_strb  (write_strb[CONTROL_SAFETY]),
+      .write_error (write_error[CONTROL_SAFETY]),
+      .read_request(read_request[CONTROL_SAFETY]),
+      .read_addr   (read_addr[CONTROL_SAFETY]),
+      .read_issue  (read_issue[CONTROL_SAFETY]),
+      .read_done   (read_done[CONTROL_SAFETY]),
+      .read_data   (read_data_r2),
+      .read_error  (error_r2_q),
+      .error_addr  (error_addr[CONTROL_SAFETY])
+  );
+
+  // Check each write against the map and the port's rights
+  for (genvar p = 0; p < NUM_CONTROL_PORTS; p++) begin : g_write
+    pl_reg_select_e select;
+    logic [AXIL_DATA_W-1:0] data;
+    logic rights_error;
+    logic value_error;
+    logic table_locked;
+
+    assign write_decode[p] = pl_reg_decode(write_addr[p]);
+    assign select = write_decode[p].select;
+    assign data = write_data[p];
+
+    assign rights_error = !pl_reg_writable(
+        write_decode[p]
+    ) || (p == CONTROL_SAFETY && pl_reg_desk_only(
+        select
+    )) || (pl_reg_action(
+        select
+    ) && write_strb[p] != '1);
+
+    // Scopes past the last one, and the undefined session mode, are refused
+    assign value_error = ((select == SEL_TRIP || select == SEL_ARM)
+        && data[7:0] >= 8'(NUM_SCOPES))
+        || (select == SEL_RESET_KEY && data[KEY_SCOPE_LSB+:KEY_SCOPE_W] >= 8'(NUM_SCOPES))
+        || (select == SEL_SESSION_MODE && write_strb[p][0] && data[1:0] == 2'd3);
+
+    // Table registers stay put while a command is out
+    assign table_locked = table_busy[p]
+        && (select == SEL_TABLE_CMD || select == SEL_TABLE_INDEX || select == SEL_TABLE_DATA);
+
+    assign write_error[p] = rights_error || value_error || table_locked;
+    assign write_apply[p] = write_valid[p] && !write_error[p];
+
+    // Kill controller and watchdog requests
+    assign reg_kill_trip_valid[p] = write_apply[p] && select == SEL_TRIP;
+    assign reg_kill_trip_scope[p] = data[SCOPE_W-1:0];
+    assign reg_kill_key_valid[p] = write_apply[p] && select == SEL_RESET_KEY;
+    assign reg_kill_key[p] = data;
+    assign reg_wdog_heartbeat[p] = write_apply[p] && select == SEL_HEARTBEAT;
+  end
+
+  assign reg_kill_arm_valid = write_apply[CONTROL_DESK]
+      && write_decode[CONTROL_DESK].select == SEL_ARM;
+  assign reg_kill_arm_scope = write_data[CONTROL_DESK][SCOPE_W-1:0];
+
+  // Ring select is shared; the desk wins a same-cycle write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_select_q <= '0;
+    end else if (write_apply[CONTROL_DESK]
+        && write_decode[CONTROL_DESK].select == SEL_RING_SELECT) begin
+      ring_select_q <= RING_SELECT_W
+          '(pl_reg_merge(32'(ring_select_q), write_data[CONTROL_DESK], write_strb[CONTROL_DESK]));
+    end else if (write_apply[CONTROL_SAFETY]
+        && write_decode[CONTROL_SAFETY].select == SEL_RING_SELECT) begin
+      ring_select_q <= RING_SELECT_W'(
+          pl_reg_merge(32'(ring_select_q), write_data[CONTROL_SAFETY], write_strb[CONTROL_SAFETY]));
+    end
+  end
+
+  assign reg_kill_ring_select = ring_select_q;
+
+  // Configuration, desk writes only
+  pl_reg_config u_config (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_apply (write_apply[CONTROL_DESK]),
+      .write_decode(write_decode[CONTROL_DESK]),
+      .write_data  (write_data[CONTROL_DESK]),
+      .write_strb  (write_strb[CONTROL_DESK]),
+      .cfg         (cfg_q)
+  );
+
+  assign cfg = cfg_q;
+
+  // Indirect table commands
+  pl_reg_table u_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_apply       (write_apply),
+      .write_decode      (write_decode),
+      .write_data        (write_data),
+      .write_strb        (write_strb),
+      .table_busy        (table_busy),
+      .table_cmd_word    (table_cmd_word),
+      .table_index       (table_index),
+      .table_data        (table_data),
+      .reg_lane_req_valid(reg_lane_req_valid),
+      .reg_lane_req      (reg_lane_req),
+      .lane_reg_req_ready(lane_reg_req_ready),
+      .lane_reg_rsp_valid(lane_reg_rsp_valid),
+      .lane_reg_rsp      (lane_reg_rsp)
+  );
+
+  // Issue one read per cycle, desk first
+  assign read_issue[CONTROL_DESK] = read_request[CONTROL_DESK];
+  assign read_issue[CONTROL_SAFETY] = read_request[CONTROL_SAFETY] && !read_request[CONTROL_DESK];
+  assign issue_valid_r1 = |read_request;
+  assign issue_port_r1 = !read_request[CONTROL_DESK];
+  assign issue_decode_r1 = pl_reg_decode(read_addr[issue_port_r1]);
+  assign reg_stats_addr = read_addr[issue_port_r1];
+
+  pl_reg_read u_read (
+      .decode        (issue_decode_r1),
+      .port          (issue_port_r1),
+      .cfg           (cfg_q),
+      .init_done     (init_done),
+      .scope_state   (kill_reg_scope_state),
+      .nonce         (kill_reg_nonce),
+      .error_addr    (error_addr),
+      .table_cmd_word(table_cmd_word),
+      .table_index   (table_index),
+      .table_data    (table_data),
+      .open_buy      (lane_reg_open_buy),
+      .open_sell     (lane_reg_open_sell),
+      .ring_count    (kill_reg_ring_count),
+      .ring_select   (ring_select_q),
+      .ring_record   (kill_reg_ring_record),
+      .read_data     (local_data_r1),
+      .read_error    (local_error_r1),
+      .read_stats    (local_stats_r1)
+  );
+
+  // Second read stage picks up the statistics word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r2_q <= 1'b0;
+    end else begin
+      valid_r2_q <= issue_valid_r1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid_r1) begin
+      port_r2_q  <= issue_port_r1;
+      data_r2_q  <= local_data_r1;
+      error_r2_q <= local_error_r1;
+      stats_r2_q <= local_stats_r1;
+    end
+  end
+
+  assign read_data_r2 = stats_r2_q ? stats_reg_rdata : data_r2_q;
+  assign read_done[CONTROL_DESK] = valid_r2_q && port_r2_q == 1'(CONTROL_DESK);
+  assign read_done[CONTROL_SAFETY] = valid_r2_q && port_r2_q == 1'(CONTROL_SAFETY);
+
+endmodule

@@ -1,0 +1,136 @@
+// Port and session statistics
+
+module pl_stats
+  import pl_pkg::*;
+  import pl_control_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic [   NUM_PORTS-1:0]             frm_stats_accepted,
+    input  logic [   NUM_PORTS-1:0]             response_tvalid,
+    input  logic [   NUM_PORTS-1:0]             response_tready,
+    input  logic [   NUM_PORTS-1:0][BEAT_W-1:0] response_tdata,
+    input  logic [   NUM_PORTS-1:0]             response_tlast,
+    input  logic [NUM_SESSIONS-1:0]             egress_tvalid,
+    input  logic [NUM_SESSIONS-1:0]             egress_tready,
+    input  logic [NUM_SESSIONS-1:0]             egress_tlast,
+    input  logic [NUM_SESSIONS-1:0]             egr_stats_gate_cancel,
+    input  logic [NUM_SESSIONS-1:0]             echo_stats_match,
+    input  logic [NUM_SESSIONS-1:0]             echo_stats_fault,
+    input  logic [ AXIL_ADDR_W-1:0]             reg_stats_addr,
+    output logic [ AXIL_DATA_W-1:0]             stats_reg_rdata
+);
+
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned NUM_COUNTERS = (NUM_PORTS + NUM_SESSIONS) * STATS_WORDS;
+  localparam int unsigned SESSION_COUNTER_BASE = NUM_PORTS * STATS_WORDS;
+
+  // Counter words within a block
+  localparam int unsigned PORT_ACCEPTED = 0;
+  localparam int unsigned PORT_ACKS = 1;
+  localparam int unsigned PORT_REJECTS = 2;
+  localparam int unsigned PORT_KILLED = 3;
+  localparam int unsigned SESSION_SENT = 0;
+  localparam int unsigned SESSION_MATCHED = 1;
+  localparam int unsigned SESSION_FAULTS = 2;
+  localparam int unsigned SESSION_GATE_CANCELS = 3;
+
+  // Response beat 0 fields
+  localparam int unsigned RSP_KIND_LSB = 0;
+  localparam int unsigned RSP_REASON_LSB = 8;
+
+  logic [NUM_PORTS-1:0] response_first_q;
+  logic [NUM_PORTS-1:0] response_fire;
+  logic [NUM_COUNTERS-1:0] event_next;
+  logic [NUM_COUNTERS-1:0] event_q;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
+
+  logic read_port;
+  logic read_session;
+  logic [4:0] read_index;
+  logic [$clog2(NUM_COUNTERS)-1:0] read_counter;
+  logic read_hit;
+  logic [AXIL_DATA_W-1:0] rdata_q;
+
+  // Track the first beat of each response
+  assign response_fire = response_tvalid & response_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_first_q <= '1;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (response_fire[p]) begin
+          response_first_q[p] <= response_tlast[p];
+        end
+      end
+    end
+  end
+
+  // Classify this cycle's events
+  always_comb begin
+    event_next = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      logic head_beat;
+      logic [3:0] kind;
+      logic [REASON_W-1:0] reason;
+      head_beat = response_fire[p] && response_first_q[p];
+      kind = response_tdata[p][RSP_KIND_LSB+:4];
+      reason = response_tdata[p][RSP_REASON_LSB+:REASON_W];
+      event_next[p*STATS_WORDS+PORT_ACCEPTED] = frm_stats_accepted[p];
+      event_next[p*STATS_WORDS+PORT_ACKS] = head_beat && kind == RSP_ACK;
+      event_next[p*STATS_WORDS+PORT_REJECTS] = head_beat && kind == RSP_REJECT;
+      event_next[p*STATS_WORDS+PORT_KILLED] = head_beat && kind == RSP_REJECT
+          && reason == RSN_KILLED;
+    end
+    for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+      event_next[SESSION_COUNTER_BASE+s*STATS_WORDS+SESSION_SENT] =
+          egress_tvalid[s] && egress_tready[s] && egress_tlast[s];
+      event_next[SESSION_COUNTER_BASE+s*STATS_WORDS+SESSION_MATCHED] = echo_stats_match[s];
+      event_next[SESSION_COUNTER_BASE+s*STATS_WORDS+SESSION_FAULTS] = echo_stats_fault[s];
+      event_next[SESSION_COUNTER_BASE+s*STATS_WORDS+SESSION_GATE_CANCELS] =
+          egr_stats_gate_cancel[s];
+    end
+  end
+
+  // Register the events, then count them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q <= event_next;
+    end
+  end
+
+  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q[i] <= '0;
+      end else if (event_q[i]) begin
+        counter_q[i] <= counter_q[i] + 1'b1;
+      end
+    end
+  end
+
+  // Read one counter per cycle
+  assign read_port = reg_stats_addr[15:9] == REG_PORT_STATS_BASE[15:9];
+  assign read_session = reg_stats_addr[15:7] == REG_SESSION_STATS_BASE[15:7];
+  assign read_index = read_session ? 5'(reg_stats_addr[6:5]) : 5'(reg_stats_addr[8:5]);
+  assign read_hit = (read_port || read_session) && reg_stats_addr[4] == 1'b0;
+  assign read_counter = read_session ? $bits(
+      read_counter
+  )'(SESSION_COUNTER_BASE + 32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2])) : $bits(
+      read_counter
+  )'(32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+    end else begin
+      rdata_q <= read_hit ? counter_q[read_counter] : '0;
+    end
+  end
+
+  assign stats_reg_rdata = rdata_q;
+
+endmodule
