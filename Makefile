@@ -40,7 +40,7 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@for top in $(TOPS); do \
 	  echo "lint: verilator -Wall, top $$top"; \
-	  $(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module $$top || exit 1; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(LINT_VLT) -f $(RTL_F) --top-module $$top || exit 1; \
 	done
 	@echo "lint: verilator clean"
 

@@ -1,0 +1,124 @@
+#!/usr/bin/env bash
+# Run mutants against their tests
+#
+# Usage: run.sh [--units FILE] [--record] [ID...]
+# Each row is applied to its own copy of the tree in build/mutants/<id>/. A mutant is
+# killed when its test fails. A build error, a time-out or a line that no longer reads
+# as the row says is not a kill. The run fails unless every row is killed or waived.
+set -uo pipefail
+
+cd "$(git rev-parse --show-toplevel)"
+root=$PWD
+table=dv/mutants/mutants.tsv
+units_file=""
+record=0
+ids=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --units) units_file=$2; shift 2 ;;
+    --record) record=1; shift ;;
+    *) ids+=("$1"); shift ;;
+  esac
+done
+jobs=${JOBS:-$(nproc)}
+export MUTANT_BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-600}
+export MUTANT_RUN_TIMEOUT=${MUTANT_RUN_TIMEOUT:-300}
+out=$root/build/mutants
+mkdir -p "$out"
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# Select rows by id or by unit
+select_rows() {
+  if [ ${#ids[@]} -gt 0 ]; then
+    printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { want[$1] = 1; next } $1 in want' - "$table"
+  elif [ -n "$units_file" ]; then
+    grep -v -e '^#' -e '^[[:space:]]*$' "$units_file" |
+      awk -F'\t' 'NR == FNR { want[$1] = 1; next } $1 ~ /^M[0-9]+$/ && $2 in want' - "$table"
+  else
+    awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table"
+  fi
+}
+
+# Apply one row to a fresh copy, build, then run its test
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$OUT/$id log=$OUT/$id.log status rc
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$ROOT" --exclude=./build --exclude=./obj_dir --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  (
+    cd "$copy" || exit 3
+    if ! python3 scripts/mutants/mutate.py apply "$file" "$line" "$old" "$new"; then
+      exit 3
+    fi
+    echo "mutant $id: $file:$line: $new"
+    timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory "build-$test" || exit 4
+    timeout "$MUTANT_RUN_TIMEOUT" make --no-print-directory "$test"
+    rc=$?
+    [ $rc -eq 124 ] && exit 5
+    [ $rc -ne 0 ] && exit 1
+    exit 0
+  ) >"$log" 2>&1
+  rc=$?
+  case $rc in
+    0) status=survived ;;
+    1) status=killed ;;
+    3) status=stale ;;
+    4) status=build-error ;;
+    5) status=timeout ;;
+    *) status=error ;;
+  esac
+  printf '%s\t%s\n' "$id" "$status" >"$OUT/$id.status"
+  printf '  %-5s %-32s %-5s %-12s %s\n' "$id" "$file" "$line" "$status" "$test"
+}
+export -f run_row
+export OUT=$out ROOT=$root
+
+select_rows >"$out/selected.tsv"
+total=$(wc -l <"$out/selected.tsv")
+echo "mutants: running $total rows, $jobs at a time, logs in build/mutants"
+if [ "$total" -eq 0 ]; then
+  echo "mutants: no rows selected"
+  exit 1
+fi
+rm -f "$out"/*.status
+cut -f1,3-7 "$out/selected.tsv" |
+  tr '\t\n' '\0\0' |
+  xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _
+
+# Tally, honouring waivers in the status column
+killed=0
+waived=0
+bad=0
+while IFS=$'\t' read -r id unit file line old new test status; do
+  result=$(cut -f2 "$out/$id.status" 2>/dev/null || echo error)
+  if [ "$result" = killed ]; then
+    killed=$((killed + 1))
+  elif [[ "$status" == waived:* ]]; then
+    waived=$((waived + 1))
+    echo "  $id: $result, waived (${status#waived: })"
+  else
+    bad=$((bad + 1))
+    echo "  $id: $result, see build/mutants/$id.log"
+  fi
+done <"$out/selected.tsv"
+
+# Write results back into the table's status column when asked
+if [ $record -eq 1 ]; then
+  cat "$out"/*.status >"$out/results.tsv"
+  awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $2; next }
+      ($1 in result) && $8 !~ /^waived:/ { $8 = result[$1] } { print }' \
+    "$out/results.tsv" "$table" >"$out/table.tsv"
+  cp "$out/table.tsv" "$table"
+  echo "mutants: results written to $table"
+fi
+
+# Allow at most two waivers in the whole table
+waivers=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $8 ~ /^waived:/' "$table" | wc -l)
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers rows are waived, at most 2 are allowed"
+  bad=$((bad + 1))
+fi
+
+echo "mutants: $killed killed, $waived waived, $bad not killed"
+[ $bad -eq 0 ]
