@@ -1,0 +1,818 @@
+// Top-level harness environment and stream models
+
+#include "pl_tb_env.h"
+
+#include <verilated.h>
+
+#include "Vpl_top_tb.h"
+#include "pl_tb_model.h"
+
+namespace pl {
+
+namespace {
+
+double uniform(Rng& rng) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+
+uint64_t pick(Rng& rng, uint64_t low, uint64_t high) {
+  return std::uniform_int_distribution<uint64_t>(low, high)(rng);
+}
+
+uint64_t wide_get(const uint32_t* words, int index) {
+  return uint64_t(words[2 * index]) | (uint64_t(words[2 * index + 1]) << 32);
+}
+
+void wide_set(uint32_t* words, int index, uint64_t value) {
+  words[2 * index] = uint32_t(value);
+  words[2 * index + 1] = uint32_t(value >> 32);
+}
+
+}  // namespace
+
+// Stream source
+
+void StreamSource::drive(Rng& rng, uint64_t cycle) {
+  if (!presenting && !queue.empty() && queue.front().not_before <= cycle) {
+    if (gap_prob <= 0.0 || uniform(rng) >= gap_prob) presenting = true;
+  }
+  tvalid = presenting;
+  if (presenting) {
+    const Item& item = queue.front();
+    tdata = item.beats[beat];
+    tlast = beat + 1 == item.beats.size();
+  } else {
+    tdata = 0;
+    tlast = false;
+  }
+}
+
+bool StreamSource::sample(bool tready, uint64_t cycle, Item* done, bool* first) {
+  *first = false;
+  if (!(tvalid && tready)) return false;
+  if (beat == 0) {
+    first_cycle = cycle;
+    *first = true;
+  }
+  beat++;
+  if (beat < queue.front().beats.size()) return false;
+  *done = queue.front();
+  queue.pop_front();
+  beat = 0;
+  presenting = false;
+  return true;
+}
+
+void StreamSource::clear() {
+  queue.clear();
+  beat = 0;
+  presenting = false;
+  tvalid = false;
+}
+
+// Stream sink
+
+void StreamSink::drive(Rng& rng, uint64_t cycle) {
+  if (hold || cycle < stall_until) {
+    tready = false;
+    return;
+  }
+  tready = ready_prob >= 1.0 || uniform(rng) < ready_prob;
+}
+
+bool StreamSink::sample(bool tvalid, uint64_t tdata, bool tlast, uint64_t cycle, const char* what) {
+  if (tvalid && !started) {
+    started = true;
+    start_cycle = cycle;
+  }
+  if (held_valid && !tvalid) report.fail(cycle, "%s: tvalid dropped before the beat was accepted", what);
+  if (held_valid && tvalid && tdata != held_data) report.fail(cycle, "%s: tdata changed while tvalid waited", what);
+  held_valid = tvalid && !tready;
+  held_data = tdata;
+  if (!(tvalid && tready)) return false;
+  beats.push_back(tdata);
+  return tlast;
+}
+
+void StreamSink::clear() {
+  started = false;
+  beats.clear();
+  held_valid = false;
+}
+
+// AXI4-Lite master
+
+void AxilMaster::drive(Rng& rng, uint64_t cycle) {
+  if (!current && !queue.empty()) {
+    current = queue.front();
+    queue.pop_front();
+    current->issue_cycle = cycle;
+    aw_done = w_done = ar_done = false;
+  }
+  awvalid = wvalid = arvalid = false;
+  if (current && current->write) {
+    awvalid = !aw_done;
+    wvalid = !w_done;
+    awaddr = current->addr;
+    wdata = current->data;
+  } else if (current) {
+    arvalid = !ar_done;
+    araddr = current->addr;
+  }
+  bool ready = ready_prob >= 1.0 || uniform(rng) < ready_prob;
+  bready = ready;
+  rready = ready;
+}
+
+void AxilMaster::sample(Env& env, int port, bool awready, bool wready, bool bvalid, int bresp, bool arready,
+                        bool rvalid, uint32_t rdata_in, int rresp, uint64_t cycle) {
+  if (!current) {
+    if (bvalid || rvalid) report.fail(cycle, "%s: response without a request", name.c_str());
+    return;
+  }
+  if (current->write) {
+    if (awvalid && awready) aw_done = true;
+    if (wvalid && wready) w_done = true;
+    if (aw_done && w_done && current->accept_cycle == 0 && (awvalid || wvalid)) current->accept_cycle = cycle;
+    if (rvalid) report.fail(cycle, "%s: read data during a write", name.c_str());
+    if (bvalid && bready) {
+      if (!(aw_done && w_done)) report.fail(cycle, "%s: write response before address and data", name.c_str());
+      current->resp = bresp;
+      current->done = true;
+      current->done_cycle = cycle;
+      env.model->on_reg_write(port, current->addr, current->data, bresp, current->accept_cycle);
+      current.reset();
+    }
+  } else {
+    if (arvalid && arready) ar_done = true;
+    if (bvalid) report.fail(cycle, "%s: write response during a read", name.c_str());
+    if (rvalid && rready) {
+      if (!ar_done) report.fail(cycle, "%s: read data before the address", name.c_str());
+      current->rdata = rdata_in;
+      current->resp = rresp;
+      current->done = true;
+      current->done_cycle = cycle;
+      env.model->on_reg_read(port, current->addr, rdata_in, rresp, cycle);
+      current.reset();
+    }
+  }
+}
+
+void AxilMaster::clear() {
+  queue.clear();
+  current.reset();
+  awvalid = wvalid = arvalid = false;
+}
+
+void Strategy::clear() {
+  ingress.clear();
+  response.clear();
+  next_seq = 0;
+  live_tokens.clear();
+}
+
+void Session::clear() {
+  egress.clear();
+  echo.clear();
+  faults.clear();
+  last_echo_due = 0;
+}
+
+void Exchange::clear() {
+  book.clear();
+  scheduled.clear();
+  dropcopy.clear();
+  refprice.clear();
+  px_seq = 0;
+}
+
+// Environment
+
+Env::Env(const Options& options) : opt(options), rng(options.seed) {
+  context = new VerilatedContext;
+  context->randSeed(int(options.seed & 0x7FFFFFFF));
+  dut = new Vpl_top_tb(context);
+  model.reset(new Model(options));
+  model->tod_offset = options.tod_offset;
+  strategies.resize(kPorts);
+  for (int p = 0; p < kPorts; p++) strategies[p].port = p;
+  sessions.resize(kSessions);
+  for (int s = 0; s < kSessions; s++) sessions[s].index = s;
+  masters[DESK].name = "desk";
+  masters[SAFETY].name = "safety";
+  cycle_limit = options.watchdog ? options.watchdog : options.cycles * 20 + 200000;
+  dut->clk = 0;
+  dut->rst_n = 0;
+  dut->eval();
+}
+
+Env::~Env() {
+  dut->final();
+  delete dut;
+  delete context;
+}
+
+void Env::drive_inputs() {
+  dut->tod = cycle + opt.tod_offset;
+
+  uint16_t valid = 0, last = 0, ready = 0;
+  for (int p = 0; p < kPorts; p++) {
+    Strategy& st = strategies[p];
+    st.ingress.drive(rng, cycle);
+    st.response.drive(rng, cycle);
+    if (st.ingress.tvalid) valid |= 1u << p;
+    if (st.ingress.tlast) last |= 1u << p;
+    if (st.response.tready) ready |= 1u << p;
+    wide_set(dut->ingress_tdata.data(), p, st.ingress.tdata);
+  }
+  dut->ingress_tvalid = valid;
+  dut->ingress_tlast = last;
+  dut->response_tready = ready;
+
+  uint8_t evalid = 0, elast = 0, eready = 0;
+  for (int s = 0; s < kSessions; s++) {
+    Session& se = sessions[s];
+    se.egress.drive(rng, cycle);
+    se.echo.drive(rng, cycle);
+    if (se.egress.tready) eready |= 1u << s;
+    if (se.echo.tvalid) evalid |= 1u << s;
+    if (se.echo.tlast) elast |= 1u << s;
+    wide_set(dut->echo_tdata.data(), s, se.echo.tdata);
+  }
+  dut->egress_tready = eready;
+  dut->echo_tvalid = evalid;
+  dut->echo_tlast = elast;
+
+  exchange.dropcopy.drive(rng, cycle);
+  dut->dropcopy_tvalid = exchange.dropcopy.tvalid;
+  dut->dropcopy_tdata = exchange.dropcopy.tdata;
+  dut->dropcopy_tlast = exchange.dropcopy.tlast;
+  exchange.refprice.drive(rng, cycle);
+  dut->refprice_tvalid = exchange.refprice.tvalid;
+  dut->refprice_tdata = exchange.refprice.tdata;
+  dut->refprice_tlast = exchange.refprice.tlast;
+
+  for (int m = 0; m < 2; m++) masters[m].drive(rng, cycle);
+  dut->desk_awvalid = masters[DESK].awvalid;
+  dut->desk_awaddr = masters[DESK].awaddr;
+  dut->desk_awprot = 0;
+  dut->desk_wvalid = masters[DESK].wvalid;
+  dut->desk_wdata = masters[DESK].wdata;
+  dut->desk_wstrb = masters[DESK].wstrb;
+  dut->desk_bready = masters[DESK].bready;
+  dut->desk_arvalid = masters[DESK].arvalid;
+  dut->desk_araddr = masters[DESK].araddr;
+  dut->desk_arprot = 0;
+  dut->desk_rready = masters[DESK].rready;
+  dut->safety_awvalid = masters[SAFETY].awvalid;
+  dut->safety_awaddr = masters[SAFETY].awaddr;
+  dut->safety_awprot = 0;
+  dut->safety_wvalid = masters[SAFETY].wvalid;
+  dut->safety_wdata = masters[SAFETY].wdata;
+  dut->safety_wstrb = masters[SAFETY].wstrb;
+  dut->safety_bready = masters[SAFETY].bready;
+  dut->safety_arvalid = masters[SAFETY].arvalid;
+  dut->safety_araddr = masters[SAFETY].araddr;
+  dut->safety_arprot = 0;
+  dut->safety_rready = masters[SAFETY].rready;
+}
+
+void Env::sample_outputs() {
+  bool resetting = !dut->rst_n;
+
+  // Check that nothing is taken while reset is asserted
+  if (resetting) {
+    if (dut->ingress_tvalid & dut->ingress_tready)
+      report.fail(cycle, "ingress beat accepted during reset (tready 0x%04x)", dut->ingress_tready);
+    if (dut->echo_tvalid & dut->echo_tready) report.fail(cycle, "echo beat accepted during reset");
+    if (dut->dropcopy_tvalid && dut->dropcopy_tready) report.fail(cycle, "drop-copy beat accepted during reset");
+    if (dut->refprice_tvalid && dut->refprice_tready) report.fail(cycle, "price beat accepted during reset");
+    if ((dut->desk_awvalid && dut->desk_awready) || (dut->desk_wvalid && dut->desk_wready) ||
+        (dut->desk_arvalid && dut->desk_arready))
+      report.fail(cycle, "desk access accepted during reset");
+    if ((dut->safety_awvalid && dut->safety_awready) || (dut->safety_wvalid && dut->safety_wready) ||
+        (dut->safety_arvalid && dut->safety_arready))
+      report.fail(cycle, "safety access accepted during reset");
+    if (dut->egress_tvalid) report.fail(cycle, "egress tvalid during reset");
+    if (dut->response_tvalid) report.fail(cycle, "response tvalid during reset");
+    return;
+  }
+
+  // Check the initialization bound
+  if (!first_ready_seen && (dut->ingress_tready || dut->dropcopy_tready || dut->refprice_tready)) {
+    first_ready_seen = true;
+    report.debug("[%8llu] first stream tready, %llu cycles after reset release", (unsigned long long)cycle,
+                 (unsigned long long)(cycle - reset_release_cycle));
+  }
+  if (!first_ready_seen && cycle > reset_release_cycle + kSlots + 16 + 2)
+    report.fail(cycle, "no stream tready %d cycles after reset release", kSlots + 18), first_ready_seen = true;
+
+  // Strategy ports
+  for (int p = 0; p < kPorts; p++) {
+    Strategy& st = strategies[p];
+    StreamSource::Item done;
+    bool first = false;
+    bool ready = (dut->ingress_tready >> p) & 1;
+    bool finished = st.ingress.sample(ready, cycle, &done, &first);
+    if (first && st.ingress.queue.size() + (finished ? 1 : 0) > 0) {
+      int id = finished ? done.id : st.ingress.queue.front().id;
+      if (id >= 0) model->on_ingress_first(id, cycle);
+    }
+    if (finished && done.id >= 0) model->on_ingress_last(done.id, cycle);
+
+    bool valid = (dut->response_tvalid >> p) & 1;
+    uint64_t data = wide_get(dut->response_tdata.data(), p);
+    bool last = (dut->response_tlast >> p) & 1;
+    char what[32];
+    std::snprintf(what, sizeof what, "response %d", p);
+    if (st.response.sample(valid, data, last, cycle, what)) {
+      model->on_response(p, st.response.beats, st.response.start_cycle, cycle);
+      st.response.clear();
+    } else if (valid && st.response.tready && st.response.beats.size() > 8) {
+      report.fail(cycle, "response %d: message without tlast", p);
+      st.response.clear();
+    }
+  }
+
+  // Sessions
+  for (int s = 0; s < kSessions; s++) {
+    Session& se = sessions[s];
+    bool valid = (dut->egress_tvalid >> s) & 1;
+    uint64_t data = wide_get(dut->egress_tdata.data(), s);
+    bool last = (dut->egress_tlast >> s) & 1;
+    bool was_started = se.egress.started;
+    char what[32];
+    std::snprintf(what, sizeof what, "egress %d", s);
+    bool complete = se.egress.sample(valid, data, last, cycle, what);
+    if (!was_started && se.egress.started) model->on_egress_start(s, data, cycle);
+    if (complete) {
+      std::vector<uint64_t> beats = se.egress.beats;
+      uint64_t start = se.egress.start_cycle;
+      se.egress.clear();
+      model->on_egress(s, beats, start, cycle);
+      exchange_on_egress(s, beats);
+
+      // Schedule the echo with its fault
+      EchoFault fault = ECHO_NORMAL;
+      if (!se.faults.empty()) {
+        fault = se.faults.front();
+        se.faults.pop_front();
+      }
+      uint64_t due = cycle + pick(rng, se.echo_delay_min, se.echo_delay_max);
+      if (fault == ECHO_DELAYED) due += 2000;
+      if (due < se.last_echo_due) due = se.last_echo_due;
+      se.last_echo_due = due;
+      StreamSource::Item item;
+      item.beats = beats;
+      item.not_before = due;
+      if (fault == ECHO_CORRUPT) item.beats[item.beats.size() - 1] ^= 1ULL << pick(rng, 0, 47);
+      if (fault == ECHO_EXTRA) {
+        StreamSource::Item extra = item;
+        extra.beats[0] ^= 0x100;
+        se.echo.queue.push_back(item);
+        se.echo.queue.push_back(extra);
+      } else if (fault == ECHO_DUPLICATE) {
+        se.echo.queue.push_back(item);
+        se.echo.queue.push_back(item);
+      } else if (fault != ECHO_LOST) {
+        se.echo.queue.push_back(item);
+      }
+    } else if (valid && se.egress.tready && se.egress.beats.size() > 4) {
+      report.fail(cycle, "egress %d: message longer than 4 beats", s);
+      se.egress.clear();
+    }
+
+    StreamSource::Item echo_done;
+    bool first = false;
+    if (se.echo.sample((dut->echo_tready >> s) & 1, cycle, &echo_done, &first))
+      model->on_echo(s, echo_done.beats, cycle);
+
+    bool level = (dut->session_inhibit >> s) & 1;
+    if (level != inhibit[s]) {
+      inhibit[s] = level;
+      model->on_inhibit(s, level, cycle);
+    }
+  }
+
+  // Drop copy and prices
+  StreamSource::Item item;
+  bool first = false;
+  if (exchange.dropcopy.sample(dut->dropcopy_tready, cycle, &item, &first)) model->on_dropcopy(item.beats, cycle);
+  if (exchange.refprice.sample(dut->refprice_tready, cycle, &item, &first)) model->on_price(item.beats, cycle);
+
+  // Control ports
+  masters[DESK].sample(*this, DESK, dut->desk_awready, dut->desk_wready, dut->desk_bvalid, dut->desk_bresp,
+                       dut->desk_arready, dut->desk_rvalid, dut->desk_rdata, dut->desk_rresp, cycle);
+  masters[SAFETY].sample(*this, SAFETY, dut->safety_awready, dut->safety_wready, dut->safety_bvalid,
+                         dut->safety_bresp, dut->safety_arready, dut->safety_rvalid, dut->safety_rdata,
+                         dut->safety_rresp, cycle);
+}
+
+void Env::tick() {
+  dut->clk = 0;
+  dut->eval();
+  traffic_step();
+  exchange_step();
+  drive_inputs();
+  dut->eval();
+  sample_outputs();
+  dut->clk = 1;
+  dut->eval();
+  cycle++;
+  context->timeInc(1);
+  model->tick(cycle);
+  if ((cycle & 255) == 0) model->advance(cycle);
+  if (cycle >= cycle_limit && !hung) {
+    hung = true;
+    report.fail(cycle, "cycle watchdog expired after %llu cycles", (unsigned long long)cycle);
+  }
+}
+
+void Env::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !hung; i++) tick();
+}
+
+bool Env::run_until(const std::function<bool()>& done, uint64_t timeout, const char* what) {
+  uint64_t end = cycle + timeout;
+  while (!done()) {
+    if (hung) return false;
+    if (cycle >= end) {
+      report.fail(cycle, "timed out after %llu cycles waiting for %s", (unsigned long long)timeout, what);
+      return false;
+    }
+    tick();
+  }
+  return true;
+}
+
+void Env::reset(int cycles) {
+  dut_reset_begin();
+  dut_reset_end(cycles);
+}
+
+void Env::dut_reset_begin() {
+  dut->rst_n = 0;
+  in_reset = true;
+  first_ready_seen = false;
+  for (auto& st : strategies) st.clear();
+  for (auto& se : sessions) se.clear();
+  exchange.clear();
+  for (auto& m : masters) m.clear();
+  for (int s = 0; s < kSessions; s++) inhibit[s] = false;
+  model->reset(cycle);
+}
+
+void Env::dut_reset_end(int cycles) {
+  run(cycles);
+  dut->rst_n = 1;
+  in_reset = false;
+  reset_release_cycle = cycle;
+  model->release(cycle);
+}
+
+void Env::finish() {
+  run(4);
+  model->settle(cycle);
+  model->final_check(cycle);
+}
+
+// Register access
+
+std::shared_ptr<AxilMaster::Op> Env::post_write(int port, uint32_t addr, uint32_t data) {
+  auto op = std::make_shared<AxilMaster::Op>();
+  op->write = true;
+  op->addr = addr;
+  op->data = data;
+  masters[port].queue.push_back(op);
+  return op;
+}
+
+std::shared_ptr<AxilMaster::Op> Env::post_read(int port, uint32_t addr) {
+  auto op = std::make_shared<AxilMaster::Op>();
+  op->addr = addr;
+  masters[port].queue.push_back(op);
+  return op;
+}
+
+int Env::write(int port, uint32_t addr, uint32_t data) {
+  auto op = post_write(port, addr, data);
+  char what[64];
+  std::snprintf(what, sizeof what, "%s write to 0x%04x", masters[port].name.c_str(), addr);
+  if (!run_until([&] { return op->done; }, 2000, what)) return -1;
+  return op->resp;
+}
+
+uint32_t Env::read(int port, uint32_t addr, int* resp) {
+  auto op = post_read(port, addr);
+  char what[64];
+  std::snprintf(what, sizeof what, "%s read of 0x%04x", masters[port].name.c_str(), addr);
+  if (!run_until([&] { return op->done; }, 2000, what)) {
+    if (resp) *resp = -1;
+    return 0;
+  }
+  if (resp) *resp = op->resp;
+  return op->rdata;
+}
+
+bool Env::table_write(int port, int table, uint32_t index, const uint32_t data[8]) {
+  for (int i = 0; i < 8; i++) write(port, reg::TABLE_DATA + 4 * i, data[i]);
+  write(port, reg::TABLE_INDEX, index);
+  write(port, reg::TABLE_CMD, uint32_t(table) | (1u << 4) | (1u << 8));
+  uint32_t cmd = 0;
+  uint64_t start = cycle;
+  do {
+    cmd = read(port, reg::TABLE_CMD);
+    if (hung || cycle - start > 4000) {
+      report.fail(cycle, "table %d write of entry %u never finished", table, index);
+      return false;
+    }
+  } while (cmd & (1u << 8));
+  bool error = cmd & (1u << 9);
+  model->on_table_write(port, table, index, data, error, cycle);
+  return !error;
+}
+
+bool Env::table_read(int port, int table, uint32_t index, uint32_t data[8]) {
+  write(port, reg::TABLE_INDEX, index);
+  write(port, reg::TABLE_CMD, uint32_t(table) | (1u << 8));
+  uint32_t cmd = 0;
+  uint64_t start = cycle;
+  do {
+    cmd = read(port, reg::TABLE_CMD);
+    if (hung || cycle - start > 4000) {
+      report.fail(cycle, "table %d read of entry %u never finished", table, index);
+      return false;
+    }
+  } while (cmd & (1u << 8));
+  for (int i = 0; i < 8; i++) data[i] = read(port, reg::TABLE_DATA + 4 * i);
+  return !(cmd & (1u << 9));
+}
+
+// Traffic
+
+int Env::send(int port, Msg m) {
+  Strategy& st = strategies[port];
+  if (m.type != MSG_HEARTBEAT) m.seq = st.next_seq++;
+  return send_raw(port, pack_msg(m), m);
+}
+
+int Env::send_raw(int port, const std::vector<uint64_t>& beats, const Msg& intent) {
+  int id = model->register_msg(port, intent, beats);
+  StreamSource::Item item;
+  item.beats = beats;
+  item.id = id;
+  strategies[port].ingress.queue.push_back(item);
+  return id;
+}
+
+void Env::send_price(int symbol, uint32_t price, bool gap) {
+  if (gap) exchange.px_seq += 3;
+  PxRecord r;
+  r.type = 1;
+  r.symbol = symbol;
+  r.seq = exchange.px_seq++;
+  r.price = price;
+  StreamSource::Item item;
+  item.beats = pack_px(r);
+  exchange.refprice.queue.push_back(item);
+}
+
+void Env::send_px_heartbeat() {
+  PxRecord r;
+  r.type = 2;
+  StreamSource::Item item;
+  item.beats = pack_px(r);
+  exchange.refprice.queue.push_back(item);
+}
+
+void Env::send_dropcopy(const DcRecord& record, uint64_t delay) {
+  exchange.scheduled.emplace(cycle + delay, record);
+}
+
+bool Env::quiet() const {
+  for (const auto& st : strategies)
+    if (st.ingress.depth()) return false;
+  for (const auto& se : sessions)
+    if (se.echo.depth() || se.egress.started) return false;
+  if (!exchange.scheduled.empty() || exchange.dropcopy.depth() || exchange.refprice.depth()) return false;
+  for (const auto& s : model->sent)
+    if (s.accepted && s.expects_response && !s.responded) return false;
+  return true;
+}
+
+bool Env::wait_quiet(uint64_t timeout) {
+  uint64_t end = cycle + timeout;
+  int calm = 0;
+  while (calm < 64) {
+    if (hung) return false;
+    if (cycle >= end) {
+      report.fail(cycle, "traffic did not drain within %llu cycles", (unsigned long long)timeout);
+      for (const auto& s : model->sent)
+        if (s.accepted && s.expects_response && !s.responded)
+          report.info("  no response yet: port %d %s seq %u (accepted at %llu)", s.port, type_name(s.intent.type),
+                      s.intent.seq, (unsigned long long)s.last_cycle);
+      return false;
+    }
+    tick();
+    calm = quiet() ? calm + 1 : 0;
+  }
+  return true;
+}
+
+// Random strategy traffic
+
+void Env::traffic_step() {
+  for (auto& st : strategies) {
+    Traffic& t = st.traffic;
+    if (!t.enabled || int(st.ingress.depth()) >= t.max_queue || uniform(rng) >= t.rate) continue;
+    double roll = uniform(rng);
+    Msg m;
+    m.session = t.sessions[pick(rng, 0, t.sessions.size() - 1)];
+    if (roll < t.malformed_frac) {
+      // Malformed message of a random kind
+      std::vector<uint64_t> beats;
+      int kind = pick(rng, 0, 3);
+      Msg bad;
+      bad.type = MSG_NEW;
+      bad.session = m.session;
+      bad.seq = st.next_seq;
+      bad.qty = 1;
+      beats = pack_msg(bad);
+      if (kind == 0) beats[0] = (beats[0] & ~0xFULL) | 0x9;
+      if (kind == 1) beats.pop_back();
+      if (kind == 2) beats[0] |= 1ULL << 60;
+      if (kind == 3) beats[2] &= 0xFFFFFFFFULL;
+      if (kind >= 2) st.next_seq++;
+      send_raw(st.port, beats, bad);
+      continue;
+    }
+    roll -= t.malformed_frac;
+    if (roll < t.heartbeat_frac) {
+      m.type = MSG_HEARTBEAT;
+      send(st.port, m);
+      continue;
+    }
+    roll -= t.heartbeat_frac;
+    std::vector<uint64_t> tokens = model->live_tokens(st.port);
+    if (roll < t.cancel_frac + t.replace_frac && !tokens.empty()) {
+      uint64_t token = tokens[pick(rng, 0, tokens.size() - 1)];
+      const Order* o = model->order_by_token(token);
+      if (!o) continue;
+      m.token = token;
+      m.session = o->session;
+      if (roll < t.cancel_frac) {
+        m.type = MSG_CANCEL;
+      } else {
+        m.type = MSG_REPLACE;
+        m.side = o->side;
+        m.account = o->account;
+        m.slot = o->slot;
+        m.symbol = o->symbol;
+        m.price = o->price + int(pick(rng, 0, 4)) - 2;
+        m.qty = o->qty + int(pick(rng, 0, 20)) - 8;
+        if (int(m.qty) <= 0) m.qty = 1;
+      }
+      m.client_id = (uint32_t(st.port) << 24) | st.client_counter++;
+      send(st.port, m);
+      continue;
+    }
+    if (t.slots.empty()) continue;
+    int slot = t.slots[pick(rng, 0, t.slots.size() - 1)];
+    m.type = MSG_NEW;
+    m.slot = slot;
+    m.side = pick(rng, 0, 1);
+    m.client_id = (uint32_t(st.port) << 24) | st.client_counter++;
+    model->fill_from_slot(&m, rng);
+    send(st.port, m);
+  }
+}
+
+// Exchange model
+
+void Env::exchange_on_egress(int session, const std::vector<uint64_t>& beats) {
+  if (!exchange.policy.enabled || beats.empty()) return;
+  ExchangePolicy& p = exchange.policy;
+  Msg m = unpack_msg(beats);
+  uint64_t token = m.token & kTokenMask;
+  uint64_t when = cycle + pick(rng, p.delay_min, p.delay_max);
+  auto at = [&](uint64_t t, const DcRecord& r) {
+    // Keep records of one order in the order they were decided
+    exchange.scheduled.emplace(t, r);
+  };
+  DcRecord r;
+  r.session = session;
+  r.token = token;
+  if (m.type == MSG_NEW) {
+    ExchangeOrder o;
+    o.token = token;
+    o.session = session;
+    o.side = m.side;
+    o.symbol = m.symbol;
+    o.price = m.price;
+    o.qty = m.qty;
+    r.side = m.side;
+    r.symbol = m.symbol;
+    r.price = m.price;
+    r.qty = m.qty;
+    if (uniform(rng) < p.exch_reject_prob) {
+      r.type = DC_EXCH_REJECT;
+      o.done = true;
+      at(when, r);
+      exchange.book[token] = o;
+      return;
+    }
+    if (uniform(rng) >= p.lost_ack_prob) {
+      r.type = DC_ACK;
+      at(when, r);
+    }
+    if (uniform(rng) < p.fill_prob) {
+      uint32_t q = o.qty;
+      if (uniform(rng) < p.partial_prob && q > 1) q = pick(rng, 1, q - 1);
+      bool over = uniform(rng) < p.overfill_prob;
+      if (over) q = o.qty + 1;
+      o.filled = q;
+      r.type = DC_FILL;
+      r.qty = q;
+      r.cum = q;
+      when += pick(rng, 4, 40);
+      at(when, r);
+      if (o.filled >= o.qty) o.done = true;
+    }
+    if (!o.done && uniform(rng) < p.unsolicited_prob) {
+      r.type = DC_CANCELLED;
+      r.solicited = 0;
+      r.qty = o.qty;
+      r.cum = o.filled;
+      when += pick(rng, 4, 40);
+      at(when, r);
+      o.done = true;
+    }
+    if (uniform(rng) < p.unknown_token_prob) {
+      DcRecord u = r;
+      u.type = DC_FILL;
+      u.token = token ^ (1ULL << 14);
+      u.qty = 1;
+      u.cum = 1;
+      at(when + 5, u);
+    }
+    exchange.book[token] = o;
+    return;
+  }
+  auto it = exchange.book.find(token);
+  if (m.type == MSG_CANCEL || m.type == MSG_GATE_CANCEL) {
+    if (it == exchange.book.end() || it->second.done) {
+      r.type = DC_CANCEL_REJECT;
+      if (it != exchange.book.end()) {
+        r.side = it->second.side;
+        r.symbol = it->second.symbol;
+        r.price = it->second.price;
+        r.qty = it->second.qty;
+        r.cum = it->second.filled;
+      }
+    } else {
+      ExchangeOrder& o = it->second;
+      r.type = DC_CANCELLED;
+      r.solicited = 1;
+      r.side = o.side;
+      r.symbol = o.symbol;
+      r.price = o.price;
+      r.qty = o.qty;
+      r.cum = o.filled;
+      o.done = true;
+    }
+    at(when, r);
+    return;
+  }
+  if (m.type == MSG_REPLACE) {
+    if (it == exchange.book.end() || it->second.done || m.qty <= it->second.filled) {
+      r.type = DC_REPLACE_REJECT;
+      if (it != exchange.book.end()) {
+        r.side = it->second.side;
+        r.symbol = it->second.symbol;
+        r.cum = it->second.filled;
+      }
+      r.price = m.price;
+      r.qty = m.qty;
+    } else {
+      ExchangeOrder& o = it->second;
+      o.price = m.price;
+      o.qty = m.qty;
+      r.type = DC_REPLACED;
+      r.side = o.side;
+      r.symbol = o.symbol;
+      r.price = o.price;
+      r.qty = o.qty;
+      r.cum = o.filled;
+    }
+    at(when, r);
+  }
+}
+
+void Env::exchange_step() {
+  while (!exchange.scheduled.empty() && exchange.scheduled.begin()->first <= cycle) {
+    StreamSource::Item item;
+    item.beats = pack_dc(exchange.scheduled.begin()->second);
+    exchange.dropcopy.queue.push_back(item);
+    exchange.scheduled.erase(exchange.scheduled.begin());
+  }
+}
+
+}  // namespace pl

@@ -1,0 +1,223 @@
+// Top-level harness environment
+
+#pragma once
+
+#include <memory>
+
+#include "pl_tb.h"
+
+class Vpl_top_tb;
+class VerilatedContext;
+
+namespace pl {
+
+class Model;
+class Env;
+
+// AXI4-Stream source of whole messages
+struct StreamSource {
+  struct Item {
+    std::vector<uint64_t> beats;
+    int id = -1;
+    uint64_t not_before = 0;
+  };
+  std::deque<Item> queue;
+  size_t beat = 0;
+  bool presenting = false;
+  double gap_prob = 0.0;
+  uint64_t first_cycle = 0;
+  bool tvalid = false;
+  uint64_t tdata = 0;
+  bool tlast = false;
+
+  void drive(Rng& rng, uint64_t cycle);
+  // Returns the finished item's id through done when the last beat is accepted
+  bool sample(bool tready, uint64_t cycle, Item* done, bool* first);
+  void clear();
+  size_t depth() const { return queue.size(); }
+};
+
+// AXI4-Stream sink of whole messages
+struct StreamSink {
+  double ready_prob = 1.0;
+  uint64_t stall_until = 0;
+  bool hold = false;
+  bool tready = false;
+  bool started = false;
+  uint64_t start_cycle = 0;
+  std::vector<uint64_t> beats;
+  // Holds the first beat seen with tvalid so a changed beat can be flagged
+  uint64_t held_data = 0;
+  bool held_valid = false;
+
+  void drive(Rng& rng, uint64_t cycle);
+  // Returns true when tlast is accepted
+  bool sample(bool tvalid, uint64_t tdata, bool tlast, uint64_t cycle, const char* what);
+  void clear();
+};
+
+// AXI4-Lite master with a queue of single accesses
+struct AxilMaster {
+  struct Op {
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    uint32_t rdata = 0;
+    int resp = 0;
+    bool done = false;
+    uint64_t issue_cycle = 0;
+    uint64_t accept_cycle = 0;
+    uint64_t done_cycle = 0;
+  };
+  std::string name;
+  std::deque<std::shared_ptr<Op>> queue;
+  std::shared_ptr<Op> current;
+  bool aw_done = false;
+  bool w_done = false;
+  bool ar_done = false;
+  double ready_prob = 1.0;
+
+  // Signals
+  bool awvalid = false, wvalid = false, bready = false, arvalid = false, rready = false;
+  uint32_t awaddr = 0, wdata = 0, araddr = 0;
+  uint8_t wstrb = 0xF;
+
+  void drive(Rng& rng, uint64_t cycle);
+  void sample(Env& env, int port, bool awready, bool wready, bool bvalid, int bresp, bool arready, bool rvalid,
+              uint32_t rdata, int rresp, uint64_t cycle);
+  void clear();
+  bool idle() const { return !current && queue.empty(); }
+};
+
+// Strategy engine traffic profile
+struct Traffic {
+  bool enabled = false;
+  double rate = 0.05;
+  double cancel_frac = 0.2;
+  double replace_frac = 0.1;
+  double heartbeat_frac = 0.02;
+  double malformed_frac = 0.0;
+  std::vector<int> sessions{0, 1, 2, 3};
+  std::vector<int> slots;
+  int max_queue = 2;
+};
+
+struct Strategy {
+  int port = 0;
+  StreamSource ingress;
+  StreamSink response;
+  uint16_t next_seq = 0;
+  Traffic traffic;
+  std::vector<uint64_t> live_tokens;
+  uint32_t client_counter = 0;
+  void clear();
+};
+
+// Echo faults that a session encoder can apply to one message
+enum EchoFault { ECHO_NORMAL, ECHO_DELAYED, ECHO_CORRUPT, ECHO_LOST, ECHO_DUPLICATE, ECHO_EXTRA };
+
+struct Session {
+  int index = 0;
+  StreamSink egress;
+  StreamSource echo;
+  int echo_delay_min = 2;
+  int echo_delay_max = 12;
+  std::deque<EchoFault> faults;
+  uint64_t last_echo_due = 0;
+  bool mac_stalls = false;
+  void clear();
+};
+
+// Exchange behaviour
+struct ExchangePolicy {
+  bool enabled = true;
+  int delay_min = 8;
+  int delay_max = 40;
+  double fill_prob = 0.3;
+  double partial_prob = 0.5;
+  double unsolicited_prob = 0.02;
+  double exch_reject_prob = 0.01;
+  double lost_ack_prob = 0.0;
+  double overfill_prob = 0.0;
+  double unknown_token_prob = 0.0;
+  double gap_prob = 0.0;
+};
+
+struct ExchangeOrder {
+  uint64_t token = 0;
+  int session = 0;
+  int side = 0;
+  int symbol = 0;
+  uint32_t price = 0;
+  uint32_t qty = 0;
+  uint32_t filled = 0;
+  bool done = false;
+};
+
+struct Exchange {
+  ExchangePolicy policy;
+  std::map<uint64_t, ExchangeOrder> book;
+  std::multimap<uint64_t, DcRecord> scheduled;
+  StreamSource dropcopy;
+  StreamSource refprice;
+  uint32_t px_seq = 0;
+  void clear();
+};
+
+class Env {
+ public:
+  explicit Env(const Options& options);
+  ~Env();
+
+  Options opt;
+  Rng rng;
+  Vpl_top_tb* dut = nullptr;
+  VerilatedContext* context = nullptr;
+  std::unique_ptr<Model> model;
+  uint64_t cycle = 0;
+  uint64_t reset_release_cycle = 0;
+  bool in_reset = true;
+  bool first_ready_seen = false;
+  std::vector<Strategy> strategies;
+  std::vector<Session> sessions;
+  Exchange exchange;
+  AxilMaster masters[2];
+  uint64_t cycle_limit = 0;
+  bool hung = false;
+  bool inhibit[kSessions] = {};
+
+  // Simulation control
+  void tick();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t timeout, const char* what);
+  void reset(int cycles);
+  void dut_reset_begin();
+  void dut_reset_end(int cycles);
+  void finish();
+
+  // Register access
+  std::shared_ptr<AxilMaster::Op> post_write(int port, uint32_t addr, uint32_t data);
+  std::shared_ptr<AxilMaster::Op> post_read(int port, uint32_t addr);
+  int write(int port, uint32_t addr, uint32_t data);
+  uint32_t read(int port, uint32_t addr, int* resp = nullptr);
+  bool table_write(int port, int table, uint32_t index, const uint32_t data[8]);
+  bool table_read(int port, int table, uint32_t index, uint32_t data[8]);
+
+  // Traffic
+  int send(int port, Msg m);
+  int send_raw(int port, const std::vector<uint64_t>& beats, const Msg& intent);
+  void send_price(int symbol, uint32_t price, bool gap = false);
+  void send_px_heartbeat();
+  void send_dropcopy(const DcRecord& record, uint64_t delay = 0);
+  bool quiet() const;
+  bool wait_quiet(uint64_t timeout);
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void exchange_step();
+  void traffic_step();
+  void exchange_on_egress(int session, const std::vector<uint64_t>& beats);
+};
+
+}  // namespace pl

@@ -1,0 +1,115 @@
+// Top-level harness entry point
+
+#include <verilated.h>
+
+#include <cstdlib>
+#include <cstring>
+
+#include "pl_tb_env.h"
+#include "pl_tb_model.h"
+#include "pl_tb_scenarios.h"
+
+using namespace pl;
+
+namespace {
+
+void usage() {
+  std::printf(
+      "usage: Vpl_top_tb [options] [+verilator+...]\n"
+      "  --scenario=NAME     scenario to run (--scenario=list shows them)\n"
+      "  --seed=N            random seed\n"
+      "  --cycles=N          traffic cycles for random scenarios\n"
+      "  --flood-port=P      flooding port for the flood scenario\n"
+      "  --scope=S           port:N, account:N, session:N or global\n"
+      "  --action=A          inhibit or cancel-on-kill\n"
+      "  --fault=F           fault for the echo and drop-copy scenarios\n"
+      "  --mode=M            session mode for the mode scenario\n"
+      "  --dc-latency=N      drop-copy lane latency in cycles\n"
+      "  --watchdog=N        end the run as failed after N cycles\n"
+      "  --expect-walk       kill: fail unless gate cancels are seen\n"
+      "  --no-backpressure   keep every ready high\n"
+      "  --verbose           print every model event\n");
+}
+
+bool option(const char* arg, const char* name, std::string* value) {
+  size_t n = std::strlen(name);
+  if (std::strncmp(arg, name, n) != 0 || arg[n] != '=') return false;
+  *value = arg + n + 1;
+  return true;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Options opt;
+  std::string value;
+  for (int i = 1; i < argc; i++) {
+    const char* a = argv[i];
+    if (a[0] == '+') continue;
+    if (option(a, "--scenario", &value)) opt.scenario = value;
+    else if (option(a, "--seed", &value)) opt.seed = std::strtoull(value.c_str(), nullptr, 0);
+    else if (option(a, "--cycles", &value)) opt.cycles = std::strtoull(value.c_str(), nullptr, 0);
+    else if (option(a, "--flood-port", &value)) opt.flood_port = std::atoi(value.c_str());
+    else if (option(a, "--scope", &value)) opt.scope = value;
+    else if (option(a, "--action", &value)) opt.action = value;
+    else if (option(a, "--fault", &value)) opt.fault = value;
+    else if (option(a, "--mode", &value)) opt.mode = value;
+    else if (option(a, "--dc-latency", &value)) opt.dc_latency = std::atoi(value.c_str());
+    else if (option(a, "--watchdog", &value)) opt.watchdog = std::strtoull(value.c_str(), nullptr, 0);
+    else if (!std::strcmp(a, "--expect-walk")) opt.expect_walk = true;
+    else if (!std::strcmp(a, "--no-backpressure")) opt.backpressure = false;
+    else if (!std::strcmp(a, "--verbose")) opt.verbose = true;
+    else if (!std::strcmp(a, "--help")) {
+      usage();
+      return 0;
+    } else {
+      std::printf("unknown option %s\n", a);
+      usage();
+      return 2;
+    }
+  }
+  if (opt.scenario == "list") {
+    for (const auto& name : scenario_names()) std::printf("%s\n", name.c_str());
+    return 0;
+  }
+  if (opt.flood_port < 0 || opt.flood_port >= kPorts) {
+    std::printf("--flood-port must be 0 to 15\n");
+    return 2;
+  }
+  int scope = 0;
+  if (!parse_scope(opt.scope, &scope)) {
+    std::printf("--scope must be port:N, account:N, session:N or global\n");
+    return 2;
+  }
+  if (opt.action != "inhibit" && opt.action != "cancel-on-kill") {
+    std::printf("--action must be inhibit or cancel-on-kill\n");
+    return 2;
+  }
+  if (opt.dc_latency < 0) opt.dc_latency = kDcLaneLatency;
+  report.verbose = opt.verbose;
+
+  std::printf("Vpl_top_tb: scenario %s, seed %llu\n", opt.scenario.c_str(), (unsigned long long)opt.seed);
+  Env env(opt);
+  bool known = run_scenario(env, opt.scenario);
+  if (!known) {
+    std::printf("unknown scenario %s (--scenario=list shows them)\n", opt.scenario.c_str());
+    std::printf("FAIL: scenario %s does not exist\n", opt.scenario.c_str());
+    return 1;
+  }
+  env.finish();
+
+  Model& m = *env.model;
+  std::printf("summary: %llu cycles, %llu responses, %llu lane decisions checked, %llu messages sent, %llu drop-copy "
+              "records applied, %llu echoes\n",
+              (unsigned long long)env.cycle, (unsigned long long)m.responses, (unsigned long long)m.decisions,
+              (unsigned long long)m.egress_messages, (unsigned long long)m.dropcopy_applied,
+              (unsigned long long)m.echoes);
+  if (report.errors || env.hung) {
+    std::printf("FAIL: scenario %s seed %llu, %d error%s\n", opt.scenario.c_str(), (unsigned long long)opt.seed,
+                report.errors, report.errors == 1 ? "" : "s");
+    return 1;
+  }
+  std::printf("PASS: scenario %s seed %llu\n", opt.scenario.c_str(), (unsigned long long)opt.seed);
+  return 0;
+}

@@ -1,0 +1,1325 @@
+// Transaction-level reference model
+
+#include "pl_tb_model.h"
+
+#include <algorithm>
+
+namespace pl {
+
+namespace {
+
+constexpr uint64_t kOrderRsvdMask = 0xFFFF0000FF00E0F0ULL;
+constexpr uint64_t kCancelRsvdMask = 0xFFFF0000FFFFF0F0ULL;
+constexpr uint64_t kHeartbeatRsvdMask = 0xFFFFFFFFFFFFFFF0ULL;
+constexpr uint64_t kTokenRsvdMask = 0xFFFF000000000000ULL;
+constexpr uint64_t kOneToken = 65536;
+
+// Cycles from a cause to the lane seeing the closed scope, and to egress blocking starts
+constexpr uint64_t kLaneKillDelay = 3;
+constexpr uint64_t kEgressKillDelay = 4;
+// Cycles from a scope change to the event ring record time
+constexpr uint64_t kRingDelay = 2;
+
+int beats_of(int type) {
+  switch (type) {
+    case MSG_NEW:
+    case MSG_REPLACE: return 4;
+    case MSG_CANCEL:
+    case MSG_GATE_CANCEL: return 2;
+    case MSG_HEARTBEAT: return 1;
+    default: return 0;
+  }
+}
+
+}  // namespace
+
+Model::Model(const Options& options) : opt(options) {
+  slots.resize(kSlots);
+  symbols.resize(kSymbols);
+  orders.resize(kHandles);
+  dc_latency = options.dc_latency >= 0 ? options.dc_latency : 0;
+  reset(0);
+}
+
+// Reset and time
+
+void Model::reset(uint64_t cycle) {
+  settle(cycle);
+  for (auto& s : sent)
+    if (s.accepted && s.expects_response && !s.responded) s.expects_response = false;
+  for (auto& s : sent)
+    if (!s.accepted) s.expects_response = false;
+  events.clear();
+  processed_until = cycle;
+  for (int p = 0; p < kPorts; p++) {
+    expected_seq[p] = 0;
+    framer_pending[p].clear();
+    lane_pending[p].clear();
+    port_bucket[p] = Bucket();
+    port_held[p] = 0;
+    ports[p] = PortCfg();
+  }
+  for (int a = 0; a < kAccounts; a++) {
+    accounts[a] = AccountCfg();
+    account_bucket[a] = Bucket();
+    account_open_buy[a] = account_open_sell[a] = 0;
+  }
+  session_mode.fill(MODE_INHIBITED);
+  scopes.fill(SCOPE_ARMED);
+  trip_cycle.fill(0);
+  kill_action.fill(0);
+  std::fill(slots.begin(), slots.end(), SlotState());
+  std::fill(symbols.begin(), symbols.end(), SymbolState());
+  std::fill(orders.begin(), orders.end(), Order());
+  allocated = 0;
+  handle_uncertain = false;
+  px_seq_known = false;
+  nonce = 0;
+  keys[0] = keys[1] = Key();
+  reset_window = 0;
+  echo_timeout = 0;
+  for (int s = 0; s < kSessions; s++) {
+    inflight[s].clear();
+    echo_hold_until[s] = 0;
+  }
+  epoch_known = false;
+  closed.clear();
+  egress_log.clear();
+  cause_clear_at.fill(0);
+  last_trip_cycle = UINT64_MAX;
+  last_reset_done = UINT64_MAX;
+  symbol_changed.assign(kSymbols, 0);
+  prices_cleared_at = 0;
+  expected_ring.clear();
+}
+
+void Model::release(uint64_t cycle) {
+  release_cycle = cycle;
+  processed_until = cycle;
+}
+
+void Model::push_event(uint64_t cycle, int kind, Event e) {
+  e.kind = kind;
+  e.cycle = cycle;
+  if (cycle < processed_until) {
+    report.fail(cycle, "model: %s event for cycle %llu arrived after the model passed cycle %llu",
+                kind == EV_DECISION ? "decision" : "state", (unsigned long long)cycle,
+                (unsigned long long)processed_until);
+  }
+  events.emplace(std::make_tuple(cycle, kind, event_serial++), e);
+}
+
+void Model::advance(uint64_t now) {
+  if (now > lag) run_events(now - lag);
+}
+
+void Model::settle(uint64_t now) { run_events(now + 1); }
+
+void Model::run_events(uint64_t until) {
+  while (!events.empty() && std::get<0>(events.begin()->first) < until) {
+    Event e = events.begin()->second;
+    events.erase(events.begin());
+    if (e.cycle > processed_until) processed_until = e.cycle;
+    process(e);
+  }
+}
+
+void Model::process(const Event& e) {
+  switch (e.kind) {
+    case EV_TRIP: apply_trip(e.port, e.addr, e.cycle, e.data[0]); break;
+    case EV_CONFIG: apply_config(e.port, e.addr, e.data[0], e.cycle); break;
+    case EV_TABLE: apply_table(e.port, e.addr, e.data, e.cycle); break;
+    case EV_PRICE: apply_price(e.beats, e.cycle); break;
+    case EV_DROPCOPY: apply_dropcopy(e.beats, e.cycle); break;
+    case EV_DECISION: decide(sent[e.id], e.cycle); break;
+    default: break;
+  }
+}
+
+// Harness records and framing
+
+int Model::register_msg(int port, const Msg& intent, const std::vector<uint64_t>& beats) {
+  Sent s;
+  s.id = int(sent.size());
+  s.port = port;
+  s.intent = intent;
+  s.beats = beats;
+  sent.push_back(s);
+  return s.id;
+}
+
+void Model::on_ingress_first(int id, uint64_t cycle) { sent[id].first_cycle = cycle; }
+
+void Model::on_ingress_last(int id, uint64_t cycle) {
+  Sent& s = sent[id];
+  s.accepted = true;
+  s.last_cycle = cycle;
+  frame(s);
+}
+
+void Model::frame(Sent& s) {
+  const std::vector<uint64_t>& b = s.beats;
+  int type = b[0] & 0xF;
+  int n = int(b.size());
+  int reason = RSN_NONE;
+  bool sequenced = type >= MSG_NEW && type <= MSG_CANCEL && n == beats_of(type);
+  s.framer_seq = (type >= MSG_NEW && type <= MSG_CANCEL) ? uint16_t(b[0] >> 32) : 0;
+  s.framer_token = (sequenced && type != MSG_NEW) ? (b[n - 1] & kTokenMask) : 0;
+
+  if (type < MSG_NEW || type > MSG_HEARTBEAT) {
+    reason = RSN_BAD_TYPE;
+  } else if (n != beats_of(type)) {
+    reason = RSN_BAD_LENGTH;
+  } else if (type == MSG_HEARTBEAT) {
+    if (b[0] & kHeartbeatRsvdMask) reason = RSN_BAD_RESERVED;
+  } else {
+    uint16_t seq = uint16_t(b[0] >> 32);
+    uint16_t diff = uint16_t(seq - expected_seq[s.port]);
+    if (diff >= 0x8000) {
+      reason = RSN_SEQ_DUPLICATE;
+    } else if (diff != 0) {
+      reason = RSN_SEQ_GAP;
+      expected_seq[s.port] = seq + 1;
+    } else {
+      expected_seq[s.port] = seq + 1;
+    }
+    if (!reason) {
+      uint64_t mask = type == MSG_CANCEL ? kCancelRsvdMask : kOrderRsvdMask;
+      bool rsvd = b[0] & mask;
+      if (type == MSG_NEW && b[3]) rsvd = true;
+      if (type == MSG_REPLACE && (b[3] & kTokenRsvdMask)) rsvd = true;
+      if (type == MSG_CANCEL && (b[1] & kTokenRsvdMask)) rsvd = true;
+      int session = (b[0] >> 8) & 0xF;
+      if (rsvd) reason = RSN_BAD_RESERVED;
+      else if (session > 3) reason = RSN_BAD_SESSION;
+      else if (type != MSG_CANCEL) {
+        int account = (b[0] >> 16) & 0xFF;
+        int slot = (b[1] >> 32) & 0xFFFF;
+        int symbol = (b[1] >> 48) & 0xFFFF;
+        uint32_t qty = b[2] >> 32;
+        if (account >= kAccounts) reason = RSN_BAD_ACCOUNT;
+        else if (slot >= kSlots) reason = RSN_BAD_SLOT;
+        else if (symbol >= kSymbols) reason = RSN_BAD_SYMBOL;
+        else if (qty == 0) reason = RSN_ZERO_QTY;
+      }
+    }
+  }
+
+  if (type == MSG_HEARTBEAT && reason == RSN_NONE) {
+    s.expects_response = false;
+    return;
+  }
+  if (reason != RSN_NONE) {
+    s.framer_reject = true;
+    s.framer_reason = reason;
+    framer_pending[s.port].push_back(s.id);
+    return;
+  }
+  s.intent = unpack_msg(b);
+  s.intent.token &= kTokenMask;
+  uint16_t seq = s.intent.seq;
+  if (lane_pending[s.port].count(seq))
+    report.fail(s.last_cycle, "harness: port %d reused seq %u while it was outstanding", s.port, seq);
+  lane_pending[s.port][seq] = s.id;
+}
+
+uint64_t Model::stamp_to_cycle(uint32_t stamp, uint64_t now) const {
+  uint64_t tod_now = now + tod_offset;
+  uint32_t back = uint32_t(tod_now) - stamp;
+  return tod_now - back - tod_offset;
+}
+
+// Responses
+
+void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle) {
+  responses++;
+  Response r = unpack_response(beats);
+  if (!r.well_formed) report.fail(cycle, "response %d: malformed response (%zu beats)", port, beats.size());
+  if (r.kind != RSP_ACK && r.kind != RSP_REJECT) {
+    report.fail(cycle, "response %d: kind %d", port, r.kind);
+    return;
+  }
+  if (r.kind == RSP_ACK && r.reason != 0) report.fail(cycle, "response %d: ack with reason 0x%02x", port, r.reason);
+
+  // Framer rejects come in message order
+  if (r.kind == RSP_REJECT && r.reason < RSN_KILLED) {
+    if (framer_pending[port].empty()) {
+      report.fail(cycle, "response %d: framer reject %s seq %u with no malformed message outstanding", port,
+                  reason_name(r.reason), r.seq);
+      return;
+    }
+    Sent& s = sent[framer_pending[port].front()];
+    framer_pending[port].pop_front();
+    s.responded = true;
+    s.rsp = r;
+    s.rsp_cycle = cycle;
+    reject_count[port]++;
+    reason_count[r.reason]++;
+    reject_latency[port].push_back(start - s.first_cycle);
+    uint32_t stamp = uint32_t(s.last_cycle + tod_offset);
+    int type = s.beats[0] & 0xF;
+    if (r.reason != s.framer_reason || r.type != type || r.seq != s.framer_seq || r.token != s.framer_token ||
+        r.stamp != stamp)
+      report.fail(cycle,
+                  "response %d: framer reject got reason %s type %d seq %u token 0x%llx stamp 0x%08x, expected "
+                  "%s type %d seq %u token 0x%llx stamp 0x%08x (Framer checks)",
+                  port, reason_name(r.reason), r.type, r.seq, (unsigned long long)r.token, r.stamp,
+                  reason_name(s.framer_reason), type, s.framer_seq, (unsigned long long)s.framer_token, stamp);
+    return;
+  }
+
+  auto it = lane_pending[port].find(r.seq);
+  if (it == lane_pending[port].end()) {
+    report.fail(cycle, "response %d: %s %s for seq %u, which has no outstanding message", port,
+                r.kind == RSP_ACK ? "ack" : "reject", reason_name(r.reason), r.seq);
+    return;
+  }
+  Sent& s = sent[it->second];
+  lane_pending[port].erase(it);
+  s.responded = true;
+  s.rsp = r;
+  s.rsp_cycle = cycle;
+  if (r.type != s.intent.type)
+    report.fail(cycle, "response %d: seq %u answered as type %d, sent type %d", port, r.seq, r.type, s.intent.type);
+  if (r.kind == RSP_ACK) {
+    ack_count[port]++;
+  } else {
+    reject_count[port]++;
+    reason_count[r.reason]++;
+    reject_latency[port].push_back(start - s.first_cycle);
+  }
+  uint64_t decision = stamp_to_cycle(r.stamp, cycle);
+  if (decision < s.last_cycle || decision > cycle)
+    report.fail(cycle, "response %d: seq %u stamp 0x%08x is outside the message's life", port, r.seq, r.stamp);
+  s.decision_cycle = decision;
+  Event e;
+  e.id = s.id;
+  push_event(decision, EV_DECISION, e);
+}
+
+// Egress
+
+void Model::on_egress_start(int session, uint64_t first_beat, uint64_t cycle) {
+  (void)session;
+  (void)first_beat;
+  (void)cycle;
+}
+
+void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle) {
+  egress_messages++;
+  inflight[session].push_back({crc_of(beats), cycle});
+  int type = beats[0] & 0xF;
+  Msg m = unpack_msg(beats);
+  if (int(beats.size()) != beats_of(type)) {
+    report.fail(cycle, "egress %d: type %d message of %zu beats", session, type, beats.size());
+    return;
+  }
+  if (m.session != session) report.fail(cycle, "egress %d: message names session %d", session, m.session);
+  if (beats[beats.size() - 1] & kTokenRsvdMask)
+    report.fail(cycle, "egress %d: token beat has reserved bits set", session);
+  EgressRecord rec;
+  rec.session = session;
+  rec.start = start;
+  rec.type = type;
+  rec.token = m.token & kTokenMask;
+
+  if (type == MSG_GATE_CANCEL) {
+    if (m.seq != 0 || (beats[0] & kCancelRsvdMask))
+      report.fail(cycle, "egress %d: gate cancel header 0x%016llx", session, (unsigned long long)beats[0]);
+    gate_cancels.push_back(rec.token);
+    rec.sent_id = -1;
+    egress_log.push_back(rec);
+    egress_ports[session].push_back(-1);
+    return;
+  }
+
+  // Find the strategy message this is
+  Sent* match = nullptr;
+  for (int p = 0; p < kPorts && !match; p++) {
+    auto it = lane_pending[p].find(m.seq);
+    if (it == lane_pending[p].end()) continue;
+    Sent& s = sent[it->second];
+    if (s.egressed || s.intent.type != type) continue;
+    bool same = true;
+    for (size_t i = 0; i + 1 < beats.size(); i++) same &= beats[i] == s.beats[i];
+    if (type != MSG_NEW) same &= beats.back() == s.beats.back();
+    if (same) match = &s;
+  }
+  if (!match) {
+    for (auto& s : sent) {
+      if (s.egressed || !s.responded || s.rsp.kind != RSP_ACK || s.intent.type != type) continue;
+      bool same = true;
+      for (size_t i = 0; i + 1 < beats.size(); i++) same &= beats[i] == s.beats[i];
+      if (same) match = &s;
+    }
+  }
+  if (!match) {
+    report.fail(cycle, "egress %d: %s seq %u matches no outstanding strategy message", session, type_name(type),
+                m.seq);
+    return;
+  }
+  Sent& s = *match;
+  s.egressed = true;
+  s.egress_session = session;
+  s.egress_start = start;
+  if (type == MSG_NEW) {
+    s.token = rec.token;
+    if (beats[3] & kTokenRsvdMask) report.fail(cycle, "egress %d: new order token beat 0x%016llx", session,
+                                               (unsigned long long)beats[3]);
+    check_epoch(rec.token, cycle);
+  }
+  rec.sent_id = s.id;
+  rec.port = s.port;
+  egress_log.push_back(rec);
+  egress_count[s.port]++;
+  egress_ports[session].push_back(s.port);
+  gate_latency[s.port].push_back(start - s.first_cycle);
+}
+
+void Model::check_epoch(uint64_t token, uint64_t cycle) {
+  uint32_t epoch_seen = token_epoch(token);
+  if (!epoch_known) {
+    epoch_known = true;
+    epoch = epoch_seen;
+    uint32_t low = uint32_t(release_cycle + tod_offset) & 0xFFFFFF;
+    uint32_t diff = (epoch - low) & 0xFFFFFF;
+    if (diff > 4)
+      report.fail(cycle, "token epoch 0x%06x is not tod[23:0] just after reset release (0x%06x)", epoch, low);
+  } else if (epoch_seen != epoch) {
+    report.fail(cycle, "token 0x%012llx has epoch 0x%06x, expected 0x%06x", (unsigned long long)token, epoch_seen,
+                epoch);
+  }
+}
+
+// Echo comparator
+
+void Model::tick(uint64_t now) {
+  for (int s = 0; s < kSessions; s++) {
+    age_echoes(s, now);
+    if (echo_flush_pending[s] && now > echo_hold_until[s] + 2) {
+      inflight[s].clear();
+      echo_flush_pending[s] = false;
+    }
+  }
+}
+
+void Model::age_echoes(int s, uint64_t now) {
+  if (echo_timeout == 0) return;
+  while (!inflight[s].empty() && now >= echo_hold_until[s] &&
+         inflight[s].front().second + echo_timeout <= now) {
+    uint64_t due = inflight[s].front().second + echo_timeout;
+    if (due < echo_hold_until[s]) due = echo_hold_until[s];
+    uint32_t crc = inflight[s].front().first;
+    inflight[s].pop_front();
+    echo_trip(s, CAUSE_ECHO_MISSING, due, crc);
+  }
+}
+
+void Model::echo_trip(int s, int cause, uint64_t cycle, uint32_t detail) {
+  Event e;
+  e.port = scope_of_session(s);
+  e.addr = cause;
+  e.data[0] = detail;
+  push_event(cycle, EV_TRIP, e);
+  // The comparator waits one timeout, then empties its FIFO
+  echo_hold_until[s] = cycle + echo_timeout;
+  echo_flush_pending[s] = true;
+}
+
+void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cycle) {
+  echoes++;
+  int s = session;
+  age_echoes(s, cycle);
+  if (echo_flush_pending[s]) {
+    if (cycle <= echo_hold_until[s] + 2) return;
+    inflight[s].clear();
+    echo_flush_pending[s] = false;
+  }
+  uint32_t crc = crc_of(beats);
+  auto& fifo = inflight[s];
+  if (fifo.empty()) {
+    echo_trip(s, CAUSE_ECHO_EXTRA, cycle, crc);
+  } else if (fifo[0].first == crc) {
+    fifo.pop_front();
+    echoes_matched[s]++;
+  } else if (fifo.size() > 1 && fifo[1].first == crc) {
+    uint32_t head = fifo[0].first;
+    fifo.pop_front();
+    fifo.pop_front();
+    echo_trip(s, CAUSE_ECHO_MISSING, cycle, head);
+  } else {
+    echo_trip(s, CAUSE_ECHO_MISMATCH, cycle, crc);
+  }
+}
+
+// Drop copy and prices
+
+void Model::on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
+  Event e;
+  e.beats = beats;
+  push_event(cycle + dc_latency, EV_DROPCOPY, e);
+}
+
+void Model::on_price(const std::vector<uint64_t>& beats, uint64_t cycle) {
+  Event e;
+  e.beats = beats;
+  push_event(cycle + 1, EV_PRICE, e);
+}
+
+void Model::apply_price(const std::vector<uint64_t>& beats, uint64_t cycle) {
+  if (beats.size() != 2) return;
+  int type = beats[0] & 0xF;
+  if (type == 2 || type != 1) return;
+  uint32_t seq = beats[0] >> 32;
+  int symbol = (beats[0] >> 16) & 0xFFF;
+  if (px_seq_known && seq != px_expected) {
+    for (auto& sym : symbols) sym.valid = false;
+    prices_cleared_at = cycle;
+  }
+  px_seq_known = true;
+  px_expected = seq + 1;
+  symbols[symbol].price = uint32_t(beats[1]);
+  symbols[symbol].valid = true;
+  symbol_changed[symbol] = cycle;
+}
+
+// Register writes
+
+bool Model::expected_write_resp(int port, uint32_t addr, uint32_t data, int* resp) const {
+  addr &= 0xFFFC;
+  bool desk = port == DESK;
+  auto rw = [&] { *resp = desk ? 0 : 2; return true; };
+  if (addr == reg::ID || addr == reg::VERSION || addr == reg::STATUS || addr == reg::NONCE ||
+      addr == reg::ERROR_ADDR) {
+    *resp = 2;
+    return true;
+  }
+  if (addr == reg::HEARTBEAT) { *resp = 0; return true; }
+  if (addr == reg::RESET_KEY) { *resp = (data >> 24) > 52 ? 2 : 0; return true; }
+  if (addr == reg::TRIP) { *resp = (data & 0xFF) > 52 ? 2 : 0; return true; }
+  if (addr == reg::ARM) { *resp = (!desk || (data & 0xFF) > 52) ? 2 : 0; return true; }
+  if (addr >= reg::RESET_WINDOW && addr <= reg::WALK_TIMEOUT) return rw();
+  if (addr >= reg::SESSION_MODE && addr < reg::SESSION_MODE + 16) return rw();
+  if (addr == reg::KILL_ACTION || addr == reg::KILL_ACTION + 4) return rw();
+  if (addr >= reg::SCOPE_STATE && addr < reg::SCOPE_STATE + 16) { *resp = 2; return true; }
+  if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
+    if ((addr & 0x1F) <= 0x14) return rw();
+    return false;
+  }
+  if (addr >= reg::WATCHDOG_BASE && addr < reg::WATCHDOG_BASE + 4 * kWatchdogs) return rw();
+  if (addr >= reg::ACCOUNT_BASE && addr < reg::ACCOUNT_BASE + kAccounts * reg::ACCOUNT_STRIDE) {
+    uint32_t off = addr & 0x3F;
+    if (off <= 0x24) return rw();
+    if (off <= 0x34) { *resp = 2; return true; }
+    return false;
+  }
+  if (addr >= reg::TENANT_BASE && addr < reg::TENANT_BASE + 8 * reg::TENANT_STRIDE) { *resp = 2; return true; }
+  return false;
+}
+
+void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle) {
+  int expected = 2;
+  bool known = expected_write_resp(port, addr, data, &expected);
+  if (known && expected != resp)
+    report.fail(cycle, "%s write of 0x%08x to 0x%04x answered %s, expected %s (Access rules)",
+                port == DESK ? "desk" : "safety", data, addr, resp ? "SLVERR" : "OKAY", expected ? "SLVERR" : "OKAY");
+  if (resp != 0) return;
+  addr &= 0xFFFC;
+  Event e;
+  e.port = port;
+  e.addr = addr;
+  e.data[0] = data;
+  if (addr == reg::TRIP) {
+    Trip t;
+    t.cycle = cycle;
+    t.scope = data & 0xFF;
+    t.cause = port == DESK ? CAUSE_MANUAL_DESK : CAUSE_MANUAL_SAFETY;
+    manual_trips.push_back(t);
+    e.port = t.scope;
+    e.addr = t.cause;
+    e.data[0] = 0;
+    push_event(cycle, EV_TRIP, e);
+    return;
+  }
+  push_event(cycle, EV_CONFIG, e);
+}
+
+void Model::on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle) {
+  if (addr == reg::ID && (data != reg::BLOCK_ID || resp))
+    report.fail(cycle, "%s read of ID gave 0x%08x resp %d", port == DESK ? "desk" : "safety", data, resp);
+  if (addr == reg::VERSION && (data != 0x00010000 || resp))
+    report.fail(cycle, "%s read of VERSION gave 0x%08x", port == DESK ? "desk" : "safety", data);
+}
+
+void Model::refill(Bucket& b, uint32_t rate, uint32_t depth, uint64_t cycle) const {
+  if (cycle <= b.updated) return;
+  uint64_t cap = uint64_t(depth) << 16;
+  uint64_t gain = uint64_t(rate) * (cycle - b.updated);
+  b.level = std::min(b.level + gain, cap);
+  b.updated = cycle;
+}
+
+void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle) {
+  if (addr >= reg::SESSION_MODE && addr < reg::SESSION_MODE + 16) {
+    int mode = data & 3;
+    session_mode[(addr - reg::SESSION_MODE) / 4] = mode == 3 ? MODE_INHIBITED : mode;
+  } else if (addr == reg::KILL_ACTION) {
+    for (int i = 0; i < 32; i++) kill_action[i] = (data >> i) & 1;
+  } else if (addr == reg::KILL_ACTION + 4) {
+    for (int i = 0; i < 21; i++) kill_action[32 + i] = (data >> i) & 1;
+  } else if (addr == reg::RESET_WINDOW) {
+    reset_window = data;
+  } else if (addr == reg::ECHO_TIMEOUT) {
+    echo_timeout = data;
+  } else if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
+    int p = (addr - reg::PORT_BASE) / reg::PORT_STRIDE;
+    PortCfg& c = ports[p];
+    refill(port_bucket[p], c.rate, c.depth, cycle);
+    switch (addr & 0x1F) {
+      case 0x00: c.weight = data & 0xF; break;
+      case 0x04: c.rate = data & 0x1FFFF; break;
+      case 0x08: c.depth = data & 0xFFFF; break;
+      case 0x0C: c.cancel_rate = data & 0x1FFFF; break;
+      case 0x10: c.cancel_depth = data & 0xFFFF; break;
+      case 0x14: c.quota = data & 0x7FFF; break;
+    }
+    port_bucket[p].level = std::min(port_bucket[p].level, uint64_t(c.depth) << 16);
+  } else if (addr >= reg::ACCOUNT_BASE && addr < reg::ACCOUNT_BASE + kAccounts * reg::ACCOUNT_STRIDE) {
+    int a = (addr - reg::ACCOUNT_BASE) / reg::ACCOUNT_STRIDE;
+    AccountCfg& c = accounts[a];
+    refill(account_bucket[a], c.rate, c.depth, cycle);
+    auto set_lo = [&](uint64_t& v) { v = (v & 0xFFFFFFFF00000000ULL) | data; };
+    auto set_hi = [&](uint64_t& v) { v = (v & 0xFFFFFFFFULL) | (uint64_t(data) << 32); };
+    switch (addr & 0x3F) {
+      case 0x00: set_lo(c.buy_limit); break;
+      case 0x04: set_hi(c.buy_limit); break;
+      case 0x08: set_lo(c.sell_limit); break;
+      case 0x0C: set_hi(c.sell_limit); break;
+      case 0x10: set_lo(c.max_notional); break;
+      case 0x14: set_hi(c.max_notional); break;
+      case 0x18: c.max_qty = data; break;
+      case 0x1C: c.rate = data & 0x1FFFF; break;
+      case 0x20: c.depth = data & 0xFFFF; break;
+      case 0x24: c.tenant = data & 7; break;
+    }
+    account_bucket[a].level = std::min(account_bucket[a].level, uint64_t(c.depth) << 16);
+  } else if (addr == reg::ARM) {
+    int scope = data & 0xFF;
+    if (scope < kScopes && scopes[scope] == SCOPE_CANCEL_ONLY && last_trip_scope_cycle[scope] != cycle) {
+      scopes[scope] = SCOPE_ARMED;
+      closed_set(scope, SCOPE_ARMED, cycle);
+      ring_expect(scope, 0, 3, 0, cycle);
+    }
+  } else if (addr == reg::RESET_KEY) {
+    apply_key(port, data >> 24, data & 0xFFFFFF, cycle);
+  }
+}
+
+// Kill controller
+
+void Model::nonce_step(uint64_t cycle) {
+  if (nonce_changed_cycle == cycle) return;
+  nonce_changed_cycle = cycle;
+  nonce = (nonce + 1) & 0xFFFFFF;
+  keys[0].valid = keys[1].valid = false;
+}
+
+void Model::apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle) {
+  // Keys expire with their window
+  for (auto& k : keys)
+    if (k.valid && cycle > k.cycle + reset_window) k.valid = false;
+  if (key_nonce != nonce) {
+    keys[port].valid = false;
+    return;
+  }
+  keys[port] = {true, scope, cycle};
+  Key& other = keys[1 - port];
+  if (!other.valid) return;
+  bool same = other.scope == scope && cycle <= other.cycle + reset_window;
+  keys[0].valid = keys[1].valid = false;
+  if (!same) {
+    keys[port] = {true, scope, cycle};
+    return;
+  }
+  if (scopes[scope] != SCOPE_TRIPPED || cause_clear_at[scope] > cycle || last_trip_cycle == cycle) {
+    report.debug("model: two-key reset of %s refused", scope_name(scope).c_str());
+    return;
+  }
+  scopes[scope] = SCOPE_CANCEL_ONLY;
+  closed_set(scope, SCOPE_CANCEL_ONLY, cycle + kLaneKillDelay);
+  last_reset_done = cycle;
+  last_reset_scope = scope;
+  nonce_step(cycle);
+  ring_expect(scope, 0, 2, 0, cycle);
+  resets_done++;
+}
+
+void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail) {
+  // A trip in the same cycle as a completed reset wins
+  if (last_reset_done == cycle && last_reset_scope == scope) resets_done--;
+  last_trip_cycle = cycle;
+  last_trip_scope_cycle[scope] = cycle;
+  scopes[scope] = SCOPE_TRIPPED;
+  trip_cycle[scope] = cycle;
+  closed_set(scope, SCOPE_TRIPPED, cycle);
+  nonce_step(cycle);
+  uint64_t clear = cycle;
+  if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) clear = cycle + echo_timeout + 4;
+  if (clear > cause_clear_at[scope]) cause_clear_at[scope] = clear;
+  Trip t;
+  t.cycle = cycle;
+  t.scope = scope;
+  t.cause = cause;
+  t.detail = detail;
+  predicted_trips.push_back(t);
+  ring_expect(scope, cause, 1, detail, cycle);
+  report.debug("[%8llu] model: trip %s cause %s", (unsigned long long)cycle, scope_name(scope).c_str(),
+               cause_name(cause));
+}
+
+void Model::ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle) {
+  Trip t;
+  t.cycle = cycle;
+  t.scope = scope;
+  t.cause = cause;
+  t.detail = detail;
+  t.kind = kind;
+  expected_ring.push_back(t);
+}
+
+void Model::closed_set(int scope, int state, uint64_t cause_cycle) {
+  ClosedInterval c;
+  c.scope = scope;
+  c.state = state;
+  c.cause = cause_cycle;
+  closed.push_back(c);
+}
+
+// State of a scope as the lane sees it at a decision, from the log of changes
+int Model::scope_state_at(int scope, uint64_t cycle, bool* uncertain) const {
+  int state = SCOPE_ARMED;
+  for (const auto& c : closed) {
+    if (c.scope != scope) continue;
+    if (c.state == SCOPE_TRIPPED) {
+      if (c.cause + kLaneKillDelay <= cycle) state = SCOPE_TRIPPED;
+      if (uncertain && c.cause + kLaneKillDelay + 1 >= cycle && c.cause + kLaneKillDelay <= cycle + 1)
+        *uncertain = true;
+    } else if (c.cause <= cycle) {
+      state = c.state;
+    } else if (c.cause <= cycle + 3 && uncertain) {
+      *uncertain = true;
+    }
+  }
+  return state;
+}
+
+// Lane decisions
+
+int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* uncertain_rate, bool* uncertain_px) {
+  const Msg& m = s.intent;
+  bool order = m.type == MSG_NEW || m.type == MSG_REPLACE;
+  const Order* entry = nullptr;
+  bool current = false;
+  uint32_t h = token_handle(m.token);
+  if (m.type != MSG_NEW) {
+    const Order& o = orders[h];
+    current = epoch_known && token_epoch(m.token) == epoch && o.allocated && o.state != ORDER_FREE &&
+              o.generation == token_generation(m.token);
+    if (current) entry = &o;
+  }
+
+  // KILLED
+  std::vector<int> msg_scopes{scope_of_port(s.port), scope_of_session(m.session), kScopeGlobal};
+  if (order) msg_scopes.push_back(scope_of_account(m.account));
+  else if (entry) msg_scopes.push_back(scope_of_account(entry->account));
+  for (int sc : msg_scopes) {
+    int st = scope_state_at(sc, cycle, uncertain_kill);
+    if (st == SCOPE_TRIPPED || (order && st == SCOPE_CANCEL_ONLY)) return RSN_KILLED;
+  }
+
+  int mode = session_mode[m.session];
+  if (mode == MODE_INHIBITED || (order && mode == MODE_CANCEL_ONLY)) return RSN_SESSION_MODE;
+
+  if (order) {
+    const SlotState& slot = slots[m.slot];
+    const SymbolState& sym = symbols[m.symbol];
+    const AccountCfg& acct = accounts[m.account];
+    if (cycle < symbol_changed[m.symbol] + 16 || cycle < prices_cleared_at + 16) *uncertain_px = true;
+    if (slot.account != m.account || slot.symbol != m.symbol) return RSN_SLOT_OWNER;
+    if (sym.restricted) return RSN_RESTRICTED;
+    if (!sym.valid) return RSN_NO_PRICE;
+    uint64_t band = (uint64_t(sym.price) * sym.band) >> 16;
+    if (uint64_t(m.price) > uint64_t(sym.price) + band || uint64_t(m.price) + band < uint64_t(sym.price))
+      return RSN_COLLAR;
+    if (m.qty > acct.max_qty) return RSN_MAX_QTY;
+    if (uint64_t(m.price) * m.qty > acct.max_notional) return RSN_MAX_NOTIONAL;
+  }
+
+  if (m.type != MSG_NEW) {
+    if (!entry) return RSN_UNKNOWN_ORDER;
+    if (entry->port != s.port) return RSN_NOT_OWNER;
+    if (entry->session != m.session) return RSN_ORDER_MISMATCH;
+    if (m.type == MSG_REPLACE && (entry->account != m.account || entry->slot != m.slot ||
+                                  entry->symbol != m.symbol || entry->side != m.side))
+      return RSN_ORDER_MISMATCH;
+    if (entry->state == ORDER_FINISHED) return RSN_ORDER_STATE;
+    if (m.type == MSG_CANCEL && entry->cancel_pending && !entry->cancel_expired) return RSN_ORDER_STATE;
+    if (m.type == MSG_REPLACE && (entry->request != REQ_NONE || entry->cancel_pending)) return RSN_ORDER_STATE;
+    if (m.type == MSG_REPLACE && m.qty <= entry->filled) return RSN_BELOW_FILLED;
+  }
+  if (m.type == MSG_CANCEL) return RSN_NONE;
+
+  // Exposure
+  Order after;
+  int64_t before_qty = 0;
+  uint64_t before_notional = 0;
+  if (m.type == MSG_NEW) {
+    after.state = ORDER_LIVE;
+    after.price = m.price;
+    after.qty = m.qty;
+    after.side = m.side;
+  } else {
+    after = *entry;
+    before_qty = entry->held_qty;
+    before_notional = entry->held_notional;
+    after.request = REQ_REPLACE;
+    after.new_price = m.price;
+    after.new_qty = m.qty;
+  }
+  compute_held(after);
+  int64_t dq = after.held_qty - before_qty;
+  int64_t dn = int64_t(after.held_notional) - int64_t(before_notional);
+  const SlotState& slot = slots[m.slot];
+  if (dq > 0) {
+    int64_t long_cap = std::min<int64_t>(slot.long_limit, 0x7FFFFFFFLL);
+    int64_t short_cap = std::min<int64_t>(slot.short_limit, 0x80000000LL);
+    if (m.side == 0 && int64_t(slot.position) + slot.open_buy + dq > long_cap) return RSN_SLOT_LIMIT;
+    if (m.side == 1 && slot.open_sell + dq - int64_t(slot.position) > short_cap) return RSN_SLOT_LIMIT;
+  }
+  if (dn > 0) {
+    uint64_t open = m.side == 0 ? account_open_buy[m.account] : account_open_sell[m.account];
+    uint64_t limit = m.side == 0 ? accounts[m.account].buy_limit : accounts[m.account].sell_limit;
+    if (open + uint64_t(dn) > limit || open + uint64_t(dn) < open) return RSN_ACCOUNT_LIMIT;
+  }
+
+  // Rate buckets, with a cycle of slack either way on the refill
+  const PortCfg& pc = ports[s.port];
+  const AccountCfg& ac = accounts[m.account];
+  auto has_token = [&](const Bucket& b, uint32_t rate, uint32_t depth, bool* edge) {
+    Bucket lo = b, hi = b;
+    refill(lo, rate, depth, cycle > 2 ? cycle - 2 : 0);
+    refill(hi, rate, depth, cycle + 2);
+    if ((lo.level >= kOneToken) != (hi.level >= kOneToken) || b.uncertain) *edge = true;
+    Bucket now = b;
+    refill(now, rate, depth, cycle);
+    return now.level >= kOneToken;
+  };
+  if (!has_token(port_bucket[s.port], pc.rate, pc.depth, uncertain_rate)) return RSN_PORT_RATE;
+  if (!has_token(account_bucket[m.account], ac.rate, ac.depth, uncertain_rate)) return RSN_ACCOUNT_RATE;
+  if (m.type == MSG_NEW) {
+    if (port_held[s.port] >= int(pc.quota)) return RSN_QUOTA;
+    if (allocated >= kHandles) return RSN_TABLE_FULL;
+  }
+  return RSN_NONE;
+}
+
+void Model::compute_held(Order& o) const {
+  if (o.state != ORDER_LIVE) {
+    o.held_qty = 0;
+    o.held_notional = 0;
+    return;
+  }
+  bool replace = o.request == REQ_REPLACE;
+  uint64_t price = replace ? std::max(o.price, o.new_price) : o.price;
+  int64_t qty = int64_t(replace ? std::max(o.qty, o.new_qty) : o.qty) - int64_t(o.filled);
+  if (qty < 0) qty = 0;
+  o.held_qty = qty;
+  o.held_notional = price * uint64_t(qty);
+}
+
+void Model::hold(Order& o, int sign) {
+  SlotState& slot = slots[o.slot];
+  if (o.side == 0) {
+    slot.open_buy += sign * o.held_qty;
+    account_open_buy[o.account] += uint64_t(sign) * o.held_notional;
+  } else {
+    slot.open_sell += sign * o.held_qty;
+    account_open_sell[o.account] += uint64_t(sign) * o.held_notional;
+  }
+}
+
+void Model::set_held(Order& o) {
+  hold(o, -1);
+  compute_held(o);
+  hold(o, 1);
+}
+
+void Model::decide(Sent& s, uint64_t cycle) {
+  decisions++;
+  s.decided = true;
+  const Msg& m = s.intent;
+  int observed = s.rsp.kind == RSP_ACK ? RSN_NONE : s.rsp.reason;
+  const PortCfg& pc = ports[s.port];
+  refill(port_bucket[s.port], pc.rate, pc.depth, cycle);
+  if (m.type != MSG_CANCEL) refill(account_bucket[m.account], accounts[m.account].rate, accounts[m.account].depth, cycle);
+
+  if (m.type == MSG_CANCEL) {
+    const Order& o = orders[token_handle(m.token)];
+    if (o.allocated && o.state != ORDER_FREE && o.token == m.token) s.cancel_account = o.account;
+  }
+
+  bool uk = false, ur = false, upx = false;
+  int expected = predict(s, cycle, &uk, &ur, &upx);
+  s.expected_reason = expected;
+  bool ok = expected == observed;
+  if (!ok && uk && (expected == RSN_KILLED || observed == RSN_KILLED)) ok = true;
+  if (!ok && ur && (expected == RSN_PORT_RATE || expected == RSN_ACCOUNT_RATE || observed == RSN_PORT_RATE ||
+                    observed == RSN_ACCOUNT_RATE))
+    ok = true;
+  if (!ok && upx && (expected == RSN_NO_PRICE || expected == RSN_COLLAR || observed == RSN_NO_PRICE ||
+                     observed == RSN_COLLAR))
+    ok = true;
+  if (!ok && observed == RSN_KILLED && s.rsp.kind == RSP_REJECT) {
+    // KILLED from egress is stamped at the drop, after an earlier lane pass
+    bool any_closed = false;
+    std::vector<int> sc{scope_of_port(s.port), scope_of_session(m.session), kScopeGlobal,
+                        scope_of_account(m.account)};
+    if (m.type == MSG_CANCEL) {
+      const Order& o = orders[token_handle(m.token)];
+      sc.back() = scope_of_account(o.account);
+    }
+    for (int x : sc) {
+      int st = scope_state_at(x, cycle + 1, nullptr);
+      if (st == SCOPE_TRIPPED || (m.type != MSG_CANCEL && st == SCOPE_CANCEL_ONLY)) any_closed = true;
+    }
+    if (any_closed) {
+      ok = true;
+      killed_at_egress++;
+      port_bucket[s.port].uncertain = true;
+      account_bucket[m.account].uncertain = true;
+      if (m.type == MSG_NEW) handle_uncertain = true;
+    }
+  }
+  if (!ok) {
+    mismatches++;
+    report.fail(cycle, "lane decision: port %d %s seq %u (session %d account %d slot %d price %u qty %u) got %s, "
+                "model expects %s (Lane reject reasons)",
+                s.port, type_name(m.type), m.seq, m.session, m.account, m.slot, m.price, m.qty,
+                observed == RSN_NONE ? "ack" : reason_name(observed),
+                expected == RSN_NONE ? "ack" : reason_name(expected));
+  }
+
+  // Check the response token
+  if (s.rsp.kind == RSP_REJECT) {
+    uint64_t want = m.type == MSG_NEW ? 0 : m.token;
+    if (s.rsp.token != want)
+      report.fail(cycle, "response %d: reject of %s seq %u carries token 0x%llx, expected 0x%llx", s.port,
+                  type_name(m.type), m.seq, (unsigned long long)s.rsp.token, (unsigned long long)want);
+    return;
+  }
+
+  // Apply the admitted message as the design decided it
+  if (m.type == MSG_NEW) {
+    uint64_t token = s.rsp.token;
+    uint32_t h = token_handle(token);
+    check_epoch(token, cycle);
+    if (s.egressed && s.token != token)
+      report.fail(cycle, "ack token 0x%012llx differs from the egress token 0x%012llx", (unsigned long long)token,
+                  (unsigned long long)s.token);
+    Order& o = orders[h];
+    if (h >= kHandles || (o.allocated && o.state != ORDER_FREE)) {
+      report.fail(cycle, "handle %u allocated to port %d seq %u while still in use (Handles)", h, s.port, m.seq);
+      return;
+    }
+    uint32_t gen = token_generation(token);
+    if (!handle_uncertain && gen != o.generation)
+      report.fail(cycle, "handle %u issued with generation %u, expected %u (Handles)", h, gen, o.generation);
+    o = Order();
+    o.allocated = true;
+    o.state = ORDER_LIVE;
+    o.request = REQ_NEW;
+    o.generation = gen;
+    o.token = token;
+    o.port = s.port;
+    o.account = m.account;
+    o.slot = m.slot;
+    o.symbol = m.symbol;
+    o.session = m.session;
+    o.side = m.side;
+    o.price = m.price;
+    o.qty = m.qty;
+    set_held(o);
+    port_held[s.port]++;
+    allocated++;
+    handles_allocated++;
+    if (port_bucket[s.port].level >= kOneToken) port_bucket[s.port].level -= kOneToken;
+    if (account_bucket[m.account].level >= kOneToken) account_bucket[m.account].level -= kOneToken;
+    check_exposure(o, cycle);
+  } else {
+    if (s.rsp.token != m.token)
+      report.fail(cycle, "ack of %s seq %u carries token 0x%llx, sent 0x%llx", type_name(m.type), m.seq,
+                  (unsigned long long)s.rsp.token, (unsigned long long)m.token);
+    Order& o = orders[token_handle(m.token)];
+    if (m.type == MSG_CANCEL) {
+      o.cancel_pending = true;
+      o.cancel_expired = false;
+    } else {
+      o.request = REQ_REPLACE;
+      o.new_price = m.price;
+      o.new_qty = m.qty;
+      set_held(o);
+      if (port_bucket[s.port].level >= kOneToken) port_bucket[s.port].level -= kOneToken;
+      if (account_bucket[m.account].level >= kOneToken) account_bucket[m.account].level -= kOneToken;
+      check_exposure(o, cycle);
+    }
+  }
+}
+
+void Model::check_exposure(const Order& o, uint64_t cycle) {
+  const SlotState& slot = slots[o.slot];
+  int64_t long_cap = std::min<int64_t>(slot.long_limit, 0x7FFFFFFFLL);
+  int64_t short_cap = std::min<int64_t>(slot.short_limit, 0x80000000LL);
+  if (o.side == 0 && int64_t(slot.position) + slot.open_buy > long_cap)
+    report.fail(cycle, "slot %d: position %d plus open buys %lld exceed the long limit after an admission", o.slot,
+                slot.position, (long long)slot.open_buy);
+  if (o.side == 1 && slot.open_sell - int64_t(slot.position) > short_cap)
+    report.fail(cycle, "slot %d: open sells %lld less position %d exceed the short limit after an admission",
+                o.slot, (long long)slot.open_sell, slot.position);
+  uint64_t open = o.side == 0 ? account_open_buy[o.account] : account_open_sell[o.account];
+  uint64_t limit = o.side == 0 ? accounts[o.account].buy_limit : accounts[o.account].sell_limit;
+  if (open > limit)
+    report.fail(cycle, "account %d: open %s notional %llu exceeds its limit %llu after an admission", o.account,
+                o.side ? "sell" : "buy", (unsigned long long)open, (unsigned long long)limit);
+}
+
+void Model::free_if_done(Order& o, uint32_t h, uint64_t cycle) {
+  if (o.state != ORDER_FINISHED || o.request != REQ_NONE || o.cancel_pending) return;
+  o.state = ORDER_FREE;
+  o.generation = (o.generation + 1) & 0x3FF;
+  port_held[o.port]--;
+  allocated--;
+  handles_freed++;
+  report.debug("[%8llu] model: handle %u freed", (unsigned long long)cycle, h);
+}
+
+void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
+  if (beats.size() != 4) return;
+  DcRecord r;
+  r.type = beats[0] & 0xF;
+  if (r.type == 0 || r.type > DC_HEARTBEAT || r.type == DC_HEARTBEAT) return;
+  r.session = (beats[0] >> 8) & 3;
+  r.side = (beats[0] >> 12) & 1;
+  r.solicited = (beats[0] >> 13) & 1;
+  r.symbol = (beats[0] >> 48) & 0xFFF;
+  r.token = beats[1] & kTokenMask;
+  r.price = uint32_t(beats[2]);
+  r.qty = beats[2] >> 32;
+  r.cum = uint32_t(beats[3]);
+
+  uint32_t h = token_handle(r.token);
+  Order& o = orders[h];
+  bool current = epoch_known && token_epoch(r.token) == epoch && o.allocated && o.state != ORDER_FREE &&
+                 o.generation == token_generation(r.token);
+  uint32_t detail = h | (uint32_t(r.type) << 16);
+  if (!current) {
+    apply_trip(kScopeGlobal, CAUSE_DC_UNKNOWN_TOKEN, cycle, detail);
+    return;
+  }
+  bool pending_replace = o.request == REQ_REPLACE;
+  bool fields = r.session == o.session && r.side == o.side && r.symbol == o.symbol;
+  bool ok = fields;
+  bool over = false;
+  switch (r.type) {
+    case DC_ACK: ok &= o.request == REQ_NEW && r.price == o.price && r.qty == o.qty; break;
+    case DC_EXCH_REJECT: ok &= o.request == REQ_NEW; break;
+    case DC_FILL: {
+      uint32_t held_price = pending_replace ? std::max(o.price, o.new_price) : o.price;
+      uint32_t low_price = pending_replace ? std::min(o.price, o.new_price) : o.price;
+      ok &= o.state == ORDER_LIVE && r.qty > 0 && r.cum == uint32_t(o.filled + r.qty);
+      ok &= o.side == 0 ? r.price <= held_price : r.price >= low_price;
+      uint64_t top = pending_replace ? std::max(o.qty, o.new_qty) : o.qty;
+      over = uint64_t(o.filled) + r.qty > top;
+      break;
+    }
+    case DC_CANCELLED: ok &= o.state == ORDER_LIVE && (!r.solicited || o.cancel_pending); break;
+    case DC_REPLACED:
+      ok &= pending_replace && r.price == o.new_price && r.qty == o.new_qty;
+      over = o.filled > o.new_qty;
+      break;
+    case DC_CANCEL_REJECT: ok &= o.cancel_pending; break;
+    case DC_REPLACE_REJECT: ok &= pending_replace; break;
+  }
+  if (!ok || over) {
+    apply_trip(scope_of_account(o.account), ok ? CAUSE_DC_OVERFILL : CAUSE_DC_FIELD_MISMATCH, cycle, detail);
+    return;
+  }
+  dropcopy_applied++;
+  switch (r.type) {
+    case DC_ACK: o.request = REQ_NONE; o.request_expired = false; break;
+    case DC_EXCH_REJECT: o.request = REQ_NONE; o.request_expired = false; o.state = ORDER_FINISHED; break;
+    case DC_FILL:
+      o.filled += r.qty;
+      slots[o.slot].position += o.side == 0 ? int32_t(r.qty) : -int32_t(r.qty);
+      if (!pending_replace && o.filled == o.qty) o.state = ORDER_FINISHED;
+      break;
+    case DC_CANCELLED:
+      o.state = ORDER_FINISHED;
+      if (r.solicited) o.cancel_pending = false, o.cancel_expired = false;
+      break;
+    case DC_REPLACED:
+      o.price = o.new_price;
+      o.qty = o.new_qty;
+      o.request = REQ_NONE;
+      o.request_expired = false;
+      if (o.filled == o.qty) o.state = ORDER_FINISHED;
+      break;
+    case DC_CANCEL_REJECT: o.cancel_pending = false; o.cancel_expired = false; break;
+    case DC_REPLACE_REJECT:
+      o.request = REQ_NONE;
+      o.request_expired = false;
+      if (o.filled == o.qty) o.state = ORDER_FINISHED;
+      break;
+  }
+  set_held(o);
+  free_if_done(o, h, cycle);
+}
+
+// Table access
+
+void Model::on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle) {
+  bool want_error = table == 3 || port == SAFETY || (table == TABLE_SLOT && index >= kSlots) ||
+                    (table == TABLE_SYMBOL && index >= kSymbols) || (table == TABLE_ORDER && index >= kHandles);
+  if (table == TABLE_ORDER) {
+    if (error != true && !want_error) {
+      // A release of a handle is checked by the lost-ack tests
+    }
+    return;
+  }
+  if (want_error != error)
+    report.fail(cycle, "table %d write of entry %u from %s ended with error %d, expected %d (Table access)", table,
+                index, port == DESK ? "desk" : "safety", error, want_error);
+  if (error) return;
+  Event e;
+  e.port = table;
+  e.addr = index;
+  for (int i = 0; i < 8; i++) e.data[i] = data[i];
+  push_event(cycle, EV_TABLE, e);
+}
+
+void Model::apply_table(int table, uint32_t index, const uint32_t* data, uint64_t cycle) {
+  (void)cycle;
+  if (table == TABLE_SLOT) {
+    SlotState& s = slots[index];
+    s.long_limit = data[0];
+    s.short_limit = data[1];
+    s.position = int32_t(data[2]);
+    s.account = data[5] & 0x1F;
+    s.symbol = (data[5] >> 16) & 0xFFF;
+  } else if (table == TABLE_SYMBOL) {
+    SymbolState& s = symbols[index];
+    s.band = data[1] & 0xFFFF;
+    s.restricted = (data[1] >> 16) & 1;
+    symbol_changed[index] = cycle;
+  }
+}
+
+void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle) {
+  if (error) {
+    report.fail(cycle, "table %d read of entry %u ended with an error", table, index);
+    return;
+  }
+  auto field = [&](int lsb, int width) {
+    uint64_t v = 0;
+    for (int b = 0; b < width; b++) {
+      int bit = lsb + b;
+      v |= uint64_t((data[bit / 32] >> (bit % 32)) & 1) << b;
+    }
+    return v;
+  };
+  auto expect = [&](const char* name, uint64_t got, uint64_t want) {
+    if (got != want)
+      report.fail(cycle, "table %d entry %u: %s reads 0x%llx, model has 0x%llx (Table layouts)", table, index, name,
+                  (unsigned long long)got, (unsigned long long)want);
+  };
+  if (table == TABLE_SLOT) {
+    const SlotState& s = slots[index];
+    expect("long_limit", field(0, 32), s.long_limit);
+    expect("short_limit", field(32, 32), s.short_limit);
+    expect("position", field(64, 32), uint32_t(s.position));
+    expect("open_buy", field(96, 32), uint32_t(s.open_buy));
+    expect("open_sell", field(128, 32), uint32_t(s.open_sell));
+    expect("account", field(160, 5), s.account);
+    expect("symbol", field(176, 12), s.symbol);
+  } else if (table == TABLE_SYMBOL) {
+    const SymbolState& s = symbols[index];
+    expect("ref_price", field(0, 32), s.valid ? s.price : field(0, 32));
+    expect("band_fraction", field(32, 16), s.band);
+    expect("restricted", field(48, 1), s.restricted);
+    expect("price_valid", field(49, 1), s.valid);
+  } else if (table == TABLE_ORDER) {
+    const Order& o = orders[index];
+    if (!o.allocated || o.state == ORDER_FREE) {
+      expect("state", field(216, 2), ORDER_FREE);
+      if (!handle_uncertain) expect("generation", field(224, 10), o.generation);
+      return;
+    }
+    expect("price", field(0, 32), o.price);
+    expect("quantity", field(32, 32), o.qty);
+    expect("filled", field(64, 32), o.filled);
+    if (o.request == REQ_REPLACE) {
+      expect("new_price", field(96, 32), o.new_price);
+      expect("new_qty", field(128, 32), o.new_qty);
+    }
+    expect("slot", field(160, 13), o.slot);
+    expect("symbol", field(176, 12), o.symbol);
+    expect("account", field(192, 5), o.account);
+    expect("port", field(200, 4), o.port);
+    expect("session", field(208, 2), o.session);
+    expect("side", field(212, 1), o.side);
+    expect("state", field(216, 2), o.state);
+    expect("request", field(218, 2), o.request);
+    expect("cancel", field(220, 1), o.cancel_pending);
+    expect("generation", field(224, 10), o.generation);
+  }
+}
+
+void Model::check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle) {
+  if (buy != account_open_buy[account] || sell != account_open_sell[account])
+    report.fail(cycle, "account %d: open notional reads buy %llu sell %llu, model has buy %llu sell %llu", account,
+                (unsigned long long)buy, (unsigned long long)sell, (unsigned long long)account_open_buy[account],
+                (unsigned long long)account_open_sell[account]);
+}
+
+// Event ring
+
+void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle) {
+  if (count != expected_ring.size()) {
+    report.fail(cycle, "event ring holds %u records, model expects %zu", count, expected_ring.size());
+  }
+  size_t n = std::min<size_t>(records.size(), expected_ring.size());
+  size_t first = expected_ring.size() > records.size() ? expected_ring.size() - records.size() : 0;
+  for (size_t i = 0; i < n; i++) {
+    const TripRecord& got = records[i];
+    const Trip& want = expected_ring[first + i];
+    uint64_t want_tod = want.cycle + kRingDelay + tod_offset;
+    bool tod_ok = want.kind == 1 ? got.tod == want_tod : (got.tod >= want.cycle + tod_offset &&
+                                                          got.tod <= want.cycle + 8 + tod_offset);
+    if (got.serial != uint8_t(first + i) || got.scope != want.scope || got.cause != want.cause ||
+        got.kind != want.kind || got.detail != want.detail || !tod_ok)
+      report.fail(cycle,
+                  "event ring record %zu: serial %u kind %d %s cause %s detail 0x%x tod %llu, model expects kind %d "
+                  "%s cause %s detail 0x%x tod %llu (Event ring)",
+                  first + i, got.serial, got.kind, scope_name(got.scope).c_str(), cause_name(got.cause), got.detail,
+                  (unsigned long long)got.tod, want.kind, scope_name(want.scope).c_str(), cause_name(want.cause),
+                  want.detail, (unsigned long long)want_tod);
+  }
+}
+
+// Inhibit outputs
+
+void Model::on_inhibit(int session, bool level, uint64_t cycle) {
+  inhibit_log.push_back({session, level, cycle});
+}
+
+// Final checks
+
+void Model::check_kill_bound(uint64_t upto) {
+  for (const auto& rec : egress_log) {
+    if (rec.checked || rec.start >= upto) continue;
+    if (rec.type == MSG_GATE_CANCEL) continue;
+    std::vector<int> sc{scope_of_session(rec.session), kScopeGlobal};
+    int account = -1;
+    bool order = rec.type != MSG_CANCEL;
+    if (rec.sent_id >= 0) {
+      const Sent& s = sent[rec.sent_id];
+      sc.push_back(scope_of_port(s.port));
+      account = s.intent.type == MSG_CANCEL ? s.cancel_account : s.intent.account;
+      if (account >= 0) sc.push_back(scope_of_account(account));
+    }
+    for (int x : sc) {
+      for (const auto& c : closed) {
+        if (c.scope != x) continue;
+        if (!(c.state == SCOPE_TRIPPED || (order && c.state == SCOPE_CANCEL_ONLY))) continue;
+        if (rec.start < c.cause + kKillBound) continue;
+        // Open again before the start?
+        bool reopened = false;
+        for (const auto& d : closed)
+          if (d.scope == x && d.cause > c.cause && d.cause <= rec.start &&
+              (d.state == SCOPE_ARMED || (d.state == SCOPE_CANCEL_ONLY && !order)))
+            reopened = true;
+        if (!reopened) {
+          report.fail(rec.start, "kill bound: %s on session %d started %llu cycles after %s closed (Kill bound)",
+                      type_name(rec.type), rec.session, (unsigned long long)(rec.start - c.cause),
+                      scope_name(x).c_str());
+          break;
+        }
+      }
+    }
+  }
+  for (auto& rec : egress_log)
+    if (rec.start < upto) rec.checked = true;
+}
+
+void Model::final_check(uint64_t now) {
+  settle(now);
+  for (int p = 0; p < kPorts; p++) {
+    for (int id : framer_pending[p])
+      if (sent[id].expects_response)
+        report.fail(now, "port %d: no framer reject for malformed message seq %u (reason %s)", p, sent[id].framer_seq,
+                    reason_name(sent[id].framer_reason));
+    for (auto& kv : lane_pending[p])
+      if (sent[kv.second].expects_response)
+        report.fail(now, "port %d: no response for %s seq %u", p, type_name(sent[kv.second].intent.type), kv.first);
+  }
+  for (const auto& s : sent) {
+    if (!s.responded || s.rsp.kind != RSP_ACK) continue;
+    if (!s.egressed) report.fail(now, "port %d seq %u was acknowledged but never sent", s.port, s.intent.seq);
+  }
+  for (const auto& s : sent)
+    if (s.egressed && !(s.responded && s.rsp.kind == RSP_ACK))
+      report.fail(now, "port %d seq %u was sent on session %d without an ack", s.port, s.intent.seq, s.egress_session);
+
+  // Egress order per session follows the lane decisions
+  uint64_t last[kSessions] = {};
+  for (const auto& rec : egress_log) {
+    if (rec.sent_id < 0) continue;
+    const Sent& s = sent[rec.sent_id];
+    if (!s.responded || s.rsp.kind != RSP_ACK) continue;
+    if (s.decision_cycle < last[rec.session])
+      report.fail(rec.start, "egress %d: port %d seq %u sent after a message decided later", rec.session, s.port,
+                  s.intent.seq);
+    last[rec.session] = s.decision_cycle;
+  }
+  check_kill_bound(UINT64_MAX);
+}
+
+// Helpers for traffic
+
+const Order* Model::order_by_token(uint64_t token) const {
+  const Order& o = orders[token_handle(token)];
+  if (!o.allocated || o.token != token) return nullptr;
+  return &o;
+}
+
+std::vector<uint64_t> Model::live_tokens(int port) const {
+  std::vector<uint64_t> tokens;
+  for (size_t h = 0; h < orders.size() && tokens.size() < 64; h++) {
+    const Order& o = orders[h];
+    if (o.allocated && o.state == ORDER_LIVE && o.port == port) tokens.push_back(o.token);
+  }
+  return tokens;
+}
+
+void Model::fill_from_slot(Msg* m, Rng& rng) const {
+  const SlotState& slot = slots[m->slot];
+  m->account = slot.account;
+  m->symbol = slot.symbol;
+  const SymbolState& sym = symbols[slot.symbol];
+  uint32_t ref = sym.price ? sym.price : 1000;
+  uint32_t band = uint32_t((uint64_t(ref) * sym.band) >> 16);
+  int64_t offset = std::uniform_int_distribution<int64_t>(-int64_t(band), int64_t(band))(rng);
+  m->price = uint32_t(int64_t(ref) + offset);
+  m->qty = std::uniform_int_distribution<uint32_t>(1, 20)(rng);
+}
+
+}  // namespace pl

@@ -1,0 +1,316 @@
+// Transaction-level reference model
+
+#pragma once
+
+#include <array>
+#include <set>
+#include <tuple>
+
+#include "pl_tb.h"
+
+namespace pl {
+
+// One strategy message as the harness sent it
+struct Sent {
+  int id = 0;
+  int port = 0;
+  Msg intent;
+  std::vector<uint64_t> beats;
+  uint64_t first_cycle = 0;
+  uint64_t last_cycle = 0;
+  bool accepted = false;
+  bool framer_reject = false;
+  int framer_reason = 0;
+  bool expects_response = true;
+  bool responded = false;
+  Response rsp;
+  uint64_t rsp_cycle = 0;
+  bool egressed = false;
+  int egress_session = -1;
+  uint64_t egress_start = 0;
+  uint64_t token = 0;
+  bool decided = false;
+  int expected_reason = -1;
+  uint16_t framer_seq = 0;
+  uint64_t framer_token = 0;
+  uint64_t decision_cycle = 0;
+  int cancel_account = -1;
+};
+
+struct SlotState {
+  uint32_t long_limit = 0;
+  uint32_t short_limit = 0;
+  int32_t position = 0;
+  int64_t open_buy = 0;
+  int64_t open_sell = 0;
+  int account = 0;
+  int symbol = 0;
+};
+
+struct SymbolState {
+  uint32_t price = 0;
+  uint32_t band = 0;
+  bool restricted = false;
+  bool valid = false;
+};
+
+struct AccountCfg {
+  uint64_t buy_limit = 0;
+  uint64_t sell_limit = 0;
+  uint64_t max_notional = 0;
+  uint32_t max_qty = 0;
+  uint32_t rate = 0;
+  uint32_t depth = 0;
+  uint32_t tenant = 0;
+};
+
+struct PortCfg {
+  uint32_t weight = 0;
+  uint32_t rate = 0;
+  uint32_t depth = 0;
+  uint32_t cancel_rate = 0;
+  uint32_t cancel_depth = 0;
+  uint32_t quota = 0;
+};
+
+enum OrderState { ORDER_FREE = 0, ORDER_LIVE = 1, ORDER_FINISHED = 2 };
+enum Request { REQ_NONE = 0, REQ_NEW = 1, REQ_REPLACE = 2 };
+
+struct Order {
+  bool allocated = false;
+  int state = ORDER_FREE;
+  int request = REQ_NONE;
+  bool cancel_pending = false;
+  bool request_expired = false;
+  bool cancel_expired = false;
+  uint32_t generation = 0;
+  uint64_t token = 0;
+  int port = 0;
+  int account = 0;
+  int slot = 0;
+  int symbol = 0;
+  int session = 0;
+  int side = 0;
+  uint32_t price = 0;
+  uint32_t qty = 0;
+  uint32_t filled = 0;
+  uint32_t new_price = 0;
+  uint32_t new_qty = 0;
+  int64_t held_qty = 0;
+  uint64_t held_notional = 0;
+};
+
+struct Bucket {
+  uint64_t level = 0;
+  uint64_t updated = 0;
+  bool uncertain = false;
+};
+
+// Expected or observed trip
+struct Trip {
+  int kind = 1;
+  uint64_t cycle = 0;
+  int scope = 0;
+  int cause = 0;
+  uint32_t detail = 0;
+};
+
+struct EgressRecord {
+  int session = 0;
+  int type = 0;
+  int port = -1;
+  int sent_id = -1;
+  uint64_t start = 0;
+  uint64_t token = 0;
+  bool checked = false;
+};
+
+struct ClosedInterval {
+  int scope = 0;
+  int state = 0;
+  uint64_t cause = 0;
+};
+
+struct InhibitChange {
+  int session = 0;
+  bool level = false;
+  uint64_t cycle = 0;
+};
+
+class Model {
+ public:
+  explicit Model(const Options& options);
+
+  Options opt;
+  uint64_t tod_offset = 0;
+  uint64_t dc_latency = 0;
+  uint64_t lag = 2048;
+
+  // Harness records
+  std::deque<Sent> sent;
+
+  // Reset and time
+  void reset(uint64_t cycle);
+  void release(uint64_t cycle);
+  void tick(uint64_t now);
+  void advance(uint64_t now);
+  void settle(uint64_t now);
+  void final_check(uint64_t now);
+
+  // Stream observations
+  int register_msg(int port, const Msg& intent, const std::vector<uint64_t>& beats);
+  void on_ingress_first(int id, uint64_t cycle);
+  void on_ingress_last(int id, uint64_t cycle);
+  void on_response(int port, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle);
+  void on_egress_start(int session, uint64_t first_beat, uint64_t cycle);
+  void on_egress(int session, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle);
+  void on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cycle);
+  void on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle);
+  void on_price(const std::vector<uint64_t>& beats, uint64_t cycle);
+  void on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);
+  void on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);
+  void on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle);
+  void on_inhibit(int session, bool level, uint64_t cycle);
+
+  // Checks called by scenarios once the model has settled
+  void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
+  void check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle);
+  void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle);
+  void check_kill_bound(uint64_t upto);
+
+  // Queries
+  int scope_state(int scope) const { return scopes[scope]; }
+  uint32_t current_nonce() const { return nonce; }
+  const Order* order_by_token(uint64_t token) const;
+  std::vector<uint64_t> live_tokens(int port) const;
+  void fill_from_slot(Msg* m, Rng& rng) const;
+  int held_by_port(int port) const { return port_held[port]; }
+  int handles_in_use() const { return allocated; }
+  const SlotState& slot(int index) const { return slots[index]; }
+  uint64_t open_buy_notional(int account) const { return account_open_buy[account]; }
+  uint64_t open_sell_notional(int account) const { return account_open_sell[account]; }
+
+  // Results
+  std::vector<uint64_t> gate_latency[kPorts];
+  std::vector<uint64_t> reject_latency[kPorts];
+  uint64_t egress_count[kPorts] = {};
+  uint64_t ack_count[kPorts] = {};
+  uint64_t reject_count[kPorts] = {};
+  std::map<int, uint64_t> reason_count;
+  std::vector<uint64_t> gate_cancels;
+  std::vector<Trip> predicted_trips;
+  std::vector<Trip> manual_trips;
+  std::vector<Trip> expected_ring;
+  std::vector<EgressRecord> egress_log;
+  std::vector<InhibitChange> inhibit_log;
+  std::vector<int> egress_ports[kSessions];
+  uint64_t responses = 0;
+  uint64_t egress_messages = 0;
+  uint64_t decisions = 0;
+  uint64_t mismatches = 0;
+  uint64_t dropcopy_applied = 0;
+  uint64_t echoes = 0;
+  uint64_t echoes_matched[kSessions] = {};
+  uint64_t handles_freed = 0;
+  uint64_t handles_allocated = 0;
+  uint64_t killed_at_egress = 0;
+  int resets_done = 0;
+  bool epoch_known = false;
+  uint32_t epoch = 0;
+  uint64_t release_cycle = 0;
+
+ private:
+  struct Event {
+    int kind = 0;
+    int id = 0;
+    uint64_t cycle = 0;
+    std::vector<uint64_t> beats;
+    int port = 0;
+    uint32_t addr = 0;
+    uint32_t data[8] = {};
+  };
+  // Same-cycle events are applied in this order
+  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_DECISION };
+  std::multimap<std::tuple<uint64_t, int, int>, Event> events;
+  uint64_t processed_until = 0;
+  int event_serial = 0;
+  void push_event(uint64_t cycle, int kind, Event e);
+  void run_events(uint64_t until);
+  void process(const Event& e);
+
+  // Framer
+  uint16_t expected_seq[kPorts] = {};
+  std::deque<int> framer_pending[kPorts];
+  std::map<uint16_t, int> lane_pending[kPorts];
+  void frame(Sent& s);
+  uint64_t stamp_to_cycle(uint32_t stamp, uint64_t now) const;
+
+  // Lane state
+  std::array<int, kSessions> session_mode{};
+  std::array<int, kScopes> scopes{};
+  std::array<uint64_t, kScopes> trip_cycle{};
+  std::array<uint64_t, kScopes> cause_clear_at{};
+  std::array<uint64_t, kScopes> last_trip_scope_cycle{};
+  std::array<uint8_t, kScopes> kill_action{};
+  std::array<PortCfg, kPorts> ports{};
+  std::array<AccountCfg, kAccounts> accounts{};
+  std::vector<SlotState> slots;
+  std::vector<SymbolState> symbols;
+  std::vector<Order> orders;
+  std::vector<uint64_t> symbol_changed;
+  uint64_t prices_cleared_at = 0;
+  uint64_t account_open_buy[kAccounts] = {};
+  uint64_t account_open_sell[kAccounts] = {};
+  Bucket port_bucket[kPorts];
+  Bucket account_bucket[kAccounts];
+  int port_held[kPorts] = {};
+  int allocated = 0;
+  bool handle_uncertain = false;
+  bool px_seq_known = false;
+  uint32_t px_expected = 0;
+  std::vector<ClosedInterval> closed;
+
+  // Kill controller
+  uint32_t nonce = 0;
+  uint64_t nonce_changed_cycle = UINT64_MAX;
+  struct Key {
+    bool valid = false;
+    int scope = 0;
+    uint64_t cycle = 0;
+  } keys[2];
+  uint32_t reset_window = 0;
+  uint32_t echo_timeout = 0;
+  uint64_t last_trip_cycle = UINT64_MAX;
+  uint64_t last_reset_done = UINT64_MAX;
+  int last_reset_scope = -1;
+
+  // Echo comparator
+  std::deque<std::pair<uint32_t, uint64_t>> inflight[kSessions];
+  uint64_t echo_hold_until[kSessions] = {};
+  bool echo_flush_pending[kSessions] = {};
+
+  void decide(Sent& s, uint64_t cycle);
+  int predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* uncertain_rate, bool* uncertain_price);
+  int scope_state_at(int scope, uint64_t cycle, bool* uncertain) const;
+  void refill(Bucket& b, uint32_t rate, uint32_t depth, uint64_t cycle) const;
+  void compute_held(Order& o) const;
+  void hold(Order& o, int sign);
+  void set_held(Order& o);
+  void check_exposure(const Order& o, uint64_t cycle);
+  void free_if_done(Order& o, uint32_t handle, uint64_t cycle);
+  void apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle);
+  void apply_price(const std::vector<uint64_t>& beats, uint64_t cycle);
+  void apply_table(int table, uint32_t index, const uint32_t* data, uint64_t cycle);
+  void apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle);
+  void apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle);
+  void apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail);
+  void nonce_step(uint64_t cycle);
+  void ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle);
+  void closed_set(int scope, int state, uint64_t cause_cycle);
+  bool expected_write_resp(int port, uint32_t addr, uint32_t data, int* resp) const;
+  void check_epoch(uint64_t token, uint64_t cycle);
+  void age_echoes(int session, uint64_t now);
+  void echo_trip(int session, int cause, uint64_t cycle, uint32_t detail);
+};
+
+}  // namespace pl

@@ -1,0 +1,44 @@
+# Top-level harness and tests
+
+TOP_HARNESS := obj_dir/Vpl_top_tb
+TOP_HARNESS_SRC := dv/top/pl_top_tb.sv $(wildcard dv/top/*.cpp) $(wildcard dv/top/*.h)
+TOP_RUN := $(TOP_HARNESS) +verilator+rand+reset+2
+
+TEST_BUILDS += $(TOP_HARNESS)
+
+$(TOP_HARNESS): $(TOP_HARNESS_SRC) $(wildcard rtl/pl_top.f rtl/pl_checkers.f) $(shell find rtl -name '*.sv')
+	@test -f rtl/pl_top.f || { echo "build: rtl/pl_top.f is missing"; exit 1; }
+	@mkdir -p build/top
+	@echo "build: top-level harness in obj_dir"
+	@$(VERILATOR) --cc --exe --build --assert -O2 -Wno-fatal -j $(VERILATOR_JOBS) \
+	  --x-assign unique --x-initial unique --top-module pl_top_tb \
+	  $(LINT_VLT) -f rtl/pl_top.f -f rtl/pl_checkers.f dv/top/pl_top_tb.sv \
+	  $(filter %.cpp,$(TOP_HARNESS_SRC)) -CFLAGS "-O2 -std=c++17" -LDFLAGS -lz \
+	  -Mdir obj_dir -o Vpl_top_tb >build/top/build.out 2>&1 || { tail -n 30 build/top/build.out; exit 1; }
+
+# Test name, then the harness options (every test has fixed seeds)
+TOP_TESTS := \
+  idle-latency@--scenario=idle-latency \
+  one-port@--scenario=one-port \
+  random-1@--scenario=random~--seed=1~--cycles=40000~+verilator+seed+1 \
+  random-2@--scenario=random~--seed=2~--cycles=40000~+verilator+seed+2 \
+  random-3@--scenario=random~--seed=3~--cycles=40000~+verilator+seed+3~--no-backpressure \
+  reset@--scenario=reset~--seed=5~--cycles=20000~+verilator+seed+5 \
+  flood@--scenario=flood~--flood-port=3~--seed=11 \
+  kill@--scenario=kill~--scope=account:7~--action=cancel-on-kill~--seed=4 \
+  kill-walk@--scenario=kill~--scope=account:7~--action=cancel-on-kill~--seed=4~--expect-walk \
+  kill-port@--scenario=kill~--scope=port:5~--action=inhibit~--seed=6 \
+  kill-session@--scenario=kill~--scope=session:2~--action=inhibit~--seed=7 \
+  kill-global@--scenario=kill~--scope=global~--action=inhibit~--seed=8
+
+TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
+
+define top_test
+.PHONY: test-top-$(1) build-test-top-$(1)
+build-test-top-$(1): $(TOP_HARNESS)
+
+test-top-$(1): build-test-top-$(1)
+	$(TOP_RUN) $(subst ~, ,$(2))
+endef
+
+$(foreach t,$(TOP_TESTS),$(eval $(call top_test,$(firstword $(subst @, ,$(t))),$(word 2,$(subst @, ,$(t))))))
