@@ -62,3 +62,32 @@ $(COMMON_BUILD)/crc/Vtb: rtl/common/pl_crc32_64.sv dv/common/pl_crc32_64_tb.cpp
 
 test-common-crc: build-test-common-crc
 	$(COMMON_BUILD)/crc/Vtb
+
+# Checkers: legal traffic passes and each broken rule is caught
+COMMON_CHECKERS_TB := dv/common/pl_checkers_tb.sv
+TESTS += test-common-checkers test-common-checkers-4state
+.PHONY: test-common-checkers build-test-common-checkers
+.PHONY: test-common-checkers-4state build-test-common-checkers-4state
+
+build-test-common-checkers: $(COMMON_BUILD)/checkers/Vtb
+
+$(COMMON_BUILD)/checkers/Vtb: $(COMMON_RTL) $(COMMON_CHECKERS) $(COMMON_CHECKERS_TB) rtl/common/lint.vlt
+	@mkdir -p $(@D)
+	@echo "build: pl_checkers_tb in $(@D)"
+	@$(COMMON_VERILATOR) --binary $(COMMON_CHECKERS_TB) --top-module pl_checkers_tb -Mdir $(@D) \
+	  -o Vtb >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
+
+test-common-checkers: build-test-common-checkers
+	dv/common/run_checker_cases.sh two-state $(COMMON_BUILD)/checkers/Vtb
+
+$(COMMON_BUILD)/checkers-4state/files.f: $(COMMON_CHECKERS_TB) rtl/common/files.f rtl/common/checkers.f
+	@mkdir -p $(@D)
+	@cat rtl/common/files.f rtl/common/checkers.f >$@
+	@printf '%s\n' $(COMMON_CHECKERS_TB) >>$@
+
+build-test-common-checkers-4state: $(COMMON_BUILD)/checkers-4state/files.f
+	$(call SIM4_ELAB_CMD,$<,pl_checkers_tb)
+
+test-common-checkers-4state: build-test-common-checkers-4state
+	dv/common/run_checker_cases.sh four-state \
+	  $(call SIM4_RUN_CMD,$(COMMON_BUILD)/checkers-4state/files.f,pl_checkers_tb,1)
