@@ -38,7 +38,8 @@ run_one() {
   local name=$1
   local start status rc summary
   start=$(date +%s)
-  timeout "$TEST_TIMEOUT_S" make --no-print-directory "$name" >"$LOG_DIR/$name.log" 2>&1
+  # shellcheck disable=SC2086
+  timeout "$TEST_TIMEOUT_S" make --no-print-directory $SHARED_OLD "$name" >"$LOG_DIR/$name.log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then
     status=passed
@@ -52,7 +53,12 @@ run_one() {
   printf '  %-32s %-8s %4ds  %s\n' "$name" "$status" $(($(date +%s) - start)) "$summary"
 }
 export -f run_one
-export TEST_TIMEOUT_S=$timeout_s LOG_DIR=$log_dir
+# Tests never remake a shared product, so a failed shared build is not retried in parallel
+shared_old=""
+for product in $shared_builds; do
+  shared_old+=" -o $product"
+done
+export TEST_TIMEOUT_S=$timeout_s LOG_DIR=$log_dir SHARED_OLD=$shared_old
 
 echo "test: running $# tests, $jobs at a time, logs in $log_dir"
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
