@@ -9,7 +9,7 @@ set -euo pipefail
 unit=$1
 count=$2
 shift 2
-cd "$(git rev-parse --show-toplevel)"
+cd "$(dirname "$0")/../.."
 here=scripts/mutants
 table=dv/mutants/mutants.tsv
 targets=dv/mutants/targets.tsv

@@ -7,7 +7,7 @@
 # as the row says is not a kill. The run fails unless every row is killed or waived.
 set -uo pipefail
 
-cd "$(git rev-parse --show-toplevel)"
+cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
 units_file=""
