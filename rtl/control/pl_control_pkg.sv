@@ -83,6 +83,7 @@ package pl_control_pkg;
     SEL_TENANT,
     SEL_PORT_STATS,
     SEL_SESSION_STATS,
+    SEL_FEED_STATS,
     SEL_RING_COUNT,
     SEL_RING_SELECT,
     SEL_RING_RECORD
@@ -116,6 +117,9 @@ package pl_control_pkg;
 
   // Words of a statistics block
   localparam int unsigned STATS_WORDS = 4;
+
+  // Feed statistics follow the session blocks
+  localparam logic [15:0] FEED_STATS_BASE = 16'h1280;
 
   // Decoded register address
   typedef struct packed {
@@ -198,6 +202,9 @@ package pl_control_pkg;
         decode.index  = 5'(addr[6:5]);
         decode.word   = 4'(addr[4:2]);
       end
+    end else if (addr[15:4] == FEED_STATS_BASE[15:4]) begin
+      decode.select = SEL_FEED_STATS;
+      decode.word   = 4'(addr[3:2]);
     end else if (addr[15:4] == REG_RING_BASE[15:4]) begin
       if (addr[3:2] == 2'd0) begin
         decode.select = SEL_RING_COUNT;
@@ -228,14 +235,6 @@ package pl_control_pkg;
     endcase
   endfunction
 
-  // Registers a write acts on rather than stores; they take whole words only
-  function automatic logic pl_reg_action(pl_reg_select_e select);
-    case (select)
-      SEL_HEARTBEAT, SEL_RESET_KEY, SEL_TRIP, SEL_ARM, SEL_TABLE_CMD: return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   // Registers that take writes at all
   function automatic logic pl_reg_writable(pl_reg_decode_t decode);
     case (decode.select)
@@ -247,17 +246,6 @@ package pl_control_pkg;
       SEL_ACCOUNT: return 32'(decode.word) <= ACCOUNT_TENANT;
       default: return 1'b0;
     endcase
-  endfunction
-
-  // Merge a write into a stored word under its byte strobes
-  function automatic logic [AXIL_DATA_W-1:0] pl_reg_merge(logic [AXIL_DATA_W-1:0] old_word,
-                                                          logic [AXIL_DATA_W-1:0] data,
-                                                          logic [AXIL_DATA_W/8-1:0] strobe);
-    logic [AXIL_DATA_W-1:0] word;
-    for (int unsigned i = 0; i < AXIL_DATA_W / 8; i++) begin
-      word[8*i+:8] = strobe[i] ? data[8*i+:8] : old_word[8*i+:8];
-    end
-    return word;
   endfunction
 
 endpackage

@@ -7,6 +7,7 @@ module pl_kill
     input  logic                                                clk,
     input  logic                                                rst_n,
     input  logic           [            TOD_W-1:0]              tod,
+    input  logic                                                init_done,
     input  pl_cfg_t                                             cfg,
     input  logic           [NUM_CONTROL_PORTS-1:0]              reg_kill_trip_valid,
     input  logic           [NUM_CONTROL_PORTS-1:0][SCOPE_W-1:0] reg_kill_trip_scope,
@@ -24,6 +25,7 @@ module pl_kill
     output pl_kill_state_t                                      kill_state,
     output logic           [       NUM_SCOPES-1:0][        1:0] kill_reg_scope_state,
     output logic           [          NONCE_W-1:0]              kill_reg_nonce,
+    input  logic                                                reg_kill_ring_read,
     input  logic           [                  7:0]              reg_kill_ring_select,
     output pl_event_t                                           kill_reg_ring_record,
     output logic           [                 31:0]              kill_reg_ring_count,
@@ -47,7 +49,6 @@ module pl_kill
   pl_trip_t lane_trip_s1;
   logic [NUM_WATCHDOGS-1:0] wdog_expire_s1;
   logic [NUM_WATCHDOGS-1:0] wdog_clear_s1;
-  logic [TOD_W-1:0] tod_s1;
 
   // Cause stage decode
   logic [NUM_CONTROL_PORTS-1:0] manual_applied_s1;
@@ -128,10 +129,6 @@ module pl_kill
     if (lane_kill_trip_valid) begin
       lane_trip_s1 <= lane_kill_trip;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    tod_s1 <= tod;
   end
 
   // Drop requests naming no scope
@@ -253,14 +250,15 @@ module pl_kill
   assign kill_state.session_cancel_only = cancel_only_q[SCOPE_SESSION_BASE+:NUM_SESSIONS];
   assign kill_state.global_cancel_only = cancel_only_q[SCOPE_GLOBAL];
 
-  // Session inhibit rises with the latches. Cancel-on-kill scopes also raise it at once,
-  // because the mass-cancel walk that would delay it is not part of this controller yet.
+  // Session inhibit rises with the latches and is held high through reset and init.
+  // Cancel-on-kill scopes also raise it at once, because the mass-cancel walk that would
+  // delay it is not part of this controller yet.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      session_inhibit_q <= '0;
+      session_inhibit_q <= '1;
     end else begin
       session_inhibit_q <= tripped_next[SCOPE_SESSION_BASE+:NUM_SESSIONS]
-          | {NUM_SESSIONS{tripped_next[SCOPE_GLOBAL]}};
+          | {NUM_SESSIONS{tripped_next[SCOPE_GLOBAL] || !init_done}};
     end
   end
 
@@ -271,7 +269,7 @@ module pl_kill
   pl_kill_ring u_ring (
       .clk         (clk),
       .rst_n       (rst_n),
-      .tod         (tod_s1),
+      .tod         (tod),
       .manual_valid(manual_applied_s1),
       .manual_scope(manual_scope_s1),
       .wdog_valid  (wdog_expire_s1),
@@ -284,6 +282,7 @@ module pl_kill
       .reset_nonce (nonce),
       .arm_valid   (arm_applied_s1),
       .arm_scope   (arm_scope_s1),
+      .ring_read   (reg_kill_ring_read),
       .ring_select (reg_kill_ring_select),
       .ring_record (kill_reg_ring_record),
       .ring_count  (kill_reg_ring_count)

@@ -22,6 +22,7 @@ module pl_kill_ring
     input  logic      [          NONCE_W-1:0]              reset_nonce,
     input  logic                                           arm_valid,
     input  logic      [          SCOPE_W-1:0]              arm_scope,
+    input  logic                                           ring_read,
     input  logic      [      RING_ADDR_W-1:0]              ring_select,
     output pl_event_t                                      ring_record,
     output logic      [                 31:0]              ring_count
@@ -60,11 +61,9 @@ module pl_kill_ring
   logic record_valid_q;
   pl_event_t record_q;
   logic [31:0] count_q;
-  logic [RING_ADDR_W-1:0] mirror_addr_q;
-  logic mirror_stale_q;
-  logic mirror_written_q;
   logic select_written;
-  logic refresh_read;
+  logic read_written_q;
+  pl_event_t ram_write_data;
   logic ram_write;
   logic ram_enable;
   logic [RING_ADDR_W-1:0] ram_addr;
@@ -116,7 +115,6 @@ module pl_kill_ring
     pick_record = '0;
     pick_record.time_of_day = batch_head.time_of_day;
     pick_record.kind = EVENT_TRIP;
-    pick_record.serial = count_q[15:8];
     for (int unsigned i = 0; i < NUM_EVENT_SOURCES; i++) begin
       if (pick[i]) begin
         if (i == EVENT_DESK) begin
@@ -128,7 +126,7 @@ module pl_kill_ring
         end else if (i < EVENT_ECHO_BASE) begin
           pick_record.cause  = pl_wdog_cause(i - EVENT_WDOG_BASE);
           pick_record.scope  = pl_wdog_scope(i - EVENT_WDOG_BASE);
-          pick_record.detail = 32'(i - EVENT_WDOG_BASE);
+          pick_record.detail = i - EVENT_WDOG_BASE;
         end else if (i < EVENT_LANE) begin
           pick_record.cause  = batch_head.echo_trip[i-EVENT_ECHO_BASE].cause;
           pick_record.scope  = batch_head.echo_trip[i-EVENT_ECHO_BASE].scope;
@@ -178,7 +176,7 @@ module pl_kill_ring
     end
   end
 
-  // Serial is taken from the count the record will be written at
+  // Records written since reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -187,27 +185,14 @@ module pl_kill_ring
     end
   end
 
-  // Readout refresh has the port first, after a new select or a write over the mirrored entry
-  assign refresh_read = ring_select != mirror_addr_q || mirror_stale_q;
-  assign ram_write = record_valid_q && !refresh_read;
-  assign ram_enable = refresh_read || ram_write;
-  assign ram_addr = refresh_read ? ring_select : count_q[RING_ADDR_W-1:0];
+  // Register reads take the port first; a record waits in its register meanwhile
+  assign ram_write  = record_valid_q && !ring_read;
+  assign ram_enable = ring_read || ram_write;
+  assign ram_addr   = ring_read ? ring_select : count_q[RING_ADDR_W-1:0];
 
-  // Entries not written since reset read as zero, whatever the RAM holds
-  assign select_written = count_q[31:RING_ADDR_W] != '0 || ring_select < count_q[RING_ADDR_W-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mirror_addr_q    <= '0;
-      mirror_stale_q   <= 1'b1;
-      mirror_written_q <= 1'b0;
-    end else if (refresh_read) begin
-      mirror_addr_q    <= ring_select;
-      mirror_stale_q   <= 1'b0;
-      mirror_written_q <= select_written;
-    end else if (ram_write && count_q[RING_ADDR_W-1:0] == mirror_addr_q) begin
-      mirror_stale_q <= 1'b1;
-    end
+  always_comb begin
+    ram_write_data = record_q;
+    ram_write_data.serial = count_q[7:0];
   end
 
   pl_ram_1rw #(
@@ -218,11 +203,22 @@ module pl_kill_ring
       .enable      (ram_enable),
       .write_enable(ram_write),
       .addr        (ram_addr),
-      .write_data  (record_q),
+      .write_data  (ram_write_data),
       .read_data   (ram_read_data)
   );
 
-  assign ring_record = mirror_written_q ? pl_event_t'(ram_read_data) : '0;
+  // Entries not written since reset read as zero, whatever the RAM holds
+  assign select_written = count_q[31:RING_ADDR_W] != '0 || ring_select < count_q[RING_ADDR_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_written_q <= 1'b0;
+    end else if (ring_read) begin
+      read_written_q <= select_written;
+    end
+  end
+
+  assign ring_record = read_written_q ? pl_event_t'(ram_read_data) : '0;
   assign ring_count  = count_q;
 
 endmodule

@@ -4,13 +4,12 @@ module pl_reg_config
   import pl_pkg::*;
   import pl_control_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               write_apply,
-    input  pl_reg_decode_t                     write_decode,
-    input  logic           [  AXIL_DATA_W-1:0] write_data,
-    input  logic           [AXIL_DATA_W/8-1:0] write_strb,
-    output pl_cfg_t                            cfg
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             write_apply,
+    input  pl_reg_decode_t                   write_decode,
+    input  logic           [AXIL_DATA_W-1:0] write_data,
+    output pl_cfg_t                          cfg
 );
 
   localparam int unsigned WORD_W = AXIL_DATA_W;
@@ -38,11 +37,9 @@ module pl_reg_config
   logic [TIMEOUT_W-1:0] reset_window_q;
 
   logic [WORD_W-1:0] data;
-  logic [WORD_W/8-1:0] strb;
   logic write_single;
 
   assign data = write_data;
-  assign strb = write_strb;
   assign write_single = write_apply && write_decode.index == '0;
 
   // Timeouts and reset window
@@ -50,7 +47,7 @@ module pl_reg_config
     if (!rst_n) begin
       reset_window_q <= '0;
     end else if (write_single && write_decode.select == SEL_RESET_WINDOW) begin
-      reset_window_q <= pl_reg_merge(reset_window_q, data, strb);
+      reset_window_q <= data;
     end
   end
 
@@ -58,7 +55,7 @@ module pl_reg_config
     if (!rst_n) begin
       echo_timeout_q <= '0;
     end else if (write_single && write_decode.select == SEL_ECHO_TIMEOUT) begin
-      echo_timeout_q <= pl_reg_merge(echo_timeout_q, data, strb);
+      echo_timeout_q <= data;
     end
   end
 
@@ -66,7 +63,7 @@ module pl_reg_config
     if (!rst_n) begin
       ack_timeout_q <= '0;
     end else if (write_single && write_decode.select == SEL_ACK_TIMEOUT) begin
-      ack_timeout_q <= pl_reg_merge(ack_timeout_q, data, strb);
+      ack_timeout_q <= data;
     end
   end
 
@@ -74,7 +71,7 @@ module pl_reg_config
     if (!rst_n) begin
       walk_timeout_q <= '0;
     end else if (write_single && write_decode.select == SEL_WALK_TIMEOUT) begin
-      walk_timeout_q <= pl_reg_merge(walk_timeout_q, data, strb);
+      walk_timeout_q <= data;
     end
   end
 
@@ -88,7 +85,7 @@ module pl_reg_config
       if (!rst_n) begin
         session_mode_q[s] <= MODE_INHIBITED;
       end else if (enable) begin
-        session_mode_q[s] <= pl_session_mode_e'(pl_reg_merge(32'(session_mode_q[s]), data, strb));
+        session_mode_q[s] <= pl_session_mode_e'(data[1:0]);
       end
     end
   end
@@ -105,8 +102,7 @@ module pl_reg_config
       if (!rst_n) begin
         kill_action_q[LSB+:WIDTH] <= '0;
       end else if (enable) begin
-        kill_action_q[LSB+:WIDTH] <=
-            WIDTH'(pl_reg_merge(32'(kill_action_q[LSB+:WIDTH]), data, strb));
+        kill_action_q[LSB+:WIDTH] <= data[WIDTH-1:0];
       end
     end
   end
@@ -121,7 +117,7 @@ module pl_reg_config
       if (!rst_n) begin
         watchdog_timeout_q[i] <= '0;
       end else if (enable) begin
-        watchdog_timeout_q[i] <= pl_reg_merge(watchdog_timeout_q[i], data, strb);
+        watchdog_timeout_q[i] <= data;
       end
     end
   end
@@ -138,7 +134,7 @@ module pl_reg_config
       if (!rst_n) begin
         port_weight_q[p] <= '0;
       end else if (enable[PORT_WEIGHT]) begin
-        port_weight_q[p] <= WEIGHT_W'(pl_reg_merge(32'(port_weight_q[p]), data, strb));
+        port_weight_q[p] <= WEIGHT_W'(data);
       end
     end
 
@@ -146,7 +142,7 @@ module pl_reg_config
       if (!rst_n) begin
         port_rate_q[p] <= '0;
       end else if (enable[PORT_RATE]) begin
-        port_rate_q[p] <= RATE_W'(pl_reg_merge(32'(port_rate_q[p]), data, strb));
+        port_rate_q[p] <= RATE_W'(data);
       end
     end
 
@@ -154,7 +150,7 @@ module pl_reg_config
       if (!rst_n) begin
         port_depth_q[p] <= '0;
       end else if (enable[PORT_DEPTH]) begin
-        port_depth_q[p] <= DEPTH_W'(pl_reg_merge(32'(port_depth_q[p]), data, strb));
+        port_depth_q[p] <= DEPTH_W'(data);
       end
     end
 
@@ -162,7 +158,7 @@ module pl_reg_config
       if (!rst_n) begin
         port_cancel_rate_q[p] <= '0;
       end else if (enable[PORT_CANCEL_RATE]) begin
-        port_cancel_rate_q[p] <= RATE_W'(pl_reg_merge(32'(port_cancel_rate_q[p]), data, strb));
+        port_cancel_rate_q[p] <= RATE_W'(data);
       end
     end
 
@@ -170,7 +166,7 @@ module pl_reg_config
       if (!rst_n) begin
         port_cancel_depth_q[p] <= '0;
       end else if (enable[PORT_CANCEL_DEPTH]) begin
-        port_cancel_depth_q[p] <= DEPTH_W'(pl_reg_merge(32'(port_cancel_depth_q[p]), data, strb));
+        port_cancel_depth_q[p] <= DEPTH_W'(data);
       end
     end
 
@@ -178,7 +174,7 @@ module pl_reg_config
       if (!rst_n) begin
         port_quota_q[p] <= '0;
       end else if (enable[PORT_QUOTA]) begin
-        port_quota_q[p] <= (HANDLE_W + 1)'(pl_reg_merge(32'(port_quota_q[p]), data, strb));
+        port_quota_q[p] <= (HANDLE_W + 1)'(data);
       end
     end
   end
@@ -195,11 +191,9 @@ module pl_reg_config
       if (!rst_n) begin
         account_buy_limit_q[a] <= '0;
       end else if (enable[ACCOUNT_BUY_LO]) begin
-        account_buy_limit_q[a][0+:WORD_W] <=
-            pl_reg_merge(account_buy_limit_q[a][0+:WORD_W], data, strb);
+        account_buy_limit_q[a][0+:WORD_W] <= data;
       end else if (enable[ACCOUNT_BUY_HI]) begin
-        account_buy_limit_q[a][WORD_W+:WORD_W] <=
-            pl_reg_merge(account_buy_limit_q[a][WORD_W+:WORD_W], data, strb);
+        account_buy_limit_q[a][WORD_W+:WORD_W] <= data;
       end
     end
 
@@ -207,11 +201,9 @@ module pl_reg_config
       if (!rst_n) begin
         account_sell_limit_q[a] <= '0;
       end else if (enable[ACCOUNT_SELL_LO]) begin
-        account_sell_limit_q[a][0+:WORD_W] <=
-            pl_reg_merge(account_sell_limit_q[a][0+:WORD_W], data, strb);
+        account_sell_limit_q[a][0+:WORD_W] <= data;
       end else if (enable[ACCOUNT_SELL_HI]) begin
-        account_sell_limit_q[a][WORD_W+:WORD_W] <=
-            pl_reg_merge(account_sell_limit_q[a][WORD_W+:WORD_W], data, strb);
+        account_sell_limit_q[a][WORD_W+:WORD_W] <= data;
       end
     end
 
@@ -219,11 +211,9 @@ module pl_reg_config
       if (!rst_n) begin
         account_max_notional_q[a] <= '0;
       end else if (enable[ACCOUNT_NOTIONAL_LO]) begin
-        account_max_notional_q[a][0+:WORD_W] <=
-            pl_reg_merge(account_max_notional_q[a][0+:WORD_W], data, strb);
+        account_max_notional_q[a][0+:WORD_W] <= data;
       end else if (enable[ACCOUNT_NOTIONAL_HI]) begin
-        account_max_notional_q[a][WORD_W+:WORD_W] <=
-            pl_reg_merge(account_max_notional_q[a][WORD_W+:WORD_W], data, strb);
+        account_max_notional_q[a][WORD_W+:WORD_W] <= data;
       end
     end
 
@@ -231,7 +221,7 @@ module pl_reg_config
       if (!rst_n) begin
         account_max_qty_q[a] <= '0;
       end else if (enable[ACCOUNT_MAX_QTY]) begin
-        account_max_qty_q[a] <= pl_reg_merge(account_max_qty_q[a], data, strb);
+        account_max_qty_q[a] <= data;
       end
     end
 
@@ -239,7 +229,7 @@ module pl_reg_config
       if (!rst_n) begin
         account_rate_q[a] <= '0;
       end else if (enable[ACCOUNT_RATE]) begin
-        account_rate_q[a] <= RATE_W'(pl_reg_merge(32'(account_rate_q[a]), data, strb));
+        account_rate_q[a] <= RATE_W'(data);
       end
     end
 
@@ -247,7 +237,7 @@ module pl_reg_config
       if (!rst_n) begin
         account_depth_q[a] <= '0;
       end else if (enable[ACCOUNT_DEPTH]) begin
-        account_depth_q[a] <= DEPTH_W'(pl_reg_merge(32'(account_depth_q[a]), data, strb));
+        account_depth_q[a] <= DEPTH_W'(data);
       end
     end
 
@@ -255,7 +245,7 @@ module pl_reg_config
       if (!rst_n) begin
         account_tenant_q[a] <= '0;
       end else if (enable[ACCOUNT_TENANT]) begin
-        account_tenant_q[a] <= TENANT_W'(pl_reg_merge(32'(account_tenant_q[a]), data, strb));
+        account_tenant_q[a] <= TENANT_W'(data);
       end
     end
   end

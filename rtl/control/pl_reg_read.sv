@@ -14,14 +14,16 @@ module pl_reg_read
     input  logic           [NUM_CONTROL_PORTS-1:0][ AXIL_DATA_W-1:0] table_cmd_word,
     input  logic           [NUM_CONTROL_PORTS-1:0][    HANDLE_W-1:0] table_index,
     input  logic           [NUM_CONTROL_PORTS-1:0][TABLE_DATA_W-1:0] table_data,
-    input  logic           [     NUM_ACCOUNTS-1:0][  NOTIONAL_W-1:0] open_buy,
-    input  logic           [     NUM_ACCOUNTS-1:0][  NOTIONAL_W-1:0] open_sell,
+    input  logic           [     NUM_ACCOUNTS-1:0][ AXIL_DATA_W-1:0] open_buy_low,
+    input  logic           [     NUM_ACCOUNTS-1:0][ AXIL_DATA_W-1:0] open_sell_low,
+    input  logic           [NUM_CONTROL_PORTS-1:0][ AXIL_DATA_W-1:0] open_buy_high,
+    input  logic           [NUM_CONTROL_PORTS-1:0][ AXIL_DATA_W-1:0] open_sell_high,
     input  logic           [                 31:0]                   ring_count,
-    input  logic           [                  7:0]                   ring_select,
-    input  pl_event_t                                                ring_record,
+    input  logic           [NUM_CONTROL_PORTS-1:0][             7:0] ring_select,
     output logic           [      AXIL_DATA_W-1:0]                   read_data,
     output logic                                                     read_error,
-    output logic                                                     read_stats
+    output logic                                                     read_stats,
+    output logic                                                     read_ring
 );
 
   localparam int unsigned WORD_W = AXIL_DATA_W;
@@ -41,7 +43,6 @@ module pl_reg_read
   logic [NUM_PORTS-1:0][PORT_WORDS-1:0][WORD_W-1:0] port_words;
   logic [2*WORD_W-1:0] kill_action_words;
   logic [SCOPES_PER_WORD*4-1:0][1:0] scope_state_padded;
-  logic [$bits(pl_event_t)-1:0] record_bits;
 
   assign index = decode.index;
 
@@ -79,10 +80,10 @@ module pl_reg_read
     assign account_words[a][ACCOUNT_RATE] = WORD_W'(cfg.account_rate[a]);
     assign account_words[a][ACCOUNT_DEPTH] = WORD_W'(cfg.account_depth[a]);
     assign account_words[a][ACCOUNT_TENANT] = WORD_W'(cfg.account_tenant[a]);
-    assign account_words[a][ACCOUNT_OPEN_BUY_LO] = open_buy[a][0+:WORD_W];
-    assign account_words[a][ACCOUNT_OPEN_BUY_HI] = open_buy[a][WORD_W+:WORD_W];
-    assign account_words[a][ACCOUNT_OPEN_SELL_LO] = open_sell[a][0+:WORD_W];
-    assign account_words[a][ACCOUNT_OPEN_SELL_HI] = open_sell[a][WORD_W+:WORD_W];
+    assign account_words[a][ACCOUNT_OPEN_BUY_LO] = open_buy_low[a];
+    assign account_words[a][ACCOUNT_OPEN_BUY_HI] = open_buy_high[port];
+    assign account_words[a][ACCOUNT_OPEN_SELL_LO] = open_sell_low[a];
+    assign account_words[a][ACCOUNT_OPEN_SELL_HI] = open_sell_high[port];
   end
 
   // The decoder admits only existing words, so the selects stay in range
@@ -91,13 +92,13 @@ module pl_reg_read
 
   assign kill_action_words = (2 * WORD_W)'(cfg.kill_action);
   assign scope_state_padded = $bits(scope_state_padded)'(scope_state);
-  assign record_bits = ring_record;
 
   // Select the word
   always_comb begin
     read_data  = '0;
     read_error = 1'b0;
     read_stats = 1'b0;
+    read_ring  = 1'b0;
     case (decode.select)
       SEL_ID: read_data = BLOCK_ID;
       SEL_VERSION: read_data = BLOCK_VERSION;
@@ -124,10 +125,10 @@ module pl_reg_read
           read_error = 1'b1;
         end
       end
-      SEL_PORT_STATS, SEL_SESSION_STATS: read_stats = 1'b1;
+      SEL_PORT_STATS, SEL_SESSION_STATS, SEL_FEED_STATS: read_stats = 1'b1;
       SEL_RING_COUNT: read_data = ring_count;
-      SEL_RING_SELECT: read_data = WORD_W'(ring_select);
-      SEL_RING_RECORD: read_data = record_bits[decode.word[1:0]*WORD_W+:WORD_W];
+      SEL_RING_SELECT: read_data = WORD_W'(ring_select[port]);
+      SEL_RING_RECORD: read_ring = 1'b1;
       SEL_HEARTBEAT, SEL_RESET_KEY, SEL_TRIP, SEL_ARM: read_data = '0;
       default: read_error = 1'b1;
     endcase

@@ -6,21 +6,20 @@ module pl_reg_table
 #(
     localparam int unsigned DATA_WORDS = TABLE_DATA_W / AXIL_DATA_W
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  logic           [NUM_CONTROL_PORTS-1:0]                    write_apply,
-    input  pl_reg_decode_t [NUM_CONTROL_PORTS-1:0]                    write_decode,
-    input  logic           [NUM_CONTROL_PORTS-1:0][  AXIL_DATA_W-1:0] write_data,
-    input  logic           [NUM_CONTROL_PORTS-1:0][AXIL_DATA_W/8-1:0] write_strb,
-    output logic           [NUM_CONTROL_PORTS-1:0]                    table_busy,
-    output logic           [NUM_CONTROL_PORTS-1:0][  AXIL_DATA_W-1:0] table_cmd_word,
-    output logic           [NUM_CONTROL_PORTS-1:0][     HANDLE_W-1:0] table_index,
-    output logic           [NUM_CONTROL_PORTS-1:0][ TABLE_DATA_W-1:0] table_data,
-    output logic                                                      reg_lane_req_valid,
-    output pl_table_req_t                                             reg_lane_req,
-    input  logic                                                      lane_reg_req_ready,
-    input  logic                                                      lane_reg_rsp_valid,
-    input  pl_table_rsp_t                                             lane_reg_rsp
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic           [NUM_CONTROL_PORTS-1:0]                   write_apply,
+    input  pl_reg_decode_t [NUM_CONTROL_PORTS-1:0]                   write_decode,
+    input  logic           [NUM_CONTROL_PORTS-1:0][ AXIL_DATA_W-1:0] write_data,
+    output logic           [NUM_CONTROL_PORTS-1:0]                   table_busy,
+    output logic           [NUM_CONTROL_PORTS-1:0][ AXIL_DATA_W-1:0] table_cmd_word,
+    output logic           [NUM_CONTROL_PORTS-1:0][    HANDLE_W-1:0] table_index,
+    output logic           [NUM_CONTROL_PORTS-1:0][TABLE_DATA_W-1:0] table_data,
+    output logic                                                     reg_lane_req_valid,
+    output pl_table_req_t                                            reg_lane_req,
+    input  logic                                                     lane_reg_req_ready,
+    input  logic                                                     lane_reg_rsp_valid,
+    input  pl_table_rsp_t                                            lane_reg_rsp
 );
 
   // TABLE_CMD fields
@@ -63,8 +62,7 @@ module pl_reg_table
     assign go[p] = cmd_write[p] && write_data[p][CMD_GO_BIT];
 
     // Refuse bad commands here, without a lane slot
-    assign go_refused[p] = new_table == TABLE_INVALID
-        || (new_write && (p == CONTROL_SAFETY || new_table == TABLE_ORDER));
+    assign go_refused[p] = new_table == TABLE_INVALID || (new_write && p == CONTROL_SAFETY);
     assign response[p] = lane_reg_rsp_valid && lane_reg_rsp.requester == 1'(p);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -107,7 +105,7 @@ module pl_reg_table
       if (!rst_n) begin
         index_q[p] <= '0;
       end else if (write_apply[p] && write_decode[p].select == SEL_TABLE_INDEX) begin
-        index_q[p] <= HANDLE_W'(pl_reg_merge(32'(index_q[p]), write_data[p], write_strb[p]));
+        index_q[p] <= write_data[p][HANDLE_W-1:0];
       end
     end
 
@@ -123,8 +121,7 @@ module pl_reg_table
         end else if (response[p] && !write_q[p]) begin
           data_q[p][w*AXIL_DATA_W+:AXIL_DATA_W] <= lane_reg_rsp.rdata[w*AXIL_DATA_W+:AXIL_DATA_W];
         end else if (word_write) begin
-          data_q[p][w*AXIL_DATA_W+:AXIL_DATA_W] <=
-              pl_reg_merge(data_q[p][w*AXIL_DATA_W+:AXIL_DATA_W], write_data[p], write_strb[p]);
+          data_q[p][w*AXIL_DATA_W+:AXIL_DATA_W] <= write_data[p];
         end
       end
     end

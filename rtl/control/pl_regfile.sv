@@ -54,6 +54,7 @@ module pl_regfile
     output logic          [          SCOPE_W-1:0]                 reg_kill_arm_scope,
     input  logic          [       NUM_SCOPES-1:0][           1:0] kill_reg_scope_state,
     input  logic          [          NONCE_W-1:0]                 kill_reg_nonce,
+    output logic                                                  reg_kill_ring_read,
     output logic          [                  7:0]                 reg_kill_ring_select,
     input  pl_event_t                                             kill_reg_ring_record,
     input  logic          [                 31:0]                 kill_reg_ring_count,
@@ -66,13 +67,15 @@ module pl_regfile
     input  logic          [     NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_sell,
     output logic          [      AXIL_ADDR_W-1:0]                 reg_stats_addr,
     input  logic          [      AXIL_DATA_W-1:0]                 stats_reg_rdata,
-    output logic          [NUM_CONTROL_PORTS-1:0]                 reg_wdog_heartbeat
+    output logic          [NUM_CONTROL_PORTS-1:0]                 reg_wdog_heartbeat,
+    output logic          [    NUM_WATCHDOGS-1:0]                 reg_wdog_timeout_write
 );
 
   localparam int unsigned STRB_W = AXIL_DATA_W / 8;
   localparam int unsigned KEY_SCOPE_LSB = 24;
   localparam int unsigned KEY_SCOPE_W = 8;
   localparam int unsigned RING_SELECT_W = 8;
+  localparam int unsigned WORD_W = AXIL_DATA_W;
 
   // Port-side requests
   logic [NUM_CONTROL_PORTS-1:0] write_valid;
@@ -101,14 +104,24 @@ module pl_regfile
   logic [AXIL_DATA_W-1:0] local_data_r1;
   logic local_error_r1;
   logic local_stats_r1;
+  logic local_ring_r1;
   logic valid_r2_q;
   logic port_r2_q;
   logic [AXIL_DATA_W-1:0] data_r2_q;
   logic error_r2_q;
   logic stats_r2_q;
+  logic ring_r2_q;
+  logic [1:0] ring_word_r2_q;
+  logic [$bits(pl_event_t)-1:0] ring_bits_r2;
   logic [AXIL_DATA_W-1:0] read_data_r2;
 
-  logic [RING_SELECT_W-1:0] ring_select_q;
+  logic [NUM_CONTROL_PORTS-1:0][RING_SELECT_W-1:0] ring_select_q;
+  logic [NUM_CONTROL_PORTS-1:0][WORD_W-1:0] open_buy_high_q;
+  logic [NUM_CONTROL_PORTS-1:0][WORD_W-1:0] open_sell_high_q;
+  logic [NUM_ACCOUNTS-1:0][WORD_W-1:0] open_buy_low;
+  logic [NUM_ACCOUNTS-1:0][WORD_W-1:0] open_sell_low;
+  logic capture_buy_r1;
+  logic capture_sell_r1;
   pl_cfg_t cfg_q;
 
   // Desk port
@@ -197,19 +210,17 @@ module pl_regfile
     assign select = write_decode[p].select;
     assign data = write_data[p];
 
+    // Only whole-word writes are taken
     assign rights_error = !pl_reg_writable(
         write_decode[p]
     ) || (p == CONTROL_SAFETY && pl_reg_desk_only(
         select
-    )) || (pl_reg_action(
-        select
-    ) && write_strb[p] != '1);
+    )) || write_strb[p] != '1;
 
-    // Scopes past the last one, and the undefined session mode, are refused
+    // Scopes past the last one are refused
     assign value_error = ((select == SEL_TRIP || select == SEL_ARM)
         && data[7:0] >= 8'(NUM_SCOPES))
-        || (select == SEL_RESET_KEY && data[KEY_SCOPE_LSB+:KEY_SCOPE_W] >= 8'(NUM_SCOPES))
-        || (select == SEL_SESSION_MODE && write_strb[p][0] && data[1:0] == 2'd3);
+        || (select == SEL_RESET_KEY && data[KEY_SCOPE_LSB+:KEY_SCOPE_W] >= 8'(NUM_SCOPES));
 
     // Table registers stay put while a command is out
     assign table_locked = table_busy[p]
@@ -230,22 +241,23 @@ module pl_regfile
       && write_decode[CONTROL_DESK].select == SEL_ARM;
   assign reg_kill_arm_scope = write_data[CONTROL_DESK][SCOPE_W-1:0];
 
-  // Ring select is shared; the desk wins a same-cycle write
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_select_q <= '0;
-    end else if (write_apply[CONTROL_DESK]
-        && write_decode[CONTROL_DESK].select == SEL_RING_SELECT) begin
-      ring_select_q <= RING_SELECT_W
-          '(pl_reg_merge(32'(ring_select_q), write_data[CONTROL_DESK], write_strb[CONTROL_DESK]));
-    end else if (write_apply[CONTROL_SAFETY]
-        && write_decode[CONTROL_SAFETY].select == SEL_RING_SELECT) begin
-      ring_select_q <= RING_SELECT_W'(
-          pl_reg_merge(32'(ring_select_q), write_data[CONTROL_SAFETY], write_strb[CONTROL_SAFETY]));
+  // Ring select, one per port
+  for (genvar p = 0; p < NUM_CONTROL_PORTS; p++) begin : g_ring_select
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_select_q[p] <= '0;
+      end else if (write_apply[p] && write_decode[p].select == SEL_RING_SELECT) begin
+        ring_select_q[p] <= write_data[p][RING_SELECT_W-1:0];
+      end
     end
   end
 
-  assign reg_kill_ring_select = ring_select_q;
+  // Watchdog count restarts on a timeout write
+  for (genvar i = 0; i < NUM_WATCHDOGS; i++) begin : g_timeout_write
+    assign reg_wdog_timeout_write[i] = write_apply[CONTROL_DESK]
+        && write_decode[CONTROL_DESK].select == SEL_WATCHDOG
+        && write_decode[CONTROL_DESK].index == 5'(i);
+  end
 
   // Configuration, desk writes only
   pl_reg_config u_config (
@@ -254,7 +266,6 @@ module pl_regfile
       .write_apply (write_apply[CONTROL_DESK]),
       .write_decode(write_decode[CONTROL_DESK]),
       .write_data  (write_data[CONTROL_DESK]),
-      .write_strb  (write_strb[CONTROL_DESK]),
       .cfg         (cfg_q)
   );
 
@@ -267,7 +278,6 @@ module pl_regfile
       .write_apply       (write_apply),
       .write_decode      (write_decode),
       .write_data        (write_data),
-      .write_strb        (write_strb),
       .table_busy        (table_busy),
       .table_cmd_word    (table_cmd_word),
       .table_index       (table_index),
@@ -298,15 +308,52 @@ module pl_regfile
       .table_cmd_word(table_cmd_word),
       .table_index   (table_index),
       .table_data    (table_data),
-      .open_buy      (lane_reg_open_buy),
-      .open_sell     (lane_reg_open_sell),
+      .open_buy_low  (open_buy_low),
+      .open_sell_low (open_sell_low),
+      .open_buy_high (open_buy_high_q),
+      .open_sell_high(open_sell_high_q),
       .ring_count    (kill_reg_ring_count),
       .ring_select   (ring_select_q),
-      .ring_record   (kill_reg_ring_record),
       .read_data     (local_data_r1),
       .read_error    (local_error_r1),
-      .read_stats    (local_stats_r1)
+      .read_stats    (local_stats_r1),
+      .read_ring     (local_ring_r1)
   );
+
+  // Ring entries are read in the first stage and arrive with the statistics word
+  assign reg_kill_ring_read   = issue_valid_r1 && local_ring_r1;
+  assign reg_kill_ring_select = ring_select_q[issue_port_r1];
+
+  // A read of an open notional low word captures its high word for the same port
+  for (genvar a = 0; a < NUM_ACCOUNTS; a++) begin : g_open
+    assign open_buy_low[a]  = lane_reg_open_buy[a][0+:WORD_W];
+    assign open_sell_low[a] = lane_reg_open_sell[a][0+:WORD_W];
+  end
+
+  assign capture_buy_r1 = issue_valid_r1 && !local_error_r1
+      && (issue_decode_r1.select == SEL_ACCOUNT || issue_decode_r1.select == SEL_TENANT)
+      && 32'(issue_decode_r1.word) == ACCOUNT_OPEN_BUY_LO;
+  assign capture_sell_r1 = issue_valid_r1 && !local_error_r1
+      && (issue_decode_r1.select == SEL_ACCOUNT || issue_decode_r1.select == SEL_TENANT)
+      && 32'(issue_decode_r1.word) == ACCOUNT_OPEN_SELL_LO;
+
+  for (genvar p = 0; p < NUM_CONTROL_PORTS; p++) begin : g_capture
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_buy_high_q[p] <= '0;
+      end else if (capture_buy_r1 && issue_port_r1 == 1'(p)) begin
+        open_buy_high_q[p] <= lane_reg_open_buy[issue_decode_r1.index][WORD_W+:WORD_W];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_sell_high_q[p] <= '0;
+      end else if (capture_sell_r1 && issue_port_r1 == 1'(p)) begin
+        open_sell_high_q[p] <= lane_reg_open_sell[issue_decode_r1.index][WORD_W+:WORD_W];
+      end
+    end
+  end
 
   // Second read stage picks up the statistics word
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,15 +366,27 @@ module pl_regfile
 
   always_ff @(posedge clk) begin
     if (issue_valid_r1) begin
-      port_r2_q  <= issue_port_r1;
-      data_r2_q  <= local_data_r1;
+      port_r2_q <= issue_port_r1;
+      data_r2_q <= local_data_r1;
       error_r2_q <= local_error_r1;
       stats_r2_q <= local_stats_r1;
+      ring_r2_q <= local_ring_r1;
+      ring_word_r2_q <= issue_decode_r1.word[1:0];
     end
   end
 
-  assign read_data_r2 = stats_r2_q ? stats_reg_rdata : data_r2_q;
-  assign read_done[CONTROL_DESK] = valid_r2_q && port_r2_q == 1'(CONTROL_DESK);
+  assign ring_bits_r2 = kill_reg_ring_record;
+
+  always_comb begin
+    if (stats_r2_q) begin
+      read_data_r2 = stats_reg_rdata;
+    end else if (ring_r2_q) begin
+      read_data_r2 = ring_bits_r2[ring_word_r2_q*WORD_W+:WORD_W];
+    end else begin
+      read_data_r2 = data_r2_q;
+    end
+  end
+  assign read_done[CONTROL_DESK]   = valid_r2_q && port_r2_q == 1'(CONTROL_DESK);
   assign read_done[CONTROL_SAFETY] = valid_r2_q && port_r2_q == 1'(CONTROL_SAFETY);
 
 endmodule

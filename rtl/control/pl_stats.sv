@@ -17,13 +17,18 @@ module pl_stats
     input  logic [NUM_SESSIONS-1:0]             egr_stats_gate_cancel,
     input  logic [NUM_SESSIONS-1:0]             echo_stats_match,
     input  logic [NUM_SESSIONS-1:0]             echo_stats_fault,
+    input  logic                                lane_stats_dc_applied,
+    input  logic                                lane_stats_dc_discarded,
+    input  logic                                lane_stats_px_applied,
+    input  logic                                lane_stats_px_gap,
     input  logic [ AXIL_ADDR_W-1:0]             reg_stats_addr,
     output logic [ AXIL_DATA_W-1:0]             stats_reg_rdata
 );
 
   localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned NUM_COUNTERS = (NUM_PORTS + NUM_SESSIONS) * STATS_WORDS;
+  localparam int unsigned NUM_COUNTERS = (NUM_PORTS + NUM_SESSIONS + 1) * STATS_WORDS;
   localparam int unsigned SESSION_COUNTER_BASE = NUM_PORTS * STATS_WORDS;
+  localparam int unsigned FEED_COUNTER_BASE = (NUM_PORTS + NUM_SESSIONS) * STATS_WORDS;
 
   // Counter words within a block
   localparam int unsigned PORT_ACCEPTED = 0;
@@ -34,6 +39,10 @@ module pl_stats
   localparam int unsigned SESSION_MATCHED = 1;
   localparam int unsigned SESSION_FAULTS = 2;
   localparam int unsigned SESSION_GATE_CANCELS = 3;
+  localparam int unsigned FEED_DC_APPLIED = 0;
+  localparam int unsigned FEED_DC_DISCARDED = 1;
+  localparam int unsigned FEED_PX_APPLIED = 2;
+  localparam int unsigned FEED_PX_GAP = 3;
 
   // Response beat 0 fields
   localparam int unsigned RSP_KIND_LSB = 0;
@@ -41,28 +50,57 @@ module pl_stats
 
   logic [NUM_PORTS-1:0] response_first_q;
   logic [NUM_PORTS-1:0] response_fire;
+  logic [NUM_PORTS-1:0] response_ack_q;
+  logic [NUM_PORTS-1:0] response_reject_q;
+  logic [NUM_PORTS-1:0] response_killed_q;
+  logic [NUM_PORTS-1:0] response_ack;
+  logic [NUM_PORTS-1:0] response_reject;
+  logic [NUM_PORTS-1:0] response_killed;
   logic [NUM_COUNTERS-1:0] event_next;
   logic [NUM_COUNTERS-1:0] event_q;
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
 
   logic read_port;
   logic read_session;
+  logic read_feed;
   logic [4:0] read_index;
   logic [$clog2(NUM_COUNTERS)-1:0] read_counter;
   logic read_hit;
   logic [AXIL_DATA_W-1:0] rdata_q;
 
-  // Track the first beat of each response
+  // Note each response's kind at its first beat and count it at its last
   assign response_fire = response_tvalid & response_tready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      response_first_q <= '1;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (response_fire[p]) begin
-          response_first_q[p] <= response_tlast[p];
-        end
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_response
+    logic head_beat;
+    logic [3:0] kind;
+    logic [REASON_W-1:0] reason;
+
+    assign head_beat = response_fire[p] && response_first_q[p];
+    assign kind = response_tdata[p][RSP_KIND_LSB+:4];
+    assign reason = response_tdata[p][RSP_REASON_LSB+:REASON_W];
+    assign response_ack[p] = response_first_q[p] ? kind == RSP_ACK : response_ack_q[p];
+    assign response_reject[p] = response_first_q[p] ? kind == RSP_REJECT : response_reject_q[p];
+    assign response_killed[p] = response_first_q[p] ? kind == RSP_REJECT && reason == RSN_KILLED
+        : response_killed_q[p];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        response_first_q[p] <= 1'b1;
+      end else if (response_fire[p]) begin
+        response_first_q[p] <= response_tlast[p];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        response_ack_q[p]    <= 1'b0;
+        response_reject_q[p] <= 1'b0;
+        response_killed_q[p] <= 1'b0;
+      end else if (head_beat) begin
+        response_ack_q[p]    <= response_ack[p];
+        response_reject_q[p] <= response_reject[p];
+        response_killed_q[p] <= response_killed[p];
       end
     end
   end
@@ -71,17 +109,12 @@ module pl_stats
   always_comb begin
     event_next = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      logic head_beat;
-      logic [3:0] kind;
-      logic [REASON_W-1:0] reason;
-      head_beat = response_fire[p] && response_first_q[p];
-      kind = response_tdata[p][RSP_KIND_LSB+:4];
-      reason = response_tdata[p][RSP_REASON_LSB+:REASON_W];
+      logic last_beat;
+      last_beat = response_fire[p] && response_tlast[p];
       event_next[p*STATS_WORDS+PORT_ACCEPTED] = frm_stats_accepted[p];
-      event_next[p*STATS_WORDS+PORT_ACKS] = head_beat && kind == RSP_ACK;
-      event_next[p*STATS_WORDS+PORT_REJECTS] = head_beat && kind == RSP_REJECT;
-      event_next[p*STATS_WORDS+PORT_KILLED] = head_beat && kind == RSP_REJECT
-          && reason == RSN_KILLED;
+      event_next[p*STATS_WORDS+PORT_ACKS] = last_beat && response_ack[p];
+      event_next[p*STATS_WORDS+PORT_REJECTS] = last_beat && response_reject[p];
+      event_next[p*STATS_WORDS+PORT_KILLED] = last_beat && response_killed[p];
     end
     for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
       event_next[SESSION_COUNTER_BASE+s*STATS_WORDS+SESSION_SENT] =
@@ -91,6 +124,10 @@ module pl_stats
       event_next[SESSION_COUNTER_BASE+s*STATS_WORDS+SESSION_GATE_CANCELS] =
           egr_stats_gate_cancel[s];
     end
+    event_next[FEED_COUNTER_BASE+FEED_DC_APPLIED] = lane_stats_dc_applied;
+    event_next[FEED_COUNTER_BASE+FEED_DC_DISCARDED] = lane_stats_dc_discarded;
+    event_next[FEED_COUNTER_BASE+FEED_PX_APPLIED] = lane_stats_px_applied;
+    event_next[FEED_COUNTER_BASE+FEED_PX_GAP] = lane_stats_px_gap;
   end
 
   // Register the events, then count them
@@ -115,13 +152,20 @@ module pl_stats
   // Read one counter per cycle
   assign read_port = reg_stats_addr[15:9] == REG_PORT_STATS_BASE[15:9];
   assign read_session = reg_stats_addr[15:7] == REG_SESSION_STATS_BASE[15:7];
+  assign read_feed = reg_stats_addr[15:4] == FEED_STATS_BASE[15:4];
   assign read_index = read_session ? 5'(reg_stats_addr[6:5]) : 5'(reg_stats_addr[8:5]);
-  assign read_hit = (read_port || read_session) && reg_stats_addr[4] == 1'b0;
-  assign read_counter = read_session ? $bits(
-      read_counter
-  )'(SESSION_COUNTER_BASE + 32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2])) : $bits(
-      read_counter
-  )'(32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2]));
+  assign read_hit = ((read_port || read_session) && reg_stats_addr[4] == 1'b0) || read_feed;
+
+  always_comb begin
+    if (read_feed) begin
+      read_counter = $bits(read_counter)'(FEED_COUNTER_BASE + 32'(reg_stats_addr[3:2]));
+    end else if (read_session) begin
+      read_counter = $bits(read_counter)
+          '(SESSION_COUNTER_BASE + 32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2]));
+    end else begin
+      read_counter = $bits(read_counter)'(32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2]));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,6 +8,7 @@ module pl_watchdog
     input  pl_cfg_t                     cfg,
     input  logic    [NUM_WATCHDOGS-1:0] wdog_heartbeat,
     input  logic    [NUM_WATCHDOGS-1:0] wdog_qualify,
+    input  logic    [NUM_WATCHDOGS-1:0] reg_wdog_timeout_write,
     output logic    [NUM_WATCHDOGS-1:0] wdog_kill_expire,
     output logic    [NUM_WATCHDOGS-1:0] wdog_kill_clear
 );
@@ -26,8 +27,8 @@ module pl_watchdog
     assign enabled = timeout != '0;
     assign reached = count_q >= timeout;
 
-    // Restart on a heartbeat, and hold at zero while disabled or not qualified
-    assign restart = wdog_heartbeat[i] || !enabled || !wdog_qualify[i];
+    // Restart on a heartbeat or a timeout write, and hold at zero while disabled or not qualified
+    assign restart = wdog_heartbeat[i] || reg_wdog_timeout_write[i] || !enabled || !wdog_qualify[i];
 
     // Expire once per starvation; a heartbeat in the same cycle wins
     assign fire = enabled && reached && !expired_q && !wdog_heartbeat[i];
@@ -37,7 +38,7 @@ module pl_watchdog
         count_q <= '0;
       end else if (restart) begin
         count_q <= '0;
-      end else if (!reached) begin
+      end else if (!reached && !expired_q) begin
         count_q <= count_q + 1'b1;
       end
     end
