@@ -11,9 +11,9 @@ module pl_crc32_64 (
   localparam int unsigned INPUT_W = CRC_W + DATA_W;
   localparam logic [CRC_W-1:0] POLY_REFLECTED = 32'hEDB88320;
 
-  // Build the XOR matrix at elaboration. Row j holds the inputs {data, crc_in} whose
-  // XOR gives crc_out[j]; it is found by running the bit-serial reflected CRC on
-  // symbolic inputs, each state bit being a mask over the 96 inputs.
+  // Build the XOR matrix at elaboration by running the bit-serial reflected CRC on
+  // symbolic inputs. Each state bit is a mask over {data, crc_in}, and row j ends up
+  // holding the inputs whose XOR is crc_out[j].
   typedef logic [INPUT_W-1:0] term_t;
   typedef term_t [CRC_W-1:0] matrix_t;
 
