@@ -21,3 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_kill_ring.sv" -match "*'batch
 
 // Statistics words are aligned, so the byte lane bits of the address are not decoded.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_stats.sv" -match "*'reg_stats_addr'*"
+
+// Checkers take whole structs and buses and look at the fields their rules need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/checkers/*.sv"

@@ -1,0 +1,6 @@
+rtl/control/checkers/pl_kill_checker.sv
+rtl/control/checkers/pl_kill_reset_checker.sv
+rtl/control/checkers/pl_kill_ring_checker.sv
+rtl/control/checkers/pl_regfile_checker.sv
+rtl/control/checkers/pl_watchdog_checker.sv
+rtl/control/checkers/pl_control_binds.sv

@@ -1,0 +1,154 @@
+// Kill controller checker
+
+module pl_kill_checker
+  import pl_pkg::*;
+(
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            init_done,
+    input logic           [   NUM_SCOPES-1:0]              trip_hit_s1,
+    input logic           [   NUM_SCOPES-1:0]              reset_hit_s1,
+    input logic           [   NUM_SCOPES-1:0]              arm_hit_s1,
+    input logic           [   NUM_SCOPES-1:0]              tripped_q,
+    input logic           [   NUM_SCOPES-1:0]              cancel_only_q,
+    input pl_kill_state_t                                  kill_state,
+    input logic           [   NUM_SCOPES-1:0][        1:0] kill_reg_scope_state,
+    input logic           [              1:0]              reg_kill_trip_valid,
+    input logic           [              1:0][SCOPE_W-1:0] reg_kill_trip_scope,
+    input logic           [ NUM_SESSIONS-1:0]              echo_kill_trip_valid,
+    input pl_trip_t       [ NUM_SESSIONS-1:0]              echo_kill_trip,
+    input logic           [ NUM_SESSIONS-1:0]              echo_kill_clear,
+    input logic                                            lane_kill_trip_valid,
+    input pl_trip_t                                        lane_kill_trip,
+    input logic           [NUM_WATCHDOGS-1:0]              wdog_kill_expire,
+    input logic           [ NUM_SESSIONS-1:0]              session_inhibit
+);
+
+  localparam int unsigned KILL_INPUT_CYCLES = 2;
+
+  logic [NUM_SCOPES-1:0] trip_input;
+  logic [NUM_SCOPES-1:0] state_tripped;
+  logic [NUM_SCOPES-1:0] state_cancel_only;
+
+  // Trips presented at the inputs this cycle
+  always_comb begin
+    trip_input = '0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (reg_kill_trip_valid[p] && reg_kill_trip_scope[p] < SCOPE_W'(NUM_SCOPES)) begin
+        trip_input[reg_kill_trip_scope[p]] = 1'b1;
+      end
+    end
+    for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+      if (echo_kill_trip_valid[s] && echo_kill_trip[s].scope < SCOPE_W'(NUM_SCOPES)) begin
+        trip_input[echo_kill_trip[s].scope] = 1'b1;
+      end
+    end
+    if (lane_kill_trip_valid && lane_kill_trip.scope < SCOPE_W'(NUM_SCOPES)) begin
+      trip_input[lane_kill_trip.scope] = 1'b1;
+    end
+    for (int unsigned w = 0; w < NUM_WATCHDOGS; w++) begin
+      if (wdog_kill_expire[w]) begin
+        if (w < WDOG_DESK) begin
+          trip_input[SCOPE_PORT_BASE+w] = 1'b1;
+        end else if (w >= WDOG_ECHO_BASE && w < WDOG_REFPRICE) begin
+          trip_input[SCOPE_SESSION_BASE+w-WDOG_ECHO_BASE] = 1'b1;
+        end else begin
+          trip_input[SCOPE_GLOBAL] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Kill state as seen by the lane and egress
+  assign state_tripped = {
+    kill_state.global_tripped,
+    kill_state.session_tripped,
+    kill_state.account_tripped,
+    kill_state.port_tripped
+  };
+  assign state_cancel_only = {
+    kill_state.global_cancel_only,
+    kill_state.session_cancel_only,
+    kill_state.account_cancel_only,
+    kill_state.port_cancel_only
+  };
+
+  // Input trips carry a scope that exists
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_kill_trip_valid |-> lane_kill_trip.scope < SCOPE_W'(NUM_SCOPES))
+  else $error("pl_kill_checker: lane trip names no scope");
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_echo
+    assert property (@(posedge clk) disable iff (!rst_n)
+        echo_kill_trip_valid[s] |-> echo_kill_trip[s].scope == SCOPE_W'(SCOPE_SESSION_BASE + s))
+    else $error("pl_kill_checker: echo trip of session %0d names another scope", s);
+
+    // The cause level must fall by the time the trip reaches the scope latch
+    assert property (@(posedge clk) disable iff (!rst_n)
+        echo_kill_trip_valid[s] |-> ##[0:1] !echo_kill_clear[s])
+    else $error("pl_kill_checker: echo clear still high after trip of session %0d", s);
+
+    // Inhibit follows the session and global latches once initialized
+    assert property (@(posedge clk) disable iff (!rst_n) init_done && $past(
+        init_done
+    ) |-> session_inhibit[s] == (tripped_q[SCOPE_SESSION_BASE+s] || tripped_q[SCOPE_GLOBAL]))
+    else $error("pl_kill_checker: session_inhibit %0d disagrees with the scope states", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !init_done |=> session_inhibit[s])
+    else $error("pl_kill_checker: session_inhibit %0d low before init done", s);
+  end
+
+  for (genvar i = 0; i < NUM_SCOPES; i++) begin : g_scope
+    // One state at a time
+    assert property (@(posedge clk) disable iff (!rst_n) !(tripped_q[i] && cancel_only_q[i]))
+    else $error("pl_kill_checker: scope %0d both tripped and cancel-only", i);
+
+    // Kill state and scope state registers agree with the latches
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_tripped[i] == tripped_q[i] && state_cancel_only[i] == cancel_only_q[i])
+    else $error("pl_kill_checker: kill_state disagrees with scope %0d", i);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kill_reg_scope_state[i] == (tripped_q[i] ? SCOPE_TRIPPED :
+                                    cancel_only_q[i] ? SCOPE_CANCEL_ONLY : SCOPE_ARMED))
+    else $error("pl_kill_checker: scope state register disagrees with scope %0d", i);
+
+    // Only a trip closes a scope, only a reset makes it cancel-only, only an arm opens it
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        tripped_q[i]
+    ) && tripped_q[i] |-> $past(
+        trip_hit_s1[i]
+    ))
+    else $error("pl_kill_checker: scope %0d tripped without a cause", i);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        cancel_only_q[i]
+    ) && cancel_only_q[i] |-> $past(
+        reset_hit_s1[i]
+    ) && $past(
+        tripped_q[i]
+    ))
+    else $error("pl_kill_checker: scope %0d became cancel-only without a reset", i);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        tripped_q[i]
+    ) && !tripped_q[i] |-> cancel_only_q[i])
+    else $error("pl_kill_checker: scope %0d left TRIPPED other than to CANCEL_ONLY", i);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        cancel_only_q[i]
+    ) && !cancel_only_q[i] && !tripped_q[i] |-> $past(
+        arm_hit_s1[i]
+    ))
+    else $error("pl_kill_checker: scope %0d armed without an ARM", i);
+
+    // Fixed trip path: an input trip shows in the kill state two cycles later
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trip_input[i] |-> ##KILL_INPUT_CYCLES state_tripped[i])
+    else
+      $error(
+          "pl_kill_checker: scope %0d not closed %0d cycles after its trip", i, KILL_INPUT_CYCLES
+      );
+  end
+
+endmodule
