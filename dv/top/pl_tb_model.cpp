@@ -50,9 +50,11 @@ void Model::reset(uint64_t cycle) {
   for (auto& s : sent)
     if (!s.accepted) s.expects_response = false;
   events.clear();
+  awaiting_egress.clear();
   processed_until = cycle;
   for (int p = 0; p < kPorts; p++) {
     expected_seq[p] = 0;
+    last_lane_reject[p] = 0;
     framer_pending[p].clear();
     lane_pending[p].clear();
     port_bucket[p] = Bucket();
@@ -67,6 +69,9 @@ void Model::reset(uint64_t cycle) {
   session_mode.fill(MODE_INHIBITED);
   scopes.fill(SCOPE_ARMED);
   trip_cycle.fill(0);
+  walked.fill(false);
+  wd_pending.fill(0);
+  for (auto& w : watchdogs) w = Watchdog();
   kill_action.fill(0);
   std::fill(slots.begin(), slots.end(), SlotState());
   std::fill(symbols.begin(), symbols.end(), SymbolState());
@@ -98,7 +103,7 @@ void Model::release(uint64_t cycle) {
   processed_until = cycle;
 }
 
-void Model::push_event(uint64_t cycle, int kind, Event e) {
+void Model::push_event(uint64_t cycle, int kind, Event e, int priority) {
   e.kind = kind;
   e.cycle = cycle;
   if (cycle < processed_until) {
@@ -106,7 +111,7 @@ void Model::push_event(uint64_t cycle, int kind, Event e) {
                 kind == EV_DECISION ? "decision" : "state", (unsigned long long)cycle,
                 (unsigned long long)processed_until);
   }
-  events.emplace(std::make_tuple(cycle, kind, event_serial++), e);
+  events.emplace(std::make_tuple(cycle, kind, priority, event_serial++), e);
 }
 
 void Model::advance(uint64_t now) {
@@ -126,7 +131,14 @@ void Model::run_events(uint64_t until) {
 
 void Model::process(const Event& e) {
   switch (e.kind) {
-    case EV_TRIP: apply_trip(e.port, e.addr, e.cycle, e.data[0]); break;
+    case EV_TRIP:
+      if (e.data[2]) {
+        wd_trip_time[e.data[2] - 1] = e.cycle;
+        wd_pending[e.port] |= 1u << (e.data[2] - 1);
+      }
+      apply_trip(e.port, e.addr, e.cycle, e.data[0], e.data[1]);
+      break;
+    case EV_GATE: apply_gate(e.beats[0], e.port, e.cycle); break;
     case EV_CONFIG: apply_config(e.port, e.addr, e.data[0], e.cycle); break;
     case EV_TABLE: apply_table(e.port, e.addr, e.data, e.cycle); break;
     case EV_PRICE: apply_price(e.beats, e.cycle); break;
@@ -206,6 +218,7 @@ void Model::frame(Sent& s) {
   }
 
   if (type == MSG_HEARTBEAT && reason == RSN_NONE) {
+    watchdog_heartbeat(s.port, s.last_cycle);
     s.expects_response = false;
     return;
   }
@@ -221,6 +234,7 @@ void Model::frame(Sent& s) {
   if (lane_pending[s.port].count(seq))
     report.fail(s.last_cycle, "harness: port %d reused seq %u while it was outstanding", s.port, seq);
   lane_pending[s.port][seq] = s.id;
+  awaiting_egress.emplace(std::make_pair(b[0], b[1]), s.id);
 }
 
 uint64_t Model::stamp_to_cycle(uint32_t stamp, uint64_t now) const {
@@ -270,6 +284,19 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
 
   auto it = lane_pending[port].find(r.seq);
   if (it == lane_pending[port].end()) {
+    // A message the framer should have rejected
+    for (auto f = framer_pending[port].begin(); f != framer_pending[port].end(); ++f) {
+      Sent& s = sent[*f];
+      if (s.framer_seq != r.seq) continue;
+      s.responded = true;
+      s.rsp = r;
+      s.rsp_cycle = cycle;
+      report.fail(cycle, "response %d: %s %s for seq %u, expected framer reject %s (Framer checks)", port,
+                  r.kind == RSP_ACK ? "ack" : "reject", reason_name(r.reason), r.seq,
+                  reason_name(s.framer_reason));
+      framer_pending[port].erase(f);
+      return;
+    }
     report.fail(cycle, "response %d: %s %s for seq %u, which has no outstanding message", port,
                 r.kind == RSP_ACK ? "ack" : "reject", reason_name(r.reason), r.seq);
     return;
@@ -292,6 +319,12 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
   if (decision < s.last_cycle || decision > cycle)
     report.fail(cycle, "response %d: seq %u stamp 0x%08x is outside the message's life", port, r.seq, r.stamp);
   s.decision_cycle = decision;
+  if (r.kind == RSP_REJECT && r.reason != RSN_KILLED) {
+    if (decision < last_lane_reject[port])
+      report.fail(cycle, "response %d: lane reject of seq %u overtook a later lane reject (Response order)", port,
+                  r.seq);
+    last_lane_reject[port] = decision;
+  }
   Event e;
   e.id = s.id;
   push_event(decision, EV_DECISION, e);
@@ -327,6 +360,10 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
     if (m.seq != 0 || (beats[0] & kCancelRsvdMask))
       report.fail(cycle, "egress %d: gate cancel header 0x%016llx", session, (unsigned long long)beats[0]);
     gate_cancels.push_back(rec.token);
+    Event e;
+    e.beats = {rec.token};
+    e.port = session;
+    push_event(start, EV_GATE, e);
     rec.sent_id = -1;
     egress_log.push_back(rec);
     egress_ports[session].push_back(-1);
@@ -335,22 +372,16 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
 
   // Find the strategy message this is
   Sent* match = nullptr;
-  for (int p = 0; p < kPorts && !match; p++) {
-    auto it = lane_pending[p].find(m.seq);
-    if (it == lane_pending[p].end()) continue;
+  auto range = awaiting_egress.equal_range(std::make_pair(beats[0], beats[1]));
+  for (auto it = range.first; it != range.second; ++it) {
     Sent& s = sent[it->second];
-    if (s.egressed || s.intent.type != type) continue;
     bool same = true;
     for (size_t i = 0; i + 1 < beats.size(); i++) same &= beats[i] == s.beats[i];
     if (type != MSG_NEW) same &= beats.back() == s.beats.back();
-    if (same) match = &s;
-  }
-  if (!match) {
-    for (auto& s : sent) {
-      if (s.egressed || !s.responded || s.rsp.kind != RSP_ACK || s.intent.type != type) continue;
-      bool same = true;
-      for (size_t i = 0; i + 1 < beats.size(); i++) same &= beats[i] == s.beats[i];
-      if (same) match = &s;
+    if (same && !s.egressed) {
+      match = &s;
+      awaiting_egress.erase(it);
+      break;
     }
   }
   if (!match) {
@@ -393,7 +424,43 @@ void Model::check_epoch(uint64_t token, uint64_t cycle) {
 
 // Echo comparator
 
+void Model::watchdog_heartbeat(int index, uint64_t cycle) {
+  Watchdog& w = watchdogs[index];
+  w.restart = cycle;
+  if (w.expired) wd_clear_time[index] = cycle;
+  w.expired = false;
+}
+
+bool Model::cause_cleared(int scope, uint64_t cycle) const {
+  if (cause_clear_at[scope] > cycle) return false;
+  for (int i = 0; i < kWatchdogs; i++)
+    if (((wd_pending[scope] >> i) & 1) && !(wd_clear_time[i] > wd_trip_time[i] && wd_clear_time[i] <= cycle))
+      return false;
+  return true;
+}
+
 void Model::tick(uint64_t now) {
+  // Watchdogs
+  for (int i = 0; i < kWatchdogs; i++) {
+    Watchdog& w = watchdogs[i];
+    if (i >= 19 && i <= 22 && inflight[i - 19].empty()) w.restart = now;
+    if (w.timeout == 0 || w.expired || now < w.restart + w.timeout) continue;
+    w.expired = true;
+    Event e;
+    int cause = CAUSE_WDOG_PORT;
+    e.port = scope_of_port(i);
+    if (i == 16) e.port = kScopeGlobal, cause = CAUSE_WDOG_DESK;
+    if (i == 17) e.port = kScopeGlobal, cause = CAUSE_WDOG_SAFETY;
+    if (i == 18) e.port = kScopeGlobal, cause = CAUSE_WDOG_DROPCOPY;
+    if (i >= 19 && i <= 22) e.port = scope_of_session(i - 19), cause = CAUSE_WDOG_ECHO;
+    if (i == 23) e.port = kScopeGlobal, cause = CAUSE_WDOG_REFPRICE;
+    e.addr = cause;
+    e.data[0] = i;
+    e.data[1] = 3;
+    e.data[2] = i + 1;
+    push_event(w.restart + w.timeout, EV_TRIP, e, 2 + i);
+  }
+
   for (int s = 0; s < kSessions; s++) {
     age_echoes(s, now);
     if (echo_flush_pending[s] && now > echo_hold_until[s] + 2) {
@@ -420,7 +487,7 @@ void Model::echo_trip(int s, int cause, uint64_t cycle, uint32_t detail) {
   e.port = scope_of_session(s);
   e.addr = cause;
   e.data[0] = detail;
-  push_event(cycle, EV_TRIP, e);
+  push_event(cycle, EV_TRIP, e, 30 + s);
   // The comparator waits one timeout, then empties its FIFO
   echo_hold_until[s] = cycle + echo_timeout;
   echo_flush_pending[s] = true;
@@ -429,6 +496,7 @@ void Model::echo_trip(int s, int cause, uint64_t cycle, uint32_t detail) {
 void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cycle) {
   echoes++;
   int s = session;
+  watchdog_heartbeat(19 + s, cycle);
   age_echoes(s, cycle);
   if (echo_flush_pending[s]) {
     if (cycle <= echo_hold_until[s] + 2) return;
@@ -455,12 +523,14 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
 // Drop copy and prices
 
 void Model::on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
+  watchdog_heartbeat(18, cycle);
   Event e;
   e.beats = beats;
   push_event(cycle + dc_latency, EV_DROPCOPY, e);
 }
 
 void Model::on_price(const std::vector<uint64_t>& beats, uint64_t cycle) {
+  watchdog_heartbeat(23, cycle);
   Event e;
   e.beats = beats;
   push_event(cycle + 1, EV_PRICE, e);
@@ -525,6 +595,14 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
                 port == DESK ? "desk" : "safety", data, addr, resp ? "SLVERR" : "OKAY", expected ? "SLVERR" : "OKAY");
   if (resp != 0) return;
   addr &= 0xFFFC;
+  if (addr >= reg::WATCHDOG_BASE && addr < reg::WATCHDOG_BASE + 4 * kWatchdogs) {
+    int i = (addr - reg::WATCHDOG_BASE) / 4;
+    watchdogs[i].timeout = data;
+    watchdogs[i].restart = cycle;
+    if (watchdogs[i].expired || data == 0) wd_clear_time[i] = cycle;
+    watchdogs[i].expired = false;
+  }
+  if (addr == reg::HEARTBEAT) watchdog_heartbeat(port == DESK ? 16 : 17, cycle);
   Event e;
   e.port = port;
   e.addr = addr;
@@ -538,7 +616,7 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
     e.port = t.scope;
     e.addr = t.cause;
     e.data[0] = 0;
-    push_event(cycle, EV_TRIP, e);
+    push_event(cycle, EV_TRIP, e, port);
     return;
   }
   push_event(cycle, EV_CONFIG, e);
@@ -552,11 +630,13 @@ void Model::on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64
 }
 
 void Model::refill(Bucket& b, uint32_t rate, uint32_t depth, uint64_t cycle) const {
+  // A full bucket is exact again after an unknown debit
   if (cycle <= b.updated) return;
   uint64_t cap = uint64_t(depth) << 16;
   uint64_t gain = uint64_t(rate) * (cycle - b.updated);
   b.level = std::min(b.level + gain, cap);
   b.updated = cycle;
+  if (b.level == cap) b.uncertain = false;
 }
 
 void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle) {
@@ -641,11 +721,12 @@ void Model::apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle) {
     keys[port] = {true, scope, cycle};
     return;
   }
-  if (scopes[scope] != SCOPE_TRIPPED || cause_clear_at[scope] > cycle || last_trip_cycle == cycle) {
+  if (scopes[scope] != SCOPE_TRIPPED || !cause_cleared(scope, cycle) || last_trip_cycle == cycle) {
     report.debug("model: two-key reset of %s refused", scope_name(scope).c_str());
     return;
   }
   scopes[scope] = SCOPE_CANCEL_ONLY;
+  wd_pending[scope] = 0;
   closed_set(scope, SCOPE_CANCEL_ONLY, cycle + kLaneKillDelay);
   last_reset_done = cycle;
   last_reset_scope = scope;
@@ -654,7 +735,7 @@ void Model::apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle) {
   resets_done++;
 }
 
-void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail) {
+void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack) {
   // A trip in the same cycle as a completed reset wins
   if (last_reset_done == cycle && last_reset_scope == scope) resets_done--;
   last_trip_cycle = cycle;
@@ -672,13 +753,15 @@ void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail) {
   t.cause = cause;
   t.detail = detail;
   predicted_trips.push_back(t);
-  ring_expect(scope, cause, 1, detail, cycle);
+  ring_expect(scope, cause, 1, detail, cycle, slack);
+  if (kill_action[scope]) walked[scope] = true;
   report.debug("[%8llu] model: trip %s cause %s", (unsigned long long)cycle, scope_name(scope).c_str(),
                cause_name(cause));
 }
 
-void Model::ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle) {
+void Model::ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle, int slack) {
   Trip t;
+  t.slack = slack;
   t.cycle = cycle;
   t.scope = scope;
   t.cause = cause;
@@ -1084,6 +1167,23 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   free_if_done(o, h, cycle);
 }
 
+// A gate cancel was written for an order of a walked scope
+void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
+  Order& o = orders[token_handle(token)];
+  bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
+  if (!current || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired) || o.session != session) {
+    report.fail(cycle, "gate cancel on session %d for token 0x%012llx, which is not a live order of that session "
+                "without a cancel (Mass-cancel walk)", session, (unsigned long long)token);
+    return;
+  }
+  bool in_scope = walked[scope_of_port(o.port)] || walked[scope_of_account(o.account)] ||
+                  walked[scope_of_session(o.session)] || walked[kScopeGlobal];
+  if (!in_scope)
+    report.fail(cycle, "gate cancel for handle %u, whose scopes were never walked", token_handle(token));
+  o.cancel_pending = true;
+  o.cancel_expired = false;
+}
+
 // Table access
 
 void Model::on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle) {
@@ -1202,8 +1302,8 @@ void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, u
     const TripRecord& got = records[i];
     const Trip& want = expected_ring[first + i];
     uint64_t want_tod = want.cycle + kRingDelay + tod_offset;
-    bool tod_ok = want.kind == 1 ? got.tod == want_tod : (got.tod >= want.cycle + tod_offset &&
-                                                          got.tod <= want.cycle + 8 + tod_offset);
+    bool tod_ok = want.kind == 1 ? (got.tod + want.slack >= want_tod && got.tod <= want_tod + want.slack)
+                                 : (got.tod >= want.cycle + tod_offset && got.tod <= want.cycle + 8 + tod_offset);
     if (got.serial != uint8_t(first + i) || got.scope != want.scope || got.cause != want.cause ||
         got.kind != want.kind || got.detail != want.detail || !tod_ok)
       report.fail(cycle,
@@ -1278,6 +1378,18 @@ void Model::final_check(uint64_t now) {
   for (const auto& s : sent)
     if (s.egressed && !(s.responded && s.rsp.kind == RSP_ACK))
       report.fail(now, "port %d seq %u was sent on session %d without an ack", s.port, s.intent.seq, s.egress_session);
+
+  // Messages of one port, class and session are decided in arrival order
+  std::map<std::tuple<int, int, int>, uint64_t> last_decision;
+  for (const auto& s : sent) {
+    if (!s.responded || s.framer_reject || (s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED)) continue;
+    auto key = std::make_tuple(s.port, s.intent.type == MSG_CANCEL ? 1 : 0, s.intent.session);
+    auto it = last_decision.find(key);
+    if (it != last_decision.end() && s.decision_cycle < it->second)
+      report.fail(s.decision_cycle, "port %d: %s seq %u was decided before an earlier message of its class and "
+                  "session (Message order)", s.port, type_name(s.intent.type), s.intent.seq);
+    last_decision[key] = s.decision_cycle;
+  }
 
   // Egress order per session follows the lane decisions
   uint64_t last[kSessions] = {};

@@ -109,6 +109,7 @@ struct Bucket {
 // Expected or observed trip
 struct Trip {
   int kind = 1;
+  int slack = 0;
   uint64_t cycle = 0;
   int scope = 0;
   int cause = 0;
@@ -230,11 +231,11 @@ class Model {
     uint32_t data[8] = {};
   };
   // Same-cycle events are applied in this order
-  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_DECISION };
-  std::multimap<std::tuple<uint64_t, int, int>, Event> events;
+  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_GATE, EV_DECISION };
+  std::multimap<std::tuple<uint64_t, int, int, int>, Event> events;
   uint64_t processed_until = 0;
   int event_serial = 0;
-  void push_event(uint64_t cycle, int kind, Event e);
+  void push_event(uint64_t cycle, int kind, Event e, int priority = 0);
   void run_events(uint64_t until);
   void process(const Event& e);
 
@@ -242,6 +243,8 @@ class Model {
   uint16_t expected_seq[kPorts] = {};
   std::deque<int> framer_pending[kPorts];
   std::map<uint16_t, int> lane_pending[kPorts];
+  std::multimap<std::pair<uint64_t, uint64_t>, int> awaiting_egress;
+  uint64_t last_lane_reject[kPorts] = {};
   void frame(Sent& s);
   uint64_t stamp_to_cycle(uint32_t stamp, uint64_t now) const;
 
@@ -284,6 +287,20 @@ class Model {
   uint64_t last_reset_done = UINT64_MAX;
   int last_reset_scope = -1;
 
+  // Watchdogs
+  struct Watchdog {
+    uint32_t timeout = 0;
+    uint64_t restart = 0;
+    bool expired = false;
+  } watchdogs[kWatchdogs];
+  uint64_t wd_trip_time[kWatchdogs] = {};
+  uint64_t wd_clear_time[kWatchdogs] = {};
+  std::array<uint32_t, kScopes> wd_pending{};
+  void watchdog_heartbeat(int index, uint64_t cycle);
+  bool cause_cleared(int scope, uint64_t cycle) const;
+  void apply_gate(uint64_t token, int session, uint64_t cycle);
+  std::array<bool, kScopes> walked{};
+
   // Echo comparator
   std::deque<std::pair<uint32_t, uint64_t>> inflight[kSessions];
   uint64_t echo_hold_until[kSessions] = {};
@@ -303,9 +320,9 @@ class Model {
   void apply_table(int table, uint32_t index, const uint32_t* data, uint64_t cycle);
   void apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle);
   void apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle);
-  void apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail);
+  void apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack = 0);
   void nonce_step(uint64_t cycle);
-  void ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle);
+  void ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle, int slack = 0);
   void closed_set(int scope, int state, uint64_t cause_cycle);
   bool expected_write_resp(int port, uint32_t addr, uint32_t data, int* resp) const;
   void check_epoch(uint64_t token, uint64_t cycle);

@@ -5,323 +5,11 @@
 #include <algorithm>
 #include <cmath>
 
-#include "pl_tb_env.h"
-#include "pl_tb_model.h"
+#include "pl_tb_steps.h"
 
 namespace pl {
 
 namespace {
-
-// Standard configuration of a run
-struct Setup {
-  uint32_t weight[kPorts];
-  uint32_t port_rate = 65536;
-  uint32_t port_depth = 64;
-  uint32_t cancel_rate = 4096;
-  uint32_t cancel_depth = 4;
-  uint32_t quota = 2048;
-  uint64_t buy_limit = 1ULL << 44;
-  uint64_t sell_limit = 1ULL << 44;
-  uint64_t max_notional = 1ULL << 34;
-  uint32_t max_qty = 100000;
-  uint32_t account_rate = 65536;
-  uint32_t account_depth = 64;
-  int slots = 64;
-  uint32_t long_limit = 1000000;
-  uint32_t short_limit = 1000000;
-  uint32_t band = 0x1000;
-  uint32_t kill_action0 = 0;
-  uint32_t kill_action1 = 0;
-  bool live = true;
-  Setup() {
-    for (int p = 0; p < kPorts; p++) weight[p] = 1;
-  }
-};
-
-// Slot i belongs to account i mod 32 and trades symbol 100 + i
-int slot_account(int slot) { return slot % kAccounts; }
-int slot_symbol(int slot) { return 100 + slot; }
-uint32_t symbol_price(int symbol) { return 10000 + 10 * symbol; }
-
-void set_backpressure(Env& env, bool on) {
-  double p = on ? 0.7 : 1.0;
-  for (auto& st : env.strategies) {
-    st.response.ready_prob = on ? 0.8 : 1.0;
-    st.ingress.gap_prob = on ? 0.2 : 0.0;
-  }
-  for (auto& se : env.sessions) se.egress.ready_prob = p;
-  env.exchange.dropcopy.gap_prob = on ? 0.3 : 0.0;
-  env.exchange.refprice.gap_prob = on ? 0.3 : 0.0;
-  env.masters[DESK].ready_prob = on ? 0.7 : 1.0;
-  env.masters[SAFETY].ready_prob = on ? 0.7 : 1.0;
-}
-
-bool wait_init(Env& env) {
-  uint64_t start = env.cycle;
-  env.run(6);
-  while (true) {
-    int resp = 0;
-    uint32_t status = env.read(DESK, reg::STATUS, &resp);
-    if (env.hung) return false;
-    if (status & 1) break;
-    if (env.cycle - start > uint64_t(kSlots) + 400) {
-      report.fail(env.cycle, "STATUS[0] never rose after reset (Reset and initialization)");
-      return false;
-    }
-    env.run(64);
-  }
-  report.info("[%8llu] initialization done %llu cycles after reset release", (unsigned long long)env.cycle,
-              (unsigned long long)(env.cycle - env.reset_release_cycle));
-  return true;
-}
-
-void write_slot(Env& env, int slot, int account, int symbol, uint32_t long_limit, uint32_t short_limit,
-                int32_t position) {
-  uint32_t data[8] = {};
-  data[0] = long_limit;
-  data[1] = short_limit;
-  data[2] = uint32_t(position);
-  data[5] = uint32_t(account) | (uint32_t(symbol) << 16);
-  env.table_write(DESK, TABLE_SLOT, slot, data);
-}
-
-void write_symbol(Env& env, int symbol, uint32_t band, bool restricted) {
-  uint32_t data[8] = {};
-  data[1] = band | (restricted ? 1u << 16 : 0);
-  env.table_write(DESK, TABLE_SYMBOL, symbol, data);
-}
-
-void write64(Env& env, uint32_t addr, uint64_t value) {
-  env.write(DESK, addr, uint32_t(value));
-  env.write(DESK, addr + 4, uint32_t(value >> 32));
-}
-
-void configure_port(Env& env, int p, const Setup& s) {
-  uint32_t base = reg::PORT_BASE + p * reg::PORT_STRIDE;
-  env.write(DESK, base + 0x00, s.weight[p]);
-  env.write(DESK, base + 0x04, s.port_rate);
-  env.write(DESK, base + 0x08, s.port_depth);
-  env.write(DESK, base + 0x0C, s.cancel_rate);
-  env.write(DESK, base + 0x10, s.cancel_depth);
-  env.write(DESK, base + 0x14, s.quota);
-}
-
-void configure_account(Env& env, int a, const Setup& s) {
-  uint32_t base = reg::ACCOUNT_BASE + a * reg::ACCOUNT_STRIDE;
-  write64(env, base + 0x00, s.buy_limit);
-  write64(env, base + 0x08, s.sell_limit);
-  write64(env, base + 0x10, s.max_notional);
-  env.write(DESK, base + 0x18, s.max_qty);
-  env.write(DESK, base + 0x1C, s.account_rate);
-  env.write(DESK, base + 0x20, s.account_depth);
-  env.write(DESK, base + 0x24, a % 8);
-}
-
-bool bring_up(Env& env, const Setup& s) {
-  if (!wait_init(env)) return false;
-  if (env.read(SAFETY, reg::ID) != reg::BLOCK_ID) report.fail(env.cycle, "safety port ID read failed");
-  for (int p = 0; p < kPorts; p++) configure_port(env, p, s);
-  for (int a = 0; a < kAccounts; a++) configure_account(env, a, s);
-  env.write(DESK, reg::KILL_ACTION, s.kill_action0);
-  env.write(DESK, reg::KILL_ACTION + 4, s.kill_action1);
-  env.write(DESK, reg::RESET_WINDOW, 64);
-  for (int i = 0; i < s.slots; i++) {
-    write_slot(env, i, slot_account(i), slot_symbol(i), s.long_limit, s.short_limit, 0);
-    write_symbol(env, slot_symbol(i), s.band, false);
-  }
-  for (int i = 0; i < s.slots; i++) env.send_price(slot_symbol(i), symbol_price(slot_symbol(i)));
-  env.run_until([&] { return env.exchange.refprice.depth() == 0; }, 20000, "price feed");
-  if (s.live)
-    for (int k = 0; k < kSessions; k++) env.write(DESK, reg::SESSION_MODE + 4 * k, MODE_LIVE);
-  env.run(20);
-  report.info("[%8llu] configuration done: %d ports, %d accounts, %d slots and symbols priced, sessions %s",
-              (unsigned long long)env.cycle, kPorts, kAccounts, s.slots, s.live ? "live" : "inhibited");
-  return !env.hung;
-}
-
-Msg new_order(int slot, int side, uint32_t qty, int session = 0, int price_offset = 0) {
-  Msg m;
-  m.type = MSG_NEW;
-  m.session = session;
-  m.side = side;
-  m.slot = slot;
-  m.account = slot_account(slot);
-  m.symbol = slot_symbol(slot);
-  m.price = symbol_price(m.symbol) + price_offset;
-  m.qty = qty;
-  return m;
-}
-
-Msg cancel_of(uint64_t token, int session) {
-  Msg m;
-  m.type = MSG_CANCEL;
-  m.session = session;
-  m.token = token;
-  return m;
-}
-
-Msg replace_of(const Msg& order, uint64_t token, uint32_t price, uint32_t qty) {
-  Msg m = order;
-  m.type = MSG_REPLACE;
-  m.token = token;
-  m.price = price;
-  m.qty = qty;
-  return m;
-}
-
-// Sends one message and waits for its response
-const Sent& transact(Env& env, int port, const Msg& m, uint64_t timeout = 4000) {
-  int id = env.send(port, m);
-  env.run_until([&] { return env.model->sent[id].responded || !env.model->sent[id].expects_response; }, timeout,
-                "a response");
-  return env.model->sent[id];
-}
-
-int expect_reason(Env& env, const Sent& s, int reason, const char* what) {
-  int got = s.rsp.kind == RSP_ACK ? RSN_NONE : s.rsp.reason;
-  if (!s.responded) got = -1;
-  if (got != reason)
-    report.fail(env.cycle, "%s: got %s, expected %s", what, got < 0 ? "no response" : got ? reason_name(got) : "ack",
-                reason ? reason_name(reason) : "ack");
-  else
-    report.info("[%8llu] %-40s %s", (unsigned long long)env.cycle, what, reason ? reason_name(reason) : "ack");
-  return got;
-}
-
-void disable_exchange(Env& env) { env.exchange.policy.enabled = false; }
-
-void quiet_exchange(Env& env) {
-  ExchangePolicy& p = env.exchange.policy;
-  p.fill_prob = 0;
-  p.unsolicited_prob = 0;
-  p.exch_reject_prob = 0;
-  p.lost_ack_prob = 0;
-  p.overfill_prob = 0;
-  p.unknown_token_prob = 0;
-}
-
-std::vector<TripRecord> read_ring(Env& env, int port, uint32_t* count) {
-  std::vector<TripRecord> records;
-  *count = env.read(port, reg::RING_BASE);
-  uint32_t n = std::min<uint32_t>(*count, kRingDepth);
-  for (uint32_t i = *count - n; i < *count; i++) {
-    env.write(port, reg::RING_BASE + 4, i % kRingDepth);
-    uint32_t words[4];
-    for (int w = 0; w < 4; w++) words[w] = env.read(port, reg::RING_BASE + 0x10 + 4 * w);
-    records.push_back(unpack_trip(words));
-  }
-  return records;
-}
-
-void print_ring(const std::vector<TripRecord>& records, uint32_t count) {
-  static const char* kinds[] = {"?", "trip", "reset", "re-arm"};
-  report.info("event ring: %u records", count);
-  for (const auto& r : records)
-    report.info("  #%-3u %-7s %-11s cause %-17s detail 0x%08x tod %llu", r.serial, r.kind < 4 ? kinds[r.kind] : "?",
-                scope_name(r.scope).c_str(), cause_name(r.cause), r.detail, (unsigned long long)r.tod);
-}
-
-void check_ring(Env& env) {
-  env.wait_quiet(20000);
-  env.run(32);
-  env.model->settle(env.cycle);
-  uint32_t count = 0;
-  std::vector<TripRecord> records = read_ring(env, DESK, &count);
-  env.model->check_ring(records, count, env.cycle);
-}
-
-int read_scope_state(Env& env, int scope) {
-  uint32_t word = env.read(DESK, reg::SCOPE_STATE + 4 * (scope / 16));
-  return (word >> (2 * (scope % 16))) & 3;
-}
-
-void expect_scope(Env& env, int scope, int state, const char* when) {
-  static const char* names[] = {"ARMED", "TRIPPED", "CANCEL_ONLY", "3"};
-  env.model->settle(env.cycle);
-  int got = read_scope_state(env, scope);
-  int model = env.model->scope_state(scope);
-  if (got != state || model != state)
-    report.fail(env.cycle, "%s: %s reads %s, model %s, expected %s", when, scope_name(scope).c_str(), names[got],
-                names[model], names[state]);
-  else
-    report.info("[%8llu] %s: %s is %s", (unsigned long long)env.cycle, when, scope_name(scope).c_str(), names[got]);
-}
-
-// Both ports write their key in the same cycle
-bool two_key_reset(Env& env, int scope, int gap = 0) {
-  uint32_t nonce = env.read(DESK, reg::NONCE) & 0xFFFFFF;
-  uint32_t safety_nonce = env.read(SAFETY, reg::NONCE) & 0xFFFFFF;
-  if (nonce != safety_nonce) report.fail(env.cycle, "NONCE reads 0x%06x on desk, 0x%06x on safety", nonce, safety_nonce);
-  env.model->settle(env.cycle);
-  if (nonce != env.model->current_nonce())
-    report.fail(env.cycle, "NONCE reads 0x%06x, model has 0x%06x", nonce, env.model->current_nonce());
-  uint32_t key = (uint32_t(scope) << 24) | nonce;
-  auto desk = env.post_write(DESK, reg::RESET_KEY, key);
-  if (gap) env.run(gap);
-  auto safety = env.post_write(SAFETY, reg::RESET_KEY, key);
-  env.run_until([&] { return desk->done && safety->done; }, 2000, "reset keys");
-  env.run(8);
-  report.info("[%8llu] two-key reset of %s written with nonce 0x%06x", (unsigned long long)env.cycle,
-              scope_name(scope).c_str(), nonce);
-  return desk->resp == 0 && safety->resp == 0;
-}
-
-void arm(Env& env, int scope) {
-  env.write(DESK, reg::ARM, scope);
-  env.run(8);
-}
-
-void print_latency(Env& env) {
-  report.info("port  egress  share   p99 gate  max gate  rejects");
-  uint64_t total = 0;
-  for (int p = 0; p < kPorts; p++) total += env.model->egress_count[p];
-  for (int p = 0; p < kPorts; p++) {
-    const auto& lat = env.model->gate_latency[p];
-    report.info("%4d  %6llu  %5.1f%%  %8llu  %8llu  %7llu", p, (unsigned long long)env.model->egress_count[p],
-                total ? 100.0 * env.model->egress_count[p] / total : 0.0, (unsigned long long)percentile(lat, 99),
-                (unsigned long long)(lat.empty() ? 0 : *std::max_element(lat.begin(), lat.end())),
-                (unsigned long long)env.model->reject_count[p]);
-  }
-}
-
-void start_traffic(Env& env, int port, double rate, std::vector<int> sessions = {0, 1, 2, 3}) {
-  Traffic& t = env.strategies[port].traffic;
-  t.enabled = true;
-  t.rate = rate;
-  t.sessions = sessions;
-  t.slots = {port, port + 16, port + 32, port + 48};
-}
-
-void stop_traffic(Env& env) {
-  for (auto& st : env.strategies) st.traffic.enabled = false;
-}
-
-void readback_slots(Env& env, int count) {
-  env.model->settle(env.cycle);
-  for (int i = 0; i < count; i++) {
-    uint32_t data[8];
-    bool ok = env.table_read(DESK, TABLE_SLOT, i, data);
-    env.model->check_table_read(TABLE_SLOT, i, data, !ok, env.cycle);
-  }
-  for (int a = 0; a < kAccounts; a++) {
-    uint32_t base = reg::ACCOUNT_BASE + a * reg::ACCOUNT_STRIDE;
-    uint64_t buy = env.read(DESK, base + 0x28);
-    buy |= uint64_t(env.read(DESK, base + 0x2C)) << 32;
-    uint64_t sell = env.read(DESK, base + 0x30);
-    sell |= uint64_t(env.read(DESK, base + 0x34)) << 32;
-    env.model->check_account_notional(a, buy, sell, env.cycle);
-  }
-  report.info("[%8llu] read back %d slots and %d account notionals", (unsigned long long)env.cycle, count, kAccounts);
-}
-
-void readback_orders(Env& env, const std::vector<uint64_t>& tokens) {
-  env.model->settle(env.cycle);
-  for (uint64_t t : tokens) {
-    uint32_t data[8];
-    bool ok = env.table_read(DESK, TABLE_ORDER, token_handle(t), data);
-    env.model->check_table_read(TABLE_ORDER, token_handle(t), data, !ok, env.cycle);
-  }
-}
 
 // Scenarios
 
@@ -595,12 +283,7 @@ void scenario_kill(Env& env) {
   env.model->check_ring(records, count, env.cycle);
 }
 
-struct Entry {
-  const char* name;
-  void (*run)(Env&);
-};
-
-const Entry kScenarios[] = {
+const ScenarioEntry kScenarios[] = {
     {"idle-latency", scenario_idle_latency},
     {"one-port", scenario_one_port},
     {"random", scenario_random},
@@ -609,16 +292,22 @@ const Entry kScenarios[] = {
     {"kill", scenario_kill},
 };
 
+std::vector<ScenarioEntry> all_scenarios() {
+  std::vector<ScenarioEntry> list(std::begin(kScenarios), std::end(kScenarios));
+  directed_scenarios(list);
+  return list;
+}
+
 }  // namespace
 
 std::vector<std::string> scenario_names() {
   std::vector<std::string> names;
-  for (const auto& e : kScenarios) names.push_back(e.name);
+  for (const auto& e : all_scenarios()) names.push_back(e.name);
   return names;
 }
 
 bool run_scenario(Env& env, const std::string& name) {
-  for (const auto& e : kScenarios) {
+  for (const auto& e : all_scenarios()) {
     if (name == e.name) {
       e.run(env);
       return true;

@@ -1,0 +1,830 @@
+// Directed top-level tests
+
+#include <algorithm>
+#include <cmath>
+
+#include "pl_tb_scenarios.h"
+#include "pl_tb_steps.h"
+
+namespace pl {
+
+namespace {
+
+// Sends a raw message, taking the next sequence number when asked to
+const Sent& raw(Env& env, int port, Msg m, const std::function<void(std::vector<uint64_t>&)>& mutate, bool sequenced,
+                int reason, const char* what) {
+  if (sequenced) m.seq = env.strategies[port].next_seq++;
+  std::vector<uint64_t> beats = pack_msg(m);
+  mutate(beats);
+  int id = env.send_raw(port, beats, m);
+  env.run_until([&] { return env.model->sent[id].responded; }, 4000, what);
+  expect_reason(env, env.model->sent[id], reason, what);
+  return env.model->sent[id];
+}
+
+const Sent& expect(Env& env, int port, const Msg& m, int reason, const char* what) {
+  const Sent& s = transact(env, port, m);
+  expect_reason(env, s, reason, what);
+  return s;
+}
+
+void dc(Env& env, int type, const Msg& order, uint64_t token, uint32_t price, uint32_t qty, uint32_t cum = 0,
+        int solicited = 0) {
+  DcRecord r;
+  r.type = type;
+  r.session = order.session;
+  r.side = order.side;
+  r.symbol = order.symbol;
+  r.token = token;
+  r.price = price;
+  r.qty = qty;
+  r.cum = cum;
+  r.solicited = solicited;
+  env.send_dropcopy(r);
+  env.wait_quiet(4000);
+}
+
+uint64_t place(Env& env, int port, const Msg& m, const char* what) {
+  const Sent& s = expect(env, port, m, RSN_NONE, what);
+  env.wait_quiet(4000);
+  return s.rsp.token;
+}
+
+void readback(Env& env, uint64_t token, int slot) {
+  env.wait_quiet(4000);
+  readback_orders(env, {token});
+  uint32_t data[8];
+  bool ok = env.table_read(DESK, TABLE_SLOT, slot, data);
+  env.model->check_table_read(TABLE_SLOT, slot, data, !ok, env.cycle);
+}
+
+void finish_with_ring(Env& env) {
+  env.wait_quiet(20000);
+  readback_slots(env, 64);
+  check_ring(env);
+}
+
+// Every framer and lane reject reason
+
+void scenario_reasons(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  auto none = [](std::vector<uint64_t>&) {};
+  int port = 15;
+  Msg base = new_order(15, 0, 5);
+
+  report.info("framer reasons on port %d", port);
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b[0] = (b[0] & ~0xFULL) | 0x9; }, false, RSN_BAD_TYPE,
+      "BAD_TYPE (type 9)");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b.pop_back(); }, false, RSN_BAD_LENGTH, "BAD_LENGTH (short)");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b.push_back(0); }, false, RSN_BAD_LENGTH, "BAD_LENGTH (long)");
+  Msg hb;
+  hb.type = MSG_HEARTBEAT;
+  raw(env, port, hb, [](std::vector<uint64_t>& b) { b.push_back(0); }, false, RSN_BAD_LENGTH,
+      "BAD_LENGTH (two-beat heartbeat)");
+  raw(env, port, hb, [](std::vector<uint64_t>& b) { b[0] |= 1ULL << 40; }, false, RSN_BAD_RESERVED,
+      "BAD_RESERVED (heartbeat)");
+  expect(env, port, base, RSN_NONE, "in-order new order");
+  Msg dup = base;
+  dup.seq = env.strategies[port].next_seq - 1;
+  raw(env, port, dup, none, false, RSN_SEQ_DUPLICATE, "SEQ_DUPLICATE");
+  Msg gap = base;
+  gap.seq = env.strategies[port].next_seq + 5;
+  env.strategies[port].next_seq = gap.seq + 1;
+  raw(env, port, gap, none, false, RSN_SEQ_GAP, "SEQ_GAP");
+  expect(env, port, base, RSN_NONE, "in order after the gap");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b[0] |= 1ULL << 60; }, true, RSN_BAD_RESERVED,
+      "BAD_RESERVED (header)");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b[3] = 1; }, true, RSN_BAD_RESERVED,
+      "BAD_RESERVED (new order token beat)");
+  Msg bad_cancel = cancel_of(0x123, 0);
+  raw(env, port, bad_cancel, [](std::vector<uint64_t>& b) { b[1] |= 1ULL << 50; }, true, RSN_BAD_RESERVED,
+      "BAD_RESERVED (cancel token beat)");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b[0] |= 5ULL << 8; }, true, RSN_BAD_SESSION, "BAD_SESSION");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b[0] = (b[0] & ~(0xFFULL << 16)) | (40ULL << 16); }, true,
+      RSN_BAD_ACCOUNT, "BAD_ACCOUNT");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b[1] = (b[1] & ~(0xFFFFULL << 32)) | (9000ULL << 32); }, true,
+      RSN_BAD_SLOT, "BAD_SLOT");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b[1] = (b[1] & ~(0xFFFFULL << 48)) | (5000ULL << 48); }, true,
+      RSN_BAD_SYMBOL, "BAD_SYMBOL");
+  raw(env, port, base, [](std::vector<uint64_t>& b) { b[2] &= 0xFFFFFFFFULL; }, true, RSN_ZERO_QTY, "ZERO_QTY");
+
+  report.info("lane reasons");
+  // KILLED, then cancel-only
+  env.write(DESK, reg::TRIP, 9);
+  env.run(12);
+  expect(env, 9, new_order(9, 0, 5), RSN_KILLED, "KILLED (port tripped)");
+  expect(env, 9, cancel_of(0x123, 0), RSN_KILLED, "KILLED (cancel, port tripped)");
+  two_key_reset(env, 9);
+  expect(env, 9, new_order(9, 0, 5), RSN_KILLED, "KILLED (new order, port cancel-only)");
+  expect(env, 9, cancel_of(0x123, 0), RSN_UNKNOWN_ORDER, "cancel passes a cancel-only port");
+  arm(env, 9);
+  expect(env, 9, new_order(9, 0, 5), RSN_NONE, "new order after ARM");
+
+  // SESSION_MODE
+  env.write(DESK, reg::SESSION_MODE + 12, MODE_INHIBITED);
+  env.run(4);
+  expect(env, 3, new_order(3, 0, 5, 3), RSN_SESSION_MODE, "SESSION_MODE (inhibited)");
+  expect(env, 3, cancel_of(0x123, 3), RSN_SESSION_MODE, "SESSION_MODE (cancel, inhibited)");
+  env.write(DESK, reg::SESSION_MODE + 12, MODE_CANCEL_ONLY);
+  env.run(4);
+  expect(env, 3, new_order(3, 0, 5, 3), RSN_SESSION_MODE, "SESSION_MODE (cancel-only)");
+  expect(env, 3, cancel_of(0x123, 3), RSN_UNKNOWN_ORDER, "cancel passes a cancel-only session");
+  env.write(DESK, reg::SESSION_MODE + 12, MODE_LIVE);
+  env.run(4);
+
+  // Static checks
+  Msg owner = new_order(1, 0, 5);
+  owner.account = 5;
+  expect(env, 1, owner, RSN_SLOT_OWNER, "SLOT_OWNER (account)");
+  owner = new_order(1, 0, 5);
+  owner.symbol = slot_symbol(2);
+  owner.price = symbol_price(owner.symbol);
+  expect(env, 1, owner, RSN_SLOT_OWNER, "SLOT_OWNER (symbol)");
+  write_symbol(env, slot_symbol(4), s.band, true);
+  expect(env, 4, new_order(4, 0, 5), RSN_RESTRICTED, "RESTRICTED");
+  write_symbol(env, slot_symbol(4), s.band, false);
+  expect(env, 4, new_order(4, 0, 5), RSN_NONE, "symbol no longer restricted");
+  write_slot(env, 64, 0, 200, 1000, 1000, 0);
+  Msg unpriced = new_order(64, 0, 5);
+  unpriced.account = 0;
+  unpriced.symbol = 200;
+  unpriced.price = 5000;
+  expect(env, 0, unpriced, RSN_NO_PRICE, "NO_PRICE");
+  uint32_t ref = symbol_price(slot_symbol(6));
+  uint32_t band = uint32_t((uint64_t(ref) * s.band) >> 16);
+  int off = int(band);
+  expect(env, 6, new_order(6, 0, 5, 0, off + 1), RSN_COLLAR, "COLLAR (above the band)");
+  expect(env, 6, new_order(6, 0, 5, 0, off), RSN_NONE, "price at the top of the band");
+  expect(env, 6, new_order(6, 1, 5, 0, -off - 1), RSN_COLLAR, "COLLAR (below the band)");
+  expect(env, 6, new_order(6, 1, 5, 0, -off), RSN_NONE, "price at the bottom of the band");
+  expect(env, 6, new_order(6, 0, s.max_qty + 1), RSN_MAX_QTY, "MAX_QTY");
+  uint32_t acct = slot_account(8);
+  uint32_t price8 = symbol_price(slot_symbol(8));
+  write64(env, reg::ACCOUNT_BASE + acct * reg::ACCOUNT_STRIDE + 0x10, uint64_t(price8) * 4);
+  expect(env, 8, new_order(8, 0, 5), RSN_MAX_NOTIONAL, "MAX_NOTIONAL");
+  expect(env, 8, new_order(8, 0, 4), RSN_NONE, "notional at the maximum");
+  write64(env, reg::ACCOUNT_BASE + acct * reg::ACCOUNT_STRIDE + 0x10, s.max_notional);
+
+  // Order checks
+  Msg o7 = new_order(7, 0, 20);
+  uint64_t t7 = place(env, 7, o7, "order for the order checks");
+  expect(env, 7, cancel_of(0x123, 0), RSN_UNKNOWN_ORDER, "UNKNOWN_ORDER");
+  expect(env, 8, cancel_of(t7, 0), RSN_NOT_OWNER, "NOT_OWNER");
+  expect(env, 7, cancel_of(t7, 2), RSN_ORDER_MISMATCH, "ORDER_MISMATCH (cancel session)");
+  Msg flip = replace_of(o7, t7, o7.price, 25);
+  flip.side = 1;
+  expect(env, 7, flip, RSN_ORDER_MISMATCH, "ORDER_MISMATCH (replace side)");
+  expect(env, 7, replace_of(o7, t7, o7.price, 25), RSN_ORDER_STATE, "ORDER_STATE (replace, new order pending)");
+  dc(env, DC_ACK, o7, t7, o7.price, o7.qty);
+  expect(env, 7, cancel_of(t7, 0), RSN_NONE, "cancel");
+  expect(env, 7, cancel_of(t7, 0), RSN_ORDER_STATE, "ORDER_STATE (second cancel)");
+  expect(env, 7, replace_of(o7, t7, o7.price, 25), RSN_ORDER_STATE, "ORDER_STATE (replace, cancel pending)");
+  dc(env, DC_CANCELLED, o7, t7, o7.price, o7.qty, 0, 1);
+  Msg o10 = new_order(10, 0, 50);
+  uint64_t t10 = place(env, 10, o10, "order for BELOW_FILLED");
+  dc(env, DC_ACK, o10, t10, o10.price, o10.qty);
+  dc(env, DC_FILL, o10, t10, o10.price, 30, 30);
+  expect(env, 10, replace_of(o10, t10, o10.price, 30), RSN_BELOW_FILLED, "BELOW_FILLED (equal)");
+  expect(env, 10, replace_of(o10, t10, o10.price, 31), RSN_NONE, "replace just above the filled quantity");
+
+  // Exposure
+  write_slot(env, 11, slot_account(11), slot_symbol(11), 100, 100, 0);
+  expect(env, 11, new_order(11, 0, 60), RSN_NONE, "buy 60 of a 100 long limit");
+  expect(env, 11, new_order(11, 0, 41), RSN_SLOT_LIMIT, "SLOT_LIMIT (buy 41 more)");
+  expect(env, 11, new_order(11, 0, 40), RSN_NONE, "buy up to the long limit");
+  expect(env, 11, new_order(11, 1, 100), RSN_NONE, "sell up to the short limit");
+  expect(env, 11, new_order(11, 1, 1), RSN_SLOT_LIMIT, "SLOT_LIMIT (sell)");
+  uint32_t a12 = slot_account(12);
+  uint32_t p12 = symbol_price(slot_symbol(12));
+  write64(env, reg::ACCOUNT_BASE + a12 * reg::ACCOUNT_STRIDE + 0x00, uint64_t(p12) * 25);
+  expect(env, 12, new_order(12, 0, 20), RSN_NONE, "buy 20 of a 25-lot notional limit");
+  expect(env, 12, new_order(12, 0, 6), RSN_ACCOUNT_LIMIT, "ACCOUNT_LIMIT");
+  expect(env, 12, new_order(12, 0, 5), RSN_NONE, "buy up to the notional limit");
+  write64(env, reg::ACCOUNT_BASE + a12 * reg::ACCOUNT_STRIDE + 0x00, s.buy_limit);
+
+  // Rate buckets and quota
+  env.write(DESK, reg::PORT_BASE + 13 * reg::PORT_STRIDE + 0x04, 0);
+  env.write(DESK, reg::PORT_BASE + 13 * reg::PORT_STRIDE + 0x08, 0);
+  env.run(4);
+  expect(env, 13, new_order(13, 0, 5), RSN_PORT_RATE, "PORT_RATE (rate 0)");
+  env.write(DESK, reg::ACCOUNT_BASE + 14 * reg::ACCOUNT_STRIDE + 0x1C, 0);
+  env.write(DESK, reg::ACCOUNT_BASE + 14 * reg::ACCOUNT_STRIDE + 0x20, 0);
+  env.run(4);
+  expect(env, 14, new_order(14, 0, 5), RSN_ACCOUNT_RATE, "ACCOUNT_RATE (rate 0)");
+  env.write(DESK, reg::PORT_BASE + 5 * reg::PORT_STRIDE + 0x14, 1);
+  env.run(4);
+  expect(env, 5, new_order(5, 0, 5), RSN_NONE, "first order of a one-handle quota");
+  expect(env, 5, new_order(5, 0, 5), RSN_QUOTA, "QUOTA");
+  finish_with_ring(env);
+}
+
+// Order lifecycles and crossings
+
+void scenario_lifecycle(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  int port = 2;
+  int slot = 2;
+
+  report.info("ack, partial fill, full fill");
+  Msg a = new_order(slot, 0, 100);
+  uint64_t ta = place(env, port, a, "order A");
+  dc(env, DC_ACK, a, ta, a.price, a.qty);
+  dc(env, DC_FILL, a, ta, a.price, 30, 30);
+  readback(env, ta, slot);
+  dc(env, DC_FILL, a, ta, a.price, 70, 100);
+  readback(env, ta, slot);
+  expect(env, port, cancel_of(ta, 0), RSN_UNKNOWN_ORDER, "cancel of a filled order (stale token)");
+
+  report.info("cancel");
+  Msg b = new_order(slot, 1, 40);
+  uint64_t tb = place(env, port, b, "order B");
+  dc(env, DC_ACK, b, tb, b.price, b.qty);
+  expect(env, port, cancel_of(tb, 0), RSN_NONE, "cancel B");
+  readback(env, tb, slot);
+  dc(env, DC_CANCELLED, b, tb, b.price, b.qty, 0, 1);
+  readback(env, tb, slot);
+
+  report.info("replace, then a refused replace");
+  Msg c = new_order(slot, 0, 100);
+  uint64_t tc = place(env, port, c, "order C");
+  dc(env, DC_ACK, c, tc, c.price, c.qty);
+  expect(env, port, replace_of(c, tc, c.price + 1, 150), RSN_NONE, "replace C up");
+  readback(env, tc, slot);
+  dc(env, DC_REPLACED, c, tc, c.price + 1, 150);
+  readback(env, tc, slot);
+  Msg c2 = c;
+  c2.price = c.price + 1;
+  expect(env, port, replace_of(c2, tc, c.price - 1, 120), RSN_NONE, "replace C down");
+  dc(env, DC_REPLACE_REJECT, c2, tc, c.price - 1, 120);
+  readback(env, tc, slot);
+
+  report.info("exchange reject and unsolicited cancel");
+  Msg d = new_order(slot, 0, 10);
+  uint64_t td = place(env, port, d, "order D");
+  dc(env, DC_EXCH_REJECT, d, td, d.price, d.qty);
+  readback(env, td, slot);
+  Msg e = new_order(slot, 1, 10);
+  uint64_t te = place(env, port, e, "order E");
+  dc(env, DC_ACK, e, te, e.price, e.qty);
+  dc(env, DC_CANCELLED, e, te, e.price, e.qty, 0, 0);
+  readback(env, te, slot);
+
+  report.info("cancel crossing a full fill");
+  Msg f = new_order(slot, 0, 30);
+  uint64_t tf = place(env, port, f, "order F");
+  dc(env, DC_ACK, f, tf, f.price, f.qty);
+  expect(env, port, cancel_of(tf, 0), RSN_NONE, "cancel F");
+  dc(env, DC_FILL, f, tf, f.price, 30, 30);
+  readback(env, tf, slot);
+  dc(env, DC_CANCEL_REJECT, f, tf, f.price, f.qty);
+  readback(env, tf, slot);
+
+  report.info("replace crossing a full fill");
+  Msg g = new_order(slot, 0, 100);
+  uint64_t tg = place(env, port, g, "order G");
+  dc(env, DC_ACK, g, tg, g.price, g.qty);
+  expect(env, port, replace_of(g, tg, g.price, 120), RSN_NONE, "replace G");
+  dc(env, DC_FILL, g, tg, g.price, 100, 100);
+  readback(env, tg, slot);
+  dc(env, DC_REPLACE_REJECT, g, tg, g.price, 120);
+  readback(env, tg, slot);
+
+  report.info("replace below the filled quantity");
+  Msg h = new_order(slot, 1, 100);
+  uint64_t th = place(env, port, h, "order H");
+  dc(env, DC_ACK, h, th, h.price, h.qty);
+  dc(env, DC_FILL, h, th, h.price, 60, 60);
+  expect(env, port, replace_of(h, th, h.price, 50), RSN_BELOW_FILLED, "replace H to 50 with 60 filled");
+  expect(env, port, replace_of(h, th, h.price, 60), RSN_BELOW_FILLED, "replace H to 60 with 60 filled");
+  expect(env, port, replace_of(h, th, h.price, 61), RSN_NONE, "replace H to 61 with 60 filled");
+  readback(env, th, slot);
+
+  report.info("fill before the exchange ack");
+  Msg i = new_order(slot, 0, 10);
+  uint64_t ti = place(env, port, i, "order I");
+  dc(env, DC_FILL, i, ti, i.price, 10, 10);
+  readback(env, ti, slot);
+  dc(env, DC_ACK, i, ti, i.price, i.qty);
+  readback(env, ti, slot);
+
+  report.info("unsolicited cancel while a cancel is pending");
+  Msg j = new_order(slot, 0, 10);
+  uint64_t tj = place(env, port, j, "order J");
+  dc(env, DC_ACK, j, tj, j.price, j.qty);
+  expect(env, port, cancel_of(tj, 0), RSN_NONE, "cancel J");
+  dc(env, DC_CANCELLED, j, tj, j.price, j.qty, 0, 0);
+  readback(env, tj, slot);
+  dc(env, DC_CANCEL_REJECT, j, tj, j.price, j.qty);
+  readback(env, tj, slot);
+
+  report.info("fills above the old quantity while a replace is pending");
+  Msg k = new_order(slot, 0, 100);
+  uint64_t tk = place(env, port, k, "order K");
+  dc(env, DC_ACK, k, tk, k.price, k.qty);
+  expect(env, port, replace_of(k, tk, k.price, 150), RSN_NONE, "replace K to 150");
+  dc(env, DC_FILL, k, tk, k.price, 120, 120);
+  readback(env, tk, slot);
+  dc(env, DC_REPLACED, k, tk, k.price, 150);
+  dc(env, DC_FILL, k, tk, k.price, 30, 150);
+  readback(env, tk, slot);
+  finish_with_ring(env);
+}
+
+// Drop-copy anomalies, each tripping its scope, then a two-key reset
+
+void scenario_dc_anomaly(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  std::string fault = env.opt.fault.empty() ? "overfill" : env.opt.fault;
+  int port = 7;
+  int slot = 7;
+  Msg a = new_order(slot, 0, 10);
+  uint64_t ta = place(env, port, a, "order for the anomaly");
+  dc(env, DC_ACK, a, ta, a.price, a.qty);
+
+  // Keep the scope busy so the kill bound is exercised
+  start_traffic(env, port, 0.2);
+  env.run(300);
+  int scope = scope_of_account(slot_account(slot));
+  if (fault == "overfill") {
+    dc(env, DC_FILL, a, ta, a.price, 11, 11);
+  } else if (fault == "mismatch") {
+    dc(env, DC_FILL, a, ta, a.price, 5, 4);
+  } else if (fault == "unknown-token") {
+    dc(env, DC_FILL, a, (ta & ~0x3FFFULL) | 0x3FF0, a.price, 1, 1);
+    scope = kScopeGlobal;
+  } else if (fault == "stale-generation") {
+    dc(env, DC_FILL, a, ta ^ (1ULL << 14), a.price, 1, 1);
+    scope = kScopeGlobal;
+  } else if (fault == "epoch") {
+    dc(env, DC_FILL, a, ta ^ (1ULL << 30), a.price, 1, 1);
+    scope = kScopeGlobal;
+  } else {
+    report.fail(env.cycle, "unknown --fault=%s for dc-anomaly", fault.c_str());
+    return;
+  }
+  env.run(300);
+  stop_traffic(env);
+  env.wait_quiet(20000);
+  env.model->check_kill_bound(env.cycle);
+  expect_scope(env, scope, SCOPE_TRIPPED, "after the anomaly");
+  expect(env, port, new_order(slot, 0, 1), RSN_KILLED, "new order in the tripped scope");
+  check_ring(env);
+  two_key_reset(env, scope);
+  expect_scope(env, scope, SCOPE_CANCEL_ONLY, "after the two-key reset");
+  arm(env, scope);
+  expect_scope(env, scope, SCOPE_ARMED, "after ARM");
+  expect(env, port, new_order(slot, 0, 1), RSN_NONE, "new order after re-arming");
+  finish_with_ring(env);
+}
+
+// A full order table, and a port at its quota while others trade
+
+void scenario_table_full(Env& env) {
+  env.reset(8);
+  Setup s;
+  s.quota = 32767;
+  s.port_depth = 1024;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  env.write(DESK, reg::PORT_BASE + 5 * reg::PORT_STRIDE + 0x14, 3);
+  env.run(4);
+
+  report.info("port 5 at a quota of 3 while the others fill the table");
+  for (int n = 0; n < 3; n++) expect(env, 5, new_order(5, 0, 1), RSN_NONE, "order within the quota");
+  expect(env, 5, new_order(5, 0, 1), RSN_QUOTA, "order above the quota");
+
+  // Fill the rest of the table from every other port
+  int target = kHandles - 3;
+  int sent = 0;
+  for (auto& st : env.strategies) st.traffic.enabled = false;
+  while (sent < target && !env.hung) {
+    for (int p = 0; p < kPorts && sent < target; p++) {
+      if (p == 5 || env.strategies[p].ingress.depth() >= 2) continue;
+      env.send(p, new_order(p, sent & 1, 1, sent % 4));
+      sent++;
+    }
+    env.tick();
+    if ((sent & 2047) == 0) report.info("[%8llu] %d orders sent", (unsigned long long)env.cycle, sent);
+  }
+  env.wait_quiet(100000);
+  env.model->settle(env.cycle);
+  report.info("[%8llu] %d handles in use by the model", (unsigned long long)env.cycle, env.model->handles_in_use());
+  expect(env, 0, new_order(0, 0, 1), RSN_TABLE_FULL, "TABLE_FULL");
+  expect(env, 5, new_order(5, 0, 1), RSN_QUOTA, "QUOTA ahead of TABLE_FULL");
+
+  // Free one handle of port 5 and use it again after the free-list gap
+  const Sent* first = nullptr;
+  for (const auto& m : env.model->sent)
+    if (m.port == 5 && m.responded && m.rsp.kind == RSP_ACK) {
+      first = &m;
+      break;
+    }
+  if (first) {
+    dc(env, DC_EXCH_REJECT, first->intent, first->rsp.token, first->intent.price, first->intent.qty);
+    env.run(16);
+    expect(env, 5, new_order(5, 0, 1), RSN_NONE, "order after a handle was freed");
+    expect(env, 0, new_order(0, 0, 1), RSN_TABLE_FULL, "table full again");
+  }
+  env.wait_quiet(20000);
+  check_ring(env);
+}
+
+// A gap in the price feed fails closed until each symbol is priced again
+
+void scenario_price_gap(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  expect(env, 0, new_order(0, 0, 5), RSN_NONE, "order before the gap");
+  expect(env, 1, new_order(1, 0, 5), RSN_NONE, "order on another symbol before the gap");
+  env.send_price(slot_symbol(0), symbol_price(slot_symbol(0)), true);
+  env.wait_quiet(2000);
+  env.run(32);
+  expect(env, 0, new_order(0, 0, 5), RSN_NONE, "symbol priced by the gap record");
+  expect(env, 1, new_order(1, 0, 5), RSN_NO_PRICE, "other symbol after the gap");
+  env.send_price(slot_symbol(1), symbol_price(slot_symbol(1)) + 10);
+  env.wait_quiet(2000);
+  env.run(32);
+  expect(env, 1, new_order(1, 0, 5, 0, 10), RSN_NONE, "symbol repriced after the gap");
+  uint32_t data[8];
+  bool ok = env.table_read(DESK, TABLE_SYMBOL, slot_symbol(2), data);
+  env.model->check_table_read(TABLE_SYMBOL, slot_symbol(2), data, !ok, env.cycle);
+  ok = env.table_read(DESK, TABLE_SYMBOL, slot_symbol(1), data);
+  env.model->check_table_read(TABLE_SYMBOL, slot_symbol(1), data, !ok, env.cycle);
+  finish_with_ring(env);
+}
+
+// Rate buckets at their edges
+
+void scenario_rate_edge(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  int port = 4;
+  uint32_t base = reg::PORT_BASE + port * reg::PORT_STRIDE;
+  env.write(DESK, base + 0x04, 65536 / 400);
+  env.write(DESK, base + 0x08, 2);
+  env.run(2000);
+  report.info("port %d: one token per 400 cycles, depth 2", port);
+  int ids[3];
+  for (int n = 0; n < 3; n++) ids[n] = env.send(port, new_order(port, 0, 1));
+  env.wait_quiet(4000);
+  expect_reason(env, env.model->sent[ids[0]], RSN_NONE, "first of a burst of 3");
+  expect_reason(env, env.model->sent[ids[1]], RSN_NONE, "second of a burst of 3");
+  expect_reason(env, env.model->sent[ids[2]], RSN_PORT_RATE, "third of a burst of 3");
+  env.run(300);
+  expect(env, port, new_order(port, 0, 1), RSN_PORT_RATE, "300 cycles later");
+  env.run(160);
+  expect(env, port, new_order(port, 0, 1), RSN_NONE, "after a full refill period");
+
+  report.info("account 9: one token per 500 cycles, depth 1");
+  uint32_t acct = reg::ACCOUNT_BASE + 9 * reg::ACCOUNT_STRIDE;
+  env.write(DESK, acct + 0x1C, 65536 / 500);
+  env.write(DESK, acct + 0x20, 1);
+  env.run(1000);
+  expect(env, 9, new_order(9, 0, 1), RSN_NONE, "account token available");
+  expect(env, 9, new_order(9, 0, 1), RSN_ACCOUNT_RATE, "account bucket empty");
+  expect(env, 9, cancel_of(0x77, 0), RSN_UNKNOWN_ORDER, "cancels are not rate-checked");
+  env.run(560);
+  expect(env, 9, new_order(9, 0, 1), RSN_NONE, "account token refilled");
+
+  report.info("rejected orders take no token");
+  env.write(DESK, base + 0x08, 1);
+  env.run(900);
+  expect(env, port, new_order(port, 0, s.max_qty + 1), RSN_MAX_QTY, "reject ahead of the rate check");
+  expect(env, port, new_order(port, 0, 1), RSN_NONE, "token still there");
+  finish_with_ring(env);
+}
+
+// Echo faults, each followed by a two-key reset and clean traffic
+
+void scenario_echo(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  quiet_exchange(env);
+  std::string fault = env.opt.fault.empty() ? "corrupt" : env.opt.fault;
+  int session = 1;
+  env.write(DESK, reg::ECHO_TIMEOUT, 400);
+  for (int p = 0; p < 4; p++) start_traffic(env, p, 0.05, {session});
+  env.run(2000);
+  EchoFault f = ECHO_CORRUPT;
+  if (fault == "lost") f = ECHO_LOST;
+  else if (fault == "duplicate") f = ECHO_DUPLICATE;
+  else if (fault == "extra") f = ECHO_EXTRA;
+  else if (fault == "delayed") f = ECHO_DELAYED;
+  else if (fault != "corrupt") {
+    report.fail(env.cycle, "unknown --fault=%s for echo", fault.c_str());
+    return;
+  }
+  env.sessions[session].faults.push_back(f);
+  report.info("[%8llu] next echo on session %d: %s", (unsigned long long)env.cycle, session, fault.c_str());
+  env.run(3000);
+  stop_traffic(env);
+  env.wait_quiet(20000);
+  env.run(1000);
+  env.model->check_kill_bound(env.cycle);
+  int scope = scope_of_session(session);
+  expect_scope(env, scope, SCOPE_TRIPPED, "after the echo fault");
+  check_ring(env);
+  two_key_reset(env, scope);
+  expect_scope(env, scope, SCOPE_CANCEL_ONLY, "after the two-key reset");
+  arm(env, scope);
+  expect_scope(env, scope, SCOPE_ARMED, "after ARM");
+  for (int p = 0; p < 4; p++) start_traffic(env, p, 0.05, {session});
+  env.run(3000);
+  stop_traffic(env);
+  env.wait_quiet(20000);
+  env.run(500);
+  expect_scope(env, scope, SCOPE_ARMED, "after clean traffic");
+  finish_with_ring(env);
+}
+
+// The kill bound from every cause, under traffic
+
+void scenario_kill_bound(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  quiet_exchange(env);
+  Msg victim = new_order(10, 0, 10);
+  uint64_t victim_token = place(env, 10, victim, "order of account 10");
+  for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.05);
+  env.run(1000);
+
+  report.info("manual trip from the desk");
+  env.write(DESK, reg::TRIP, scope_of_account(3));
+  env.run(500);
+  report.info("manual trip from the safety port");
+  env.write(SAFETY, reg::TRIP, scope_of_port(6));
+  env.run(500);
+  report.info("echo mismatch on session 2");
+  env.sessions[2].faults.push_back(ECHO_CORRUPT);
+  env.run(500);
+  report.info("drop-copy anomaly for account 10");
+  DcRecord r;
+  r.type = DC_FILL;
+  r.session = victim.session;
+  r.side = victim.side;
+  r.symbol = victim.symbol + 1;
+  r.token = victim_token;
+  r.price = victim.price;
+  r.qty = 1;
+  r.cum = 1;
+  env.send_dropcopy(r);
+  env.run(500);
+  report.info("watchdog of port 12 (200 cycles)");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 12, 200);
+  env.run(1000);
+  stop_traffic(env);
+  env.wait_quiet(20000);
+  env.model->check_kill_bound(env.cycle);
+  expect_scope(env, scope_of_account(3), SCOPE_TRIPPED, "desk trip");
+  expect_scope(env, scope_of_port(6), SCOPE_TRIPPED, "safety trip");
+  expect_scope(env, scope_of_session(2), SCOPE_TRIPPED, "echo trip");
+  expect_scope(env, scope_of_port(12), SCOPE_TRIPPED, "watchdog trip");
+  expect_scope(env, scope_of_account(10), SCOPE_TRIPPED, "drop-copy trip");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 12, 0);
+  check_ring(env);
+  for (int scope : {scope_of_account(3), scope_of_port(6), scope_of_session(2), scope_of_port(12),
+                    scope_of_account(10)}) {
+    two_key_reset(env, scope);
+    arm(env, scope);
+    expect_scope(env, scope, SCOPE_ARMED, "after reset and ARM");
+  }
+  finish_with_ring(env);
+}
+
+// A reset key and a new trip in the same cycle, and other same-cycle requests
+
+void scenario_same_cycle(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  int scope = scope_of_port(2);
+
+  report.info("TRIP from both ports in one cycle");
+  auto d = env.post_write(DESK, reg::TRIP, scope);
+  auto f = env.post_write(SAFETY, reg::TRIP, scope_of_port(3));
+  env.run_until([&] { return d->done && f->done; }, 1000, "both TRIP writes");
+  if (d->accept_cycle != f->accept_cycle)
+    report.fail(env.cycle, "the two TRIP writes were accepted in cycles %llu and %llu, not together",
+                (unsigned long long)d->accept_cycle, (unsigned long long)f->accept_cycle);
+  env.run(8);
+  check_ring(env);
+
+  report.info("second reset key in the same cycle as a trip of another scope");
+  uint32_t nonce = env.read(DESK, reg::NONCE) & 0xFFFFFF;
+  env.write(SAFETY, reg::RESET_KEY, (uint32_t(scope) << 24) | nonce);
+  auto key = env.post_write(DESK, reg::RESET_KEY, (uint32_t(scope) << 24) | nonce);
+  auto trip = env.post_write(SAFETY, reg::TRIP, scope_of_port(4));
+  env.run_until([&] { return key->done && trip->done; }, 1000, "key and trip");
+  if (key->accept_cycle != trip->accept_cycle)
+    report.fail(env.cycle, "the key and the trip were accepted in cycles %llu and %llu, not together",
+                (unsigned long long)key->accept_cycle, (unsigned long long)trip->accept_cycle);
+  env.run(8);
+  expect_scope(env, scope, SCOPE_TRIPPED, "reset refused because of the trip");
+  expect_scope(env, scope_of_port(4), SCOPE_TRIPPED, "the trip was applied");
+
+  report.info("keys with a stale nonce and outside the window");
+  env.write(DESK, reg::RESET_WINDOW, 10);
+  nonce = env.read(DESK, reg::NONCE) & 0xFFFFFF;
+  env.write(DESK, reg::RESET_KEY, (uint32_t(scope) << 24) | ((nonce + 1) & 0xFFFFFF));
+  env.write(SAFETY, reg::RESET_KEY, (uint32_t(scope) << 24) | nonce);
+  env.run(8);
+  expect_scope(env, scope, SCOPE_TRIPPED, "a wrong nonce is discarded");
+  two_key_reset(env, scope, 40);
+  expect_scope(env, scope, SCOPE_TRIPPED, "the second key came after the window");
+  env.write(DESK, reg::RESET_WINDOW, 64);
+  two_key_reset(env, scope, 20);
+  expect_scope(env, scope, SCOPE_CANCEL_ONLY, "keys within the window");
+
+  report.info("ARM and TRIP of one scope in the same cycle");
+  auto armw = env.post_write(DESK, reg::ARM, scope);
+  auto trip2 = env.post_write(SAFETY, reg::TRIP, scope);
+  env.run_until([&] { return armw->done && trip2->done; }, 1000, "ARM and TRIP");
+  env.run(8);
+  expect_scope(env, scope, SCOPE_TRIPPED, "the trip wins over ARM");
+
+  report.info("both ports write the same configuration register");
+  auto w1 = env.post_write(DESK, reg::RESET_WINDOW, 33);
+  auto w2 = env.post_write(SAFETY, reg::RESET_WINDOW, 77);
+  env.run_until([&] { return w1->done && w2->done; }, 1000, "RESET_WINDOW writes");
+  if (w1->resp != 0 || w2->resp != 2)
+    report.fail(env.cycle, "RESET_WINDOW writes answered %d (desk) and %d (safety)", w1->resp, w2->resp);
+  if (env.read(SAFETY, reg::RESET_WINDOW) != 33) report.fail(env.cycle, "RESET_WINDOW does not hold the desk value");
+
+  report.info("both ports start a table command in the same cycle");
+  uint32_t data[8] = {500, 600, 0, 0, 0, uint32_t(slot_account(20)) | (uint32_t(slot_symbol(20)) << 16), 0, 0};
+  for (int i = 0; i < 8; i++) {
+    env.write(DESK, reg::TABLE_DATA + 4 * i, data[i]);
+    env.write(SAFETY, reg::TABLE_DATA + 4 * i, data[i] + 1);
+  }
+  env.write(DESK, reg::TABLE_INDEX, 20);
+  env.write(SAFETY, reg::TABLE_INDEX, 20);
+  auto c1 = env.post_write(DESK, reg::TABLE_CMD, TABLE_SLOT | (1u << 4) | (1u << 8));
+  auto c2 = env.post_write(SAFETY, reg::TABLE_CMD, TABLE_SLOT | (1u << 4) | (1u << 8));
+  env.run_until([&] { return c1->done && c2->done; }, 1000, "table commands");
+  env.run(60);
+  uint32_t cmd = env.read(SAFETY, reg::TABLE_CMD);
+  if (!(cmd & (1u << 9))) report.fail(env.cycle, "the safety port's table write did not end with an error");
+  if (env.read(DESK, reg::TABLE_CMD) & (1u << 9)) report.fail(env.cycle, "the desk's table write ended with an error");
+  env.model->on_table_write(DESK, TABLE_SLOT, 20, data, false, env.cycle);
+  readback_slots(env, 24);
+  finish_with_ring(env);
+}
+
+// Every session mode, and mode 3
+
+void scenario_session_modes(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  int session = 2;
+  Msg o = new_order(2, 0, 10, session);
+  uint64_t t = place(env, 2, o, "order on a live session");
+  dc(env, DC_ACK, o, t, o.price, o.qty);
+  struct Step {
+    int mode;
+    int new_reason;
+    int replace_reason;
+    int cancel_reason;
+  } steps[] = {{MODE_LIVE, RSN_NONE, RSN_NONE, RSN_NONE},
+               {MODE_CANCEL_ONLY, RSN_SESSION_MODE, RSN_SESSION_MODE, RSN_NONE},
+               {MODE_INHIBITED, RSN_SESSION_MODE, RSN_SESSION_MODE, RSN_SESSION_MODE},
+               {3, RSN_SESSION_MODE, RSN_SESSION_MODE, RSN_SESSION_MODE}};
+  for (const auto& st : steps) {
+    env.write(DESK, reg::SESSION_MODE + 4 * session, st.mode);
+    env.run(4);
+    uint32_t got = env.read(SAFETY, reg::SESSION_MODE + 4 * session);
+    if (got != uint32_t(st.mode)) report.fail(env.cycle, "SESSION_MODE reads %u after writing %d", got, st.mode);
+    report.info("[%8llu] session %d mode %d", (unsigned long long)env.cycle, session, st.mode);
+    Msg fresh = new_order(2, 1, 5, session);
+    const Sent& n = expect(env, 2, fresh, st.new_reason, "new order");
+    env.wait_quiet(4000);
+    if (n.rsp.kind == RSP_ACK) dc(env, DC_EXCH_REJECT, fresh, n.rsp.token, fresh.price, fresh.qty);
+    const Sent& r = expect(env, 2, replace_of(o, t, o.price, o.qty + 1), st.replace_reason, "replace");
+    env.wait_quiet(4000);
+    if (r.rsp.kind == RSP_ACK) dc(env, DC_REPLACE_REJECT, o, t, o.price, o.qty + 1);
+    if (st.cancel_reason == RSN_NONE && st.mode != MODE_LIVE) {
+      const Sent& c = expect(env, 2, cancel_of(t, session), st.cancel_reason, "cancel");
+      env.wait_quiet(4000);
+      if (c.rsp.kind == RSP_ACK) dc(env, DC_CANCEL_REJECT, o, t, o.price, o.qty);
+    } else if (st.mode != MODE_LIVE) {
+      expect(env, 2, cancel_of(t, session), st.cancel_reason, "cancel");
+    }
+  }
+  finish_with_ring(env);
+}
+
+// Backpressure on every stream, and one port whose responses stall
+
+void scenario_backpressure(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  for (auto& st : env.strategies) {
+    st.response.ready_prob = 0.3;
+    st.ingress.gap_prob = 0.5;
+  }
+  for (auto& se : env.sessions) se.egress.ready_prob = 0.3;
+  env.exchange.dropcopy.gap_prob = 0.6;
+  env.masters[DESK].ready_prob = 0.3;
+  for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.03);
+  env.run(env.opt.cycles / 2);
+  report.info("[%8llu] port 0 stops reading responses", (unsigned long long)env.cycle);
+  env.strategies[0].response.hold = true;
+  size_t before[kPorts];
+  for (int p = 0; p < kPorts; p++) before[p] = env.model->gate_latency[p].size();
+  env.run(env.opt.cycles / 2);
+  for (int p = 1; p < kPorts; p++)
+    if (env.model->gate_latency[p].size() == before[p])
+      report.fail(env.cycle, "port %d sent nothing while port 0's responses stalled", p);
+  env.strategies[0].response.hold = false;
+  stop_traffic(env);
+  env.wait_quiet(40000);
+  set_backpressure(env, false);
+  env.masters[DESK].ready_prob = 1.0;
+  finish_with_ring(env);
+}
+
+// Weighted shares with 16 backlogged ports on one session
+
+void scenario_fairness(Env& env) {
+  env.reset(8);
+  Setup s;
+  s.quota = 32767;
+  s.port_depth = 1024;
+  for (int p = 0; p < kPorts; p++) s.weight[p] = 1 + p % 8;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  for (int p = 0; p < kPorts; p++) {
+    start_traffic(env, p, 1.0, {0});
+    Traffic& t = env.strategies[p].traffic;
+    t.cancel_frac = 0;
+    t.replace_frac = 0;
+    t.heartbeat_frac = 0;
+    t.max_queue = 4;
+  }
+  uint64_t cycles = env.opt.cycles < 20000 ? 40000 : env.opt.cycles;
+  env.run(cycles);
+  stop_traffic(env);
+  env.wait_quiet(40000);
+  const auto& order = env.model->egress_ports[0];
+  report.info("session 0 sent %zu messages", order.size());
+  const size_t window = 4096;
+  if (order.size() < window + 1024) {
+    report.fail(env.cycle, "only %zu messages on session 0, too few for a 4,096-message window", order.size());
+    return;
+  }
+  double total = 0;
+  for (int p = 0; p < kPorts; p++) total += s.weight[p];
+  double worst = 0;
+  int worst_port = 0;
+  // Skip the start, while queues fill
+  for (size_t start = 512; start + window <= order.size() - 256; start += 256) {
+    int count[kPorts] = {};
+    for (size_t i = start; i < start + window; i++)
+      if (order[i] >= 0) count[order[i]]++;
+    for (int p = 0; p < kPorts; p++) {
+      double error = std::fabs(double(count[p]) / window - s.weight[p] / total);
+      if (error > worst) worst = error, worst_port = p;
+    }
+  }
+  report.info("largest share error over 4,096-message windows: %.2f%% of capacity (port %d, weight %u)",
+              100 * worst, worst_port, s.weight[worst_port]);
+  if (worst > 0.02) report.fail(env.cycle, "fairness: share error %.2f%% exceeds 2%% (Targets)", 100 * worst);
+  print_latency(env);
+}
+
+}  // namespace
+
+void directed_scenarios(std::vector<ScenarioEntry>& list) {
+  list.push_back({"reasons", scenario_reasons});
+  list.push_back({"lifecycle", scenario_lifecycle});
+  list.push_back({"dc-anomaly", scenario_dc_anomaly});
+  list.push_back({"table-full", scenario_table_full});
+  list.push_back({"price-gap", scenario_price_gap});
+  list.push_back({"rate-edge", scenario_rate_edge});
+  list.push_back({"echo", scenario_echo});
+  list.push_back({"kill-bound", scenario_kill_bound});
+  list.push_back({"same-cycle", scenario_same_cycle});
+  list.push_back({"session-modes", scenario_session_modes});
+  list.push_back({"backpressure", scenario_backpressure});
+  list.push_back({"fairness", scenario_fairness});
+}
+
+}  // namespace pl
