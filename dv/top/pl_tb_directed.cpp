@@ -810,6 +810,57 @@ void scenario_fairness(Env& env) {
   print_latency(env);
 }
 
+// Missed ack deadlines, a late answer, and the release command
+
+void scenario_ack_deadline(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  uint32_t timeout = 1000;
+  env.write(DESK, reg::ACK_TIMEOUT, timeout);
+  int port = 4;
+  int slot = 20;
+  int scope = scope_of_account(slot_account(slot));
+
+  report.info("order with no exchange ack");
+  Msg a = new_order(slot, 0, 10);
+  uint64_t ta = place(env, port, a, "order A");
+  env.run(timeout + 400);
+  env.wait_quiet(4000);
+  expect_scope(env, scope, SCOPE_TRIPPED, "after the missed ack");
+  readback(env, ta, slot);
+  dc(env, DC_ACK, a, ta, a.price, a.qty);
+  readback(env, ta, slot);
+
+  report.info("cancel with no answer, then an unsolicited cancel and a release");
+  two_key_reset(env, scope);
+  Msg b = new_order(slot, 1, 10);
+  arm(env, scope);
+  uint64_t tb = place(env, port, b, "order B");
+  dc(env, DC_ACK, b, tb, b.price, b.qty);
+  expect(env, port, cancel_of(tb, 0), RSN_NONE, "cancel B");
+  env.run(timeout + 400);
+  env.wait_quiet(4000);
+  dc(env, DC_CANCELLED, b, tb, b.price, b.qty, 0, 0);
+  readback(env, tb, slot);
+  uint32_t data[8] = {};
+  data[7] = token_generation(tb) ^ 1;
+  bool ok = env.table_write(DESK, TABLE_ORDER, token_handle(tb), data);
+  report.info("[%8llu] release with a wrong generation: %s", (unsigned long long)env.cycle, ok ? "done" : "error");
+  data[7] = token_generation(tb);
+  ok = env.table_write(DESK, TABLE_ORDER, token_handle(tb), data);
+  report.info("[%8llu] release with the right generation: %s", (unsigned long long)env.cycle, ok ? "done" : "error");
+  env.run(16);
+  readback(env, tb, slot);
+  report.info("late answer to the released cancel");
+  dc(env, DC_CANCEL_REJECT, b, tb, b.price, b.qty);
+  env.run(32);
+  expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "late answer names an unknown token");
+  env.write(DESK, reg::ACK_TIMEOUT, 0);
+  finish_with_ring(env);
+}
+
 }  // namespace
 
 void directed_scenarios(std::vector<ScenarioEntry>& list) {
@@ -825,6 +876,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"session-modes", scenario_session_modes});
   list.push_back({"backpressure", scenario_backpressure});
   list.push_back({"fairness", scenario_fairness});
+  list.push_back({"ack-deadline", scenario_ack_deadline});
 }
 
 }  // namespace pl

@@ -292,6 +292,7 @@ void Env::sample_outputs() {
         (dut->safety_arvalid && dut->safety_arready))
       report.fail(cycle, "safety access accepted during reset");
     if (dut->egress_tvalid) report.fail(cycle, "egress tvalid during reset");
+    if (dut->session_inhibit != 0xF) report.fail(cycle, "session_inhibit 0x%x during reset", dut->session_inhibit);
     if (dut->response_tvalid) report.fail(cycle, "response tvalid during reset");
     return;
   }
@@ -414,11 +415,11 @@ void Env::tick() {
   drive_inputs();
   dut->eval();
   sample_outputs();
+  model->tick(cycle);
   dut->clk = 1;
   dut->eval();
   cycle++;
   context->timeInc(1);
-  model->tick(cycle);
   if ((cycle & 255) == 0) model->advance(cycle);
   if (cycle >= cycle_limit && !hung) {
     hung = true;

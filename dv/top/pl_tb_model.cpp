@@ -139,8 +139,12 @@ void Model::process(const Event& e) {
       apply_trip(e.port, e.addr, e.cycle, e.data[0], e.data[1]);
       break;
     case EV_GATE: apply_gate(e.beats[0], e.port, e.cycle); break;
+    case EV_DEADLINE: apply_deadline(e.beats[0], e.port, e.beats[1], e.cycle); break;
     case EV_CONFIG: apply_config(e.port, e.addr, e.data[0], e.cycle); break;
-    case EV_TABLE: apply_table(e.port, e.addr, e.data, e.cycle); break;
+    case EV_TABLE:
+      if (e.port == TABLE_ORDER) apply_release(e.addr, e.data, e.id, e.cycle);
+      else apply_table(e.port, e.addr, e.data, e.cycle);
+      break;
     case EV_PRICE: apply_price(e.beats, e.cycle); break;
     case EV_DROPCOPY: apply_dropcopy(e.beats, e.cycle); break;
     case EV_DECISION: decide(sent[e.id], e.cycle); break;
@@ -350,6 +354,13 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
   if (m.session != session) report.fail(cycle, "egress %d: message names session %d", session, m.session);
   if (beats[beats.size() - 1] & kTokenRsvdMask)
     report.fail(cycle, "egress %d: token beat has reserved bits set", session);
+  if (ack_timeout && type != MSG_HEARTBEAT) {
+    // The wheel reports at most 256 cycles after the due time, plus queueing
+    Event e;
+    e.beats = {m.token & kTokenMask, start};
+    e.port = type == MSG_CANCEL || type == MSG_GATE_CANCEL;
+    push_event(start + ack_timeout + 256 + 64, EV_DEADLINE, e);
+  }
   EgressRecord rec;
   rec.session = session;
   rec.start = start;
@@ -401,6 +412,7 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
   }
   rec.sent_id = s.id;
   rec.port = s.port;
+  s.egress_start = start;
   egress_log.push_back(rec);
   egress_count[s.port]++;
   egress_ports[session].push_back(s.port);
@@ -471,15 +483,10 @@ void Model::tick(uint64_t now) {
 }
 
 void Model::age_echoes(int s, uint64_t now) {
-  if (echo_timeout == 0) return;
-  while (!inflight[s].empty() && now >= echo_hold_until[s] &&
-         inflight[s].front().second + echo_timeout <= now) {
-    uint64_t due = inflight[s].front().second + echo_timeout;
-    if (due < echo_hold_until[s]) due = echo_hold_until[s];
-    uint32_t crc = inflight[s].front().first;
-    inflight[s].pop_front();
-    echo_trip(s, CAUSE_ECHO_MISSING, due, crc);
-  }
+  if (echo_timeout == 0 || echo_flush_pending[s] || inflight[s].empty()) return;
+  uint64_t due = inflight[s].front().second + echo_timeout;
+  if (due > now) return;
+  echo_trip(s, CAUSE_ECHO_MISSING, due, inflight[s].front().first);
 }
 
 void Model::echo_trip(int s, int cause, uint64_t cycle, uint32_t detail) {
@@ -497,7 +504,7 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
   echoes++;
   int s = session;
   watchdog_heartbeat(19 + s, cycle);
-  age_echoes(s, cycle);
+  age_echoes(s, cycle - 1);
   if (echo_flush_pending[s]) {
     if (cycle <= echo_hold_until[s] + 2) return;
     inflight[s].clear();
@@ -603,6 +610,8 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
     watchdogs[i].expired = false;
   }
   if (addr == reg::HEARTBEAT) watchdog_heartbeat(port == DESK ? 16 : 17, cycle);
+  if (addr == reg::ACK_TIMEOUT && port == DESK) ack_timeout = data;
+  if (addr == reg::ECHO_TIMEOUT && port == DESK) echo_timeout = data;
   Event e;
   e.port = port;
   e.addr = addr;
@@ -649,8 +658,6 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
     for (int i = 0; i < 21; i++) kill_action[32 + i] = (data >> i) & 1;
   } else if (addr == reg::RESET_WINDOW) {
     reset_window = data;
-  } else if (addr == reg::ECHO_TIMEOUT) {
-    echo_timeout = data;
   } else if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
     int p = (addr - reg::PORT_BASE) / reg::PORT_STRIDE;
     PortCfg& c = ports[p];
@@ -1031,6 +1038,7 @@ void Model::decide(Sent& s, uint64_t cycle) {
     o.side = m.side;
     o.price = m.price;
     o.qty = m.qty;
+    o.request_start = s.egress_start;
     set_held(o);
     port_held[s.port]++;
     allocated++;
@@ -1046,8 +1054,10 @@ void Model::decide(Sent& s, uint64_t cycle) {
     if (m.type == MSG_CANCEL) {
       o.cancel_pending = true;
       o.cancel_expired = false;
+      o.cancel_start = s.egress_start;
     } else {
       o.request = REQ_REPLACE;
+      o.request_start = s.egress_start;
       o.new_price = m.price;
       o.new_qty = m.qty;
       set_held(o);
@@ -1167,6 +1177,37 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   free_if_done(o, h, cycle);
 }
 
+// A request whose answer never came within the ack timeout
+void Model::apply_deadline(uint64_t token, bool cancel, uint64_t start, uint64_t cycle) {
+  (void)cycle;
+  Order& o = orders[token_handle(token)];
+  bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
+  if (!current) return;
+  if (cancel ? (!o.cancel_pending || o.cancel_expired || o.cancel_start != start)
+             : (o.request == REQ_NONE || o.request_expired || o.request_start != start))
+    return;
+  if (cancel) o.cancel_expired = true;
+  else o.request_expired = true;
+  uint32_t detail = token_handle(token) | (cancel ? 1u << 20 : 0);
+  apply_trip(scope_of_account(o.account), CAUSE_DC_ACK_DEADLINE, start + ack_timeout + 150, detail, 160);
+}
+
+// Release command on the order table
+void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle) {
+  Order& o = orders[handle];
+  uint32_t gen = data[7] & 0x3FF;
+  bool request_open = o.request != REQ_NONE && !o.request_expired;
+  bool cancel_open = o.cancel_pending && !o.cancel_expired;
+  bool ok = o.allocated && o.state == ORDER_FINISHED && !request_open && !cancel_open && gen == o.generation;
+  if (ok == error)
+    report.fail(cycle, "release of handle %u ended with error %d, model expects %d (Releasing a handle)", handle,
+                error, !ok);
+  if (!ok) return;
+  o.request = REQ_NONE;
+  o.cancel_pending = false;
+  free_if_done(o, handle, cycle);
+}
+
 // A gate cancel was written for an order of a walked scope
 void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
   Order& o = orders[token_handle(token)];
@@ -1182,6 +1223,7 @@ void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
     report.fail(cycle, "gate cancel for handle %u, whose scopes were never walked", token_handle(token));
   o.cancel_pending = true;
   o.cancel_expired = false;
+  o.cancel_start = cycle;
 }
 
 // Table access
@@ -1189,10 +1231,13 @@ void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
 void Model::on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle) {
   bool want_error = table == 3 || port == SAFETY || (table == TABLE_SLOT && index >= kSlots) ||
                     (table == TABLE_SYMBOL && index >= kSymbols) || (table == TABLE_ORDER && index >= kHandles);
-  if (table == TABLE_ORDER) {
-    if (error != true && !want_error) {
-      // A release of a handle is checked by the lost-ack tests
-    }
+  if (table == TABLE_ORDER && !want_error) {
+    Event e;
+    e.port = table;
+    e.addr = index;
+    e.id = error;
+    for (int i = 0; i < 8; i++) e.data[i] = data[i];
+    push_event(cycle, EV_TABLE, e);
     return;
   }
   if (want_error != error)
@@ -1279,6 +1324,8 @@ void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bo
     expect("state", field(216, 2), o.state);
     expect("request", field(218, 2), o.request);
     expect("cancel", field(220, 1), o.cancel_pending);
+    expect("request_expired", field(221, 1), o.request_expired);
+    expect("cancel_expired", field(222, 1), o.cancel_expired);
     expect("generation", field(224, 10), o.generation);
   }
 }

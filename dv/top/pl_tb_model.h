@@ -96,6 +96,8 @@ struct Order {
   uint32_t filled = 0;
   uint32_t new_price = 0;
   uint32_t new_qty = 0;
+  uint64_t request_start = 0;
+  uint64_t cancel_start = 0;
   int64_t held_qty = 0;
   uint64_t held_notional = 0;
 };
@@ -231,7 +233,7 @@ class Model {
     uint32_t data[8] = {};
   };
   // Same-cycle events are applied in this order
-  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_GATE, EV_DECISION };
+  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_GATE, EV_DECISION, EV_DEADLINE };
   std::multimap<std::tuple<uint64_t, int, int, int>, Event> events;
   uint64_t processed_until = 0;
   int event_serial = 0;
@@ -283,6 +285,9 @@ class Model {
   } keys[2];
   uint32_t reset_window = 0;
   uint32_t echo_timeout = 0;
+  uint32_t ack_timeout = 0;
+  void apply_deadline(uint64_t token, bool cancel, uint64_t start, uint64_t cycle);
+  void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle);
   uint64_t last_trip_cycle = UINT64_MAX;
   uint64_t last_reset_done = UINT64_MAX;
   int last_reset_scope = -1;

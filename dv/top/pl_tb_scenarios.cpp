@@ -253,6 +253,13 @@ void scenario_kill(Env& env) {
   env.wait_quiet(40000);
   env.model->check_kill_bound(env.cycle);
   expect_scope(env, scope, SCOPE_TRIPPED, "after the trip");
+  if (!walk)
+    for (int k = 0; k < kSessions; k++) {
+      bool want = scope == kScopeGlobal || scope == scope_of_session(k);
+      if (env.inhibit[k] != want)
+        report.fail(env.cycle, "session_inhibit[%d] is %d with %s tripped (Hardware inhibit outputs)", k,
+                    env.inhibit[k], scope_name(scope).c_str());
+    }
 
   // Mass cancels sent for the scope
   size_t gates = env.model->gate_cancels.size() - gate_before;
@@ -270,6 +277,8 @@ void scenario_kill(Env& env) {
 
   two_key_reset(env, scope);
   expect_scope(env, scope, SCOPE_CANCEL_ONLY, "after the two-key reset");
+  for (int k = 0; k < kSessions; k++)
+    if (env.inhibit[k]) report.fail(env.cycle, "session_inhibit[%d] still high after the reset", k);
   arm(env, scope);
   expect_scope(env, scope, SCOPE_ARMED, "after ARM");
   for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.03);

@@ -29,7 +29,29 @@ TOP_TESTS := \
   kill-walk@--scenario=kill~--scope=account:7~--action=cancel-on-kill~--seed=4~--expect-walk \
   kill-port@--scenario=kill~--scope=port:5~--action=inhibit~--seed=6 \
   kill-session@--scenario=kill~--scope=session:2~--action=inhibit~--seed=7 \
-  kill-global@--scenario=kill~--scope=global~--action=inhibit~--seed=8
+  kill-global@--scenario=kill~--scope=global~--action=inhibit~--seed=8 \
+  isolation@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000 \
+  fairness@--scenario=fairness~--seed=13~--cycles=40000 \
+  backpressure@--scenario=backpressure~--seed=14~--cycles=30000 \
+  reasons@--scenario=reasons \
+  lifecycle@--scenario=lifecycle \
+  dc-overfill@--scenario=dc-anomaly~--fault=overfill~--seed=21 \
+  dc-mismatch@--scenario=dc-anomaly~--fault=mismatch~--seed=22 \
+  dc-unknown-token@--scenario=dc-anomaly~--fault=unknown-token~--seed=23 \
+  dc-stale-generation@--scenario=dc-anomaly~--fault=stale-generation~--seed=24 \
+  dc-epoch@--scenario=dc-anomaly~--fault=epoch~--seed=25 \
+  table-full@--scenario=table-full \
+  price-gap@--scenario=price-gap \
+  rate-edge@--scenario=rate-edge \
+  echo-lost@--scenario=echo~--fault=lost~--seed=31 \
+  echo-corrupt@--scenario=echo~--fault=corrupt~--seed=32 \
+  echo-duplicate@--scenario=echo~--fault=duplicate~--seed=33 \
+  echo-extra@--scenario=echo~--fault=extra~--seed=34 \
+  echo-aged@--scenario=echo~--fault=delayed~--seed=35 \
+  kill-bound@--scenario=kill-bound~--seed=41 \
+  same-cycle@--scenario=same-cycle \
+  session-modes@--scenario=session-modes \
+  ack-deadline@--scenario=ack-deadline
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
