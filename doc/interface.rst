@@ -1162,14 +1162,25 @@ DC_ACK_DEADLINE             0x0F  See `Anomalies`_                 Account
 Every trip sets its scope to TRIPPED, whatever its state, changes the nonce
 and writes a record into the event ring. A trip of a scope that is already
 tripped does the same. When several trips arrive in one cycle all are
-applied, the nonce changes once, and their records are written in this
-order: desk, safety, watchdogs from 0 to 23, echo sessions 0 to 3, lane.
+applied, the nonce changes once, and their records are written in the order
+given under `Event ring`_.
 
-A scope's cause has *cleared* when every watchdog and echo cause that has
-tripped it since its last reset has cleared. Manual and drop-copy causes
-clear at once. An echo cause clears when the comparator has emptied its FIFO
-after the trip, and a watchdog cause when its source's next heartbeat
-arrives or its timeout is set to 0.
+A scope's cause has *cleared* when every watchdog and echo source that maps
+to the scope is clear:
+
+=========== ==================================================================
+Scope       Sources that must be clear
+=========== ==================================================================
+Port *p*    Watchdog *p*
+Account     None, so an account's cause is always clear
+Session *s* The echo comparator of session *s* and watchdog 19 + *s*
+Global      Watchdogs 16, 17, 18 and 23
+=========== ==================================================================
+
+Manual and drop-copy causes therefore clear at once. An echo comparator is
+clear except from the cycle after its trip until it has emptied its FIFO. A
+watchdog is clear except from its expiry until its source's next heartbeat or
+until its timeout is set to 0.
 
 Kill bound
 ----------
@@ -1195,21 +1206,23 @@ The path is counted register by register from cause cycle *c*.
 ====== =======================================================================
 Cycle  Register
 ====== =======================================================================
-c      The cause is detected in its unit (write accepted, count equal to the
+c      The cause is detected in its unit (write handshake, count equal to the
        timeout, echo CRC final, lane decision made)
-c+1    The unit's trip request register
-c+2    The kill controller's scope state register
-c+3    The registered kill state vector, fanned out to the lane and the
-       egress mux
+c+1    The unit's trip request register (for a manual trip, decoded from the
+       held write; for a watchdog, its registered expiry pulse)
+c+2    The kill controller's cause register
+c+3    The scope state registers, which are the kill state seen by the lane
+       and the egress mux, and drive ``session_inhibit``
 c+4    Egress: entries of the scope marked dead, and the start of every
        unstarted message of the scope blocked
 ====== =======================================================================
 
-The first cycle in which no new message of the scope can start is therefore
-*c* + 4, which leaves 4 cycles of the 8-cycle bound in hand. The lane sees the
-new kill state from *c* + 3 and rejects later messages of the scope with
-KILLED. A message the lane passed earlier is dropped when it is written into
-the FIFO.
+A trip request presented to the kill controller therefore changes the kill
+state 2 cycles later. The first cycle in which no new message of the scope
+can start is *c* + 4, which leaves 4 cycles of the 8-cycle bound in hand. The
+lane sees the new kill state from *c* + 3 and rejects later messages of the
+scope with KILLED. A message the lane passed earlier is dropped when it is
+written into the FIFO.
 
 Mass-cancel walk
 ----------------
@@ -1251,8 +1264,10 @@ the global scope is TRIPPED and, for that scope, one of these holds:
 * ``walk_timeout`` cycles have passed since the trip (never, with a timeout
   of 0).
 
-The output rises in the cycle after the condition is met and falls in the
-cycle after the scope leaves TRIPPED.
+For the inhibit-only action the output rises together with the scope state,
+in cycle *c* + 3 of the kill path. Otherwise it rises within 2 cycles of its
+condition being met. It falls together with the scope state when the scope
+leaves TRIPPED.
 
 Two-key reset
 -------------
@@ -1356,6 +1371,13 @@ effect. The two lowest address bits are ignored. A TRIP, ARM or RESET_KEY
 write that names a scope above 52 gets SLVERR and has no effect. Every SLVERR
 stores its address in that port's ERROR_ADDR. Bits not named in a register
 read as 0 and are ignored on write.
+
+A write is applied in the cycle after the later of its address and data
+handshakes, and ``bvalid`` rises in the cycle after that. ``rvalid`` rises 3
+cycles after the read address handshake, or 4 when the other port's read was
+issued in the same cycle, because one read is issued per cycle with the
+desk's first. When a write and a read on one port both get SLVERR in the same
+cycle, ERROR_ADDR keeps the write's address.
 
 A configuration write takes effect by the cycle after its write response.
 A lane decision made after that uses the new value. Its order against
@@ -1494,7 +1516,11 @@ To read an entry, write TABLE_INDEX, then write TABLE_CMD with the table, write
 = 0 and go = 1, and poll until busy reads 0. TABLE_DATA then holds the entry.
 To write, fill TABLE_DATA first and set write = 1. A TABLE_CMD write with go =
 0 only stores the table and write fields. Writing TABLE_CMD, TABLE_INDEX or
-TABLE_DATA while busy gets SLVERR. Once initialization is done a command
+TABLE_DATA while busy gets SLVERR. Busy reads 1 from the go write until the
+lane answers. A read command's result overwrites TABLE_DATA, and a write
+command leaves it unchanged. The error bit is cleared by the next go. A
+command for table 3, or any write from the safety port, ends at once with
+the error bit set and never reaches the lane. Once initialization is done a command
 finishes within 40 cycles. A command issued before that waits for it.
 
 A command ends with its error bit set, and without effect, when the table
@@ -1584,8 +1610,9 @@ Address             Counter
 0x128C              Reference-price sequence gaps
 =================== ==========================================================
 
-A response is counted when its last beat is accepted, and a sent message when
-its last beat leaves.
+A response is counted when its last beat is accepted, by the kind and reason
+of its first beat, and a sent message when its last beat leaves. A counter
+shows an event 2 cycles after it.
 
 Event ring
 ----------
@@ -1613,13 +1640,16 @@ Bits      Field        Meaning
 [23:16]   cause        Trip cause, 0 for a reset or re-arm
 [31:24]   kind         1 trip, 2 two-key reset, 3 re-arm
 [63:32]   detail       Depends on the cause, below
-[127:64]  time         ``tod`` in the cycle the scope state changed
+[127:64]  time         ``tod`` in the cycle before the scope state changes
+                       (cycle *c* + 2 of the kill path)
 ========= ============ =======================================================
 
 =================== ==========================================================
 Cause               Detail
 =================== ==========================================================
 Manual              0
+Two-key reset       [23:0] the nonce the keys carried
+Re-arm              0
 Watchdog            Watchdog number
 Echo mismatch,      CRC of the echo
 extra
@@ -1628,9 +1658,15 @@ Drop-copy anomaly   [13:0] handle from the token, [19:16] record type
 Missed deadline     [13:0] handle, [20] 1 when the expired timer was a cancel
 =================== ==========================================================
 
-Records of one cycle are written in the order given under `Trip causes`_, and
-the ring can fall a few cycles behind the scope states. RING_COUNT counts only
-records already written.
+Only an ARM that moves a scope from CANCEL_ONLY to ARMED writes a record.
+Records of one cycle are written in the order desk trip, safety trip,
+watchdogs 0 to 23, echo sessions 0 to 3, lane, two-key reset, re-arm.
+
+Records are written one per cycle, so the ring can fall behind the scope
+states. The kill controller buffers the records of up to 8 cycles that have
+events. Should more than that wait at once, the later records are lost.
+RING_COUNT counts only records written. A ring read takes the RAM ahead of
+the writer and delays it by one cycle.
 
 
 Watchdogs
@@ -1652,9 +1688,13 @@ Echo of session *s* Any echo message. The count is held at 0 while the
 Reference price     Any record, well formed or not
 =================== ===========================================================
 
-The count restarts at 0 at reset release, at each heartbeat and at each write
-of the timeout. A heartbeat in the cycle in which the count would reach the
-timeout prevents the expiry. After expiring, a watchdog trips its scope (see
+A heartbeat in cycle *h* makes the count 0 in cycle *h* + 1, and the count
+then rises by one in every cycle in which the watchdog counts. The cause
+cycle is the first cycle in which the count equals the timeout, so with no
+further heartbeat and a timeout *T* it is cycle *h* + *T* + 1. The count
+restarts the same way at reset release and when the timeout is written (0 in
+the cycle after the write is applied). A heartbeat in the cause cycle
+prevents the expiry. The count stops while the watchdog is expired. After expiring, a watchdog trips its scope (see
 `Trip causes`_) and does not count again until its next heartbeat, which also
 clears its cause. A watchdog that is off counts as cleared.
 
@@ -1920,3 +1960,80 @@ rule of `Sort, merge and grant`_, the arbiter guarantees:
 * free credits plus messages held equal 8 per session;
 * priority cancels never exceed the cancel bucket's tokens;
 * the fairness bound and the idle timing above.
+
+Exposure unit
+-------------
+
+The exposure unit (``pl_exposure``, parameter SLOT_DEPTH) sits inside the lane.
+It owns the slot table, the account open notionals and the held-notional
+multipliers, and it makes the SLOT_OWNER, SLOT_LIMIT and ACCOUNT_LIMIT checks.
+Cycle *t* is the cycle in which a request is presented, with the operation in
+lane stage S3. Inputs carry the suffix ``_s3`` and are sampled in cycle *t*.
+
+=============================== ===== =============== =========================
+Signal                          Dir   Width           Meaning
+=============================== ===== =============== =========================
+exp_lane_init_done              out   1               Every slot is cleared
+                                                      (SLOT_DEPTH cycles after
+                                                      reset release)
+lane_exp_valid_s3               in    1               A request
+lane_exp_op_s3                  in    pl_exp_op_e     CHECK, APPLY, READ or
+                                                      WRITE
+lane_exp_slot_s3                in    13              Slot index
+lane_exp_account_s3             in    5               Order's account, or the
+                                                      new owner on WRITE
+lane_exp_side_s3                in    1               0 buy, 1 sell
+lane_exp_symbol_s3              in    12              Order's symbol, or the
+                                                      new symbol on WRITE
+lane_exp_held_price_before_s3   in    32              ``held_price`` before
+lane_exp_held_qty_before_s3     in    32              ``held_qty`` before
+lane_exp_held_price_after_s3    in    32              ``held_price`` after, if
+                                                      committed
+lane_exp_held_qty_after_s3      in    32              ``held_qty`` after, if
+                                                      committed
+lane_exp_fill_s3                in    32              Fill quantity, 0 unless
+                                                      a fill
+lane_exp_long_limit_s3          in    32              WRITE: new long limit
+lane_exp_short_limit_s3         in    32              WRITE: new short limit
+lane_exp_position_s3            in    32              WRITE: new position
+exp_lane_owner_ok_s6            out   1               Cycle *t* + 3: the
+                                                      slot's account and
+                                                      symbol equal the
+                                                      request's
+exp_lane_slot_ok_s6             out   1               Cycle *t* + 3: the slot
+                                                      check passes
+exp_lane_account_ok_s6          out   1               Cycle *t* + 3: the
+                                                      account check passes
+lane_exp_commit_s7              in    1               Cycle *t* + 4: apply the
+                                                      request
+exp_lane_slot_s7                out   pl_slot_view_t  Cycle *t* + 4: the slot
+                                                      entry after the request
+exp_lane_open_buy               out   32 x 64         Open buy notional per
+                                                      account
+exp_lane_open_sell              out   32 x 64         Open sell notional per
+                                                      account
+=============================== ===== =============== =========================
+
+The operations are:
+
+* CHECK, for a new order or replace: the checks of `Exposure arithmetic`_
+  with ``dq = held_qty_after - held_qty_before`` and
+  ``dn = held_price_after * held_qty_after - held_price_before *
+  held_qty_before`` (65-bit signed). A non-positive increase passes.
+* APPLY, for a drop-copy record, an unwind or a release: never checked.
+* READ: ``exp_lane_slot_s7`` returns the entry.
+* WRITE: sets account, symbol, limits and position, keeping ``open_buy`` and
+  ``open_sell``.
+
+A commit of CHECK or APPLY adds ``dq`` to the side's open quantity, moves the
+position by the fill (up for a buy, down for a sell) and adds ``dn`` to the
+account's open notional of the side. The account limits are sampled from the
+configuration in cycle *t* + 1. The open notional outputs are registered, so a
+commit in cycle *t* + 4 shows from cycle *t* + 5.
+
+The driver presents at most one request per cycle, leaves the cycle after a
+WRITE empty, gives every request its commit exactly 4 cycles later (a WRITE
+must commit, and a cycle with no request commits nothing), and sends no
+request before ``exp_lane_init_done``. Requests in back-to-back cycles on the
+same slot or account are exact: each sees every earlier committed request.
+Before initialization is done every slot reads as zero.
