@@ -62,6 +62,7 @@ void finish_with_ring(Env& env) {
   env.wait_quiet(20000);
   readback_slots(env, 64);
   check_ring(env);
+  check_stats(env);
 }
 
 // Every framer and lane reject reason
@@ -745,15 +746,16 @@ void scenario_backpressure(Env& env) {
   env.masters[DESK].ready_prob = 0.3;
   for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.03);
   env.run(env.opt.cycles / 2);
-  report.info("[%8llu] port 0 stops reading responses", (unsigned long long)env.cycle);
+  report.info("[%8llu] port 0 stops reading responses for 1500 cycles", (unsigned long long)env.cycle);
   env.strategies[0].response.hold = true;
   size_t before[kPorts];
   for (int p = 0; p < kPorts; p++) before[p] = env.model->gate_latency[p].size();
-  env.run(env.opt.cycles / 2);
+  env.run(1500);
   for (int p = 1; p < kPorts; p++)
     if (env.model->gate_latency[p].size() == before[p])
       report.fail(env.cycle, "port %d sent nothing while port 0's responses stalled", p);
   env.strategies[0].response.hold = false;
+  env.run(env.opt.cycles / 2);
   stop_traffic(env);
   env.wait_quiet(40000);
   set_backpressure(env, false);
@@ -861,6 +863,97 @@ void scenario_ack_deadline(Env& env) {
   finish_with_ring(env);
 }
 
+// Register access rules, tenant windows and table command errors
+
+void scenario_registers(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  auto check_read = [&](int port, uint32_t addr, uint32_t want, int want_resp, const char* what) {
+    int resp = 0;
+    uint32_t got = env.read(port, addr, &resp);
+    if (got != want || resp != want_resp)
+      report.fail(env.cycle, "%s: %s read of 0x%04x gave 0x%08x %s, expected 0x%08x %s (Registers)", what,
+                  port == DESK ? "desk" : "safety", addr, got, resp ? "SLVERR" : "OKAY", want,
+                  want_resp ? "SLVERR" : "OKAY");
+    else
+      report.info("[%8llu] %-44s 0x%08x %s", (unsigned long long)env.cycle, what, got, resp ? "SLVERR" : "OKAY");
+  };
+  check_read(DESK, reg::STATUS, 1, 0, "STATUS after initialization");
+  check_read(SAFETY, reg::VERSION, 0x00010000, 0, "VERSION");
+  check_read(DESK, 0x0038, 0, 2, "unmapped read");
+  check_read(DESK, reg::ERROR_ADDR, 0x0038, 0, "ERROR_ADDR after it");
+  check_read(SAFETY, reg::ERROR_ADDR, 0, 0, "ERROR_ADDR of the other port");
+  env.write(SAFETY, 0x3000, 1);
+  check_read(SAFETY, reg::ERROR_ADDR, 0x3000, 0, "ERROR_ADDR after an unmapped write");
+  env.write(DESK, reg::ID, 5);
+  check_read(DESK, reg::ID, reg::BLOCK_ID, 0, "ID after a write");
+  env.write(SAFETY, reg::RESET_WINDOW, 99);
+  check_read(SAFETY, reg::RESET_WINDOW, 64, 0, "RESET_WINDOW after a safety write");
+  env.write(SAFETY, reg::ARM, 3);
+  env.write(DESK, reg::TRIP, 53);
+  check_read(DESK, reg::SCOPE_STATE + 12, 0, 0, "SCOPE_STATE after a TRIP of scope 53");
+  auto strobe = env.post_write(DESK, reg::RESET_WINDOW, 7);
+  strobe->strb = 0x3;
+  env.run_until([&] { return strobe->done; }, 1000, "partial-strobe write");
+  if (strobe->resp != 2) report.fail(env.cycle, "a write with wstrb 0x3 got OKAY");
+  check_read(DESK, reg::RESET_WINDOW, 64, 0, "RESET_WINDOW after a partial write");
+  check_read(SAFETY, reg::TRIP, 0, 0, "TRIP reads 0");
+  check_read(SAFETY, reg::HEARTBEAT, 0, 0, "HEARTBEAT reads 0");
+  env.write(DESK, reg::PORT_BASE + 0x20 * 3, 0xFF);
+  check_read(SAFETY, reg::PORT_BASE + 0x20 * 3, 0xF, 0, "PORT_WEIGHT keeps [3:0]");
+  env.write(DESK, reg::PORT_BASE + 0x20 * 3, 1);
+  env.write(DESK, reg::KILL_ACTION + 4, 0xFFFFFFFF);
+  check_read(DESK, reg::KILL_ACTION + 4, 0x1FFFFF, 0, "KILL_ACTION1 keeps [20:0]");
+  env.write(DESK, reg::KILL_ACTION + 4, 0);
+  env.write(DESK, reg::SESSION_MODE + 4, 3);
+  check_read(DESK, reg::SESSION_MODE + 4, 3, 0, "SESSION_MODE 3 reads back");
+  expect(env, 1, new_order(1, 0, 5, 1), RSN_SESSION_MODE, "mode 3 acts as inhibited");
+  env.write(DESK, reg::SESSION_MODE + 4, 0);
+
+  // Tenant windows: account a belongs to tenant a mod 8
+  uint32_t qty_off = 0x18;
+  check_read(SAFETY, reg::TENANT_BASE + 3 * reg::TENANT_STRIDE + 11 * 0x40 + qty_off, s.max_qty, 0,
+             "account 11 through tenant 3");
+  check_read(SAFETY, reg::TENANT_BASE + 4 * reg::TENANT_STRIDE + 11 * 0x40 + qty_off, 0, 2,
+             "account 11 through tenant 4");
+  env.write(DESK, reg::TENANT_BASE + 3 * reg::TENANT_STRIDE + 11 * 0x40 + qty_off, 1);
+  check_read(DESK, reg::ACCOUNT_BASE + 11 * 0x40 + qty_off, s.max_qty, 0, "account 11 after a window write");
+
+  // Open notional read as one value
+  Msg m = new_order(11, 0, 7);
+  expect(env, 11, m, RSN_NONE, "order on account 11");
+  env.wait_quiet(4000);
+  env.model->settle(env.cycle);
+  uint64_t want = env.model->open_buy_notional(11);
+  uint32_t lo = env.read(DESK, reg::ACCOUNT_BASE + 11 * 0x40 + 0x28);
+  uint32_t hi = env.read(DESK, reg::ACCOUNT_BASE + 11 * 0x40 + 0x2C);
+  if ((uint64_t(hi) << 32 | lo) != want)
+    report.fail(env.cycle, "open buy notional of account 11 reads %llu, model %llu",
+                (unsigned long long)(uint64_t(hi) << 32 | lo), (unsigned long long)want);
+
+  // Table command errors
+  uint32_t data[8] = {};
+  env.write(DESK, reg::TABLE_INDEX, 0);
+  env.write(DESK, reg::TABLE_CMD, 3 | (1u << 8));
+  env.run(60);
+  if (!(env.read(DESK, reg::TABLE_CMD) & (1u << 9))) report.fail(env.cycle, "table 3 did not set the error bit");
+  if (env.table_read(DESK, TABLE_SLOT, kSlots, data)) report.fail(env.cycle, "slot index 8192 read without error");
+  if (env.table_write(SAFETY, TABLE_SYMBOL, 5, data)) report.fail(env.cycle, "safety table write without error");
+  bool ok = env.table_read(SAFETY, TABLE_SLOT, 11, data);
+  env.model->check_table_read(TABLE_SLOT, 11, data, !ok, env.cycle);
+
+  // Ring select is held per port
+  env.write(DESK, reg::TRIP, 9);
+  env.run(20);
+  env.write(DESK, reg::RING_BASE + 4, 0);
+  env.write(SAFETY, reg::RING_BASE + 4, 5);
+  check_read(DESK, reg::RING_BASE + 4, 0, 0, "desk RING_SELECT");
+  check_read(SAFETY, reg::RING_BASE + 4, 5, 0, "safety RING_SELECT");
+  finish_with_ring(env);
+}
+
 }  // namespace
 
 void directed_scenarios(std::vector<ScenarioEntry>& list) {
@@ -877,6 +970,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"backpressure", scenario_backpressure});
   list.push_back({"fairness", scenario_fairness});
   list.push_back({"ack-deadline", scenario_ack_deadline});
+  list.push_back({"registers", scenario_registers});
 }
 
 }  // namespace pl

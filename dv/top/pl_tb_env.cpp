@@ -113,6 +113,7 @@ void AxilMaster::drive(Rng& rng, uint64_t cycle) {
     wvalid = !w_done;
     awaddr = current->addr;
     wdata = current->data;
+    wstrb = current->strb;
   } else if (current) {
     arvalid = !ar_done;
     araddr = current->addr;
@@ -138,7 +139,7 @@ void AxilMaster::sample(Env& env, int port, bool awready, bool wready, bool bval
       current->resp = bresp;
       current->done = true;
       current->done_cycle = cycle;
-      env.model->on_reg_write(port, current->addr, current->data, bresp, current->accept_cycle);
+      env.model->on_reg_write(port, current->addr, current->data, bresp, current->accept_cycle, current->strb);
       current.reset();
     }
   } else {
@@ -178,6 +179,7 @@ void Session::clear() {
 
 void Exchange::clear() {
   book.clear();
+  last_time.clear();
   scheduled.clear();
   dropcopy.clear();
   refprice.clear();
@@ -695,7 +697,10 @@ void Env::exchange_on_egress(int session, const std::vector<uint64_t>& beats) {
   uint64_t token = m.token & kTokenMask;
   uint64_t when = cycle + pick(rng, p.delay_min, p.delay_max);
   auto at = [&](uint64_t t, const DcRecord& r) {
-    // Keep records of one order in the order they were decided
+    // Keep records of one order in the order the exchange decided them
+    uint64_t& last = exchange.last_time[r.token];
+    if (t <= last) t = last + 1;
+    last = t;
     exchange.scheduled.emplace(t, r);
   };
   DcRecord r;

@@ -62,6 +62,7 @@ struct AxilMaster {
     bool write = false;
     uint32_t addr = 0;
     uint32_t data = 0;
+    uint8_t strb = 0xF;
     uint32_t rdata = 0;
     int resp = 0;
     bool done = false;
@@ -158,6 +159,7 @@ struct Exchange {
   ExchangePolicy policy;
   std::map<uint64_t, ExchangeOrder> book;
   std::multimap<uint64_t, DcRecord> scheduled;
+  std::map<uint64_t, uint64_t> last_time;
   StreamSource dropcopy;
   StreamSource refprice;
   uint32_t px_seq = 0;

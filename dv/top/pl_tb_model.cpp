@@ -88,6 +88,7 @@ void Model::reset(uint64_t cycle) {
     echo_hold_until[s] = 0;
   }
   epoch_known = false;
+  stats = Stats();
   closed.clear();
   egress_log.clear();
   cause_clear_at.fill(0);
@@ -170,6 +171,7 @@ void Model::on_ingress_last(int id, uint64_t cycle) {
   Sent& s = sent[id];
   s.accepted = true;
   s.last_cycle = cycle;
+  stats.port[s.port][0]++;
   frame(s);
 }
 
@@ -258,6 +260,8 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
     return;
   }
   if (r.kind == RSP_ACK && r.reason != 0) report.fail(cycle, "response %d: ack with reason 0x%02x", port, r.reason);
+  stats.port[port][r.kind == RSP_ACK ? 1 : 2]++;
+  if (r.kind == RSP_REJECT && r.reason == RSN_KILLED) stats.port[port][3]++;
 
   // Framer rejects come in message order
   if (r.kind == RSP_REJECT && r.reason < RSN_KILLED) {
@@ -344,6 +348,8 @@ void Model::on_egress_start(int session, uint64_t first_beat, uint64_t cycle) {
 
 void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle) {
   egress_messages++;
+  stats.session[session][0]++;
+  if ((beats[0] & 0xF) == MSG_GATE_CANCEL) stats.session[session][3]++;
   inflight[session].push_back({crc_of(beats), cycle});
   int type = beats[0] & 0xF;
   Msg m = unpack_msg(beats);
@@ -495,6 +501,7 @@ void Model::echo_trip(int s, int cause, uint64_t cycle, uint32_t detail) {
   e.addr = cause;
   e.data[0] = detail;
   push_event(cycle, EV_TRIP, e, 30 + s);
+  stats.session[s][2]++;
   // The comparator waits one timeout, then empties its FIFO
   echo_hold_until[s] = cycle + echo_timeout;
   echo_flush_pending[s] = true;
@@ -517,6 +524,7 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
   } else if (fifo[0].first == crc) {
     fifo.pop_front();
     echoes_matched[s]++;
+    stats.session[s][1]++;
   } else if (fifo.size() > 1 && fifo[1].first == crc) {
     uint32_t head = fifo[0].first;
     fifo.pop_front();
@@ -531,6 +539,9 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
 
 void Model::on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   watchdog_heartbeat(18, cycle);
+  int type = beats[0] & 0xF;
+  if (beats.size() != 4 || type == 0 || type > DC_HEARTBEAT) stats.dc_discarded++;
+  else if (type == DC_HEARTBEAT) stats.dc_heartbeats++;
   Event e;
   e.beats = beats;
   push_event(cycle + dc_latency, EV_DROPCOPY, e);
@@ -546,10 +557,13 @@ void Model::on_price(const std::vector<uint64_t>& beats, uint64_t cycle) {
 void Model::apply_price(const std::vector<uint64_t>& beats, uint64_t cycle) {
   if (beats.size() != 2) return;
   int type = beats[0] & 0xF;
-  if (type == 2 || type != 1) return;
+  if (type == 2) stats.px_heartbeats++;
+  if (type != 1) return;
+  stats.px_applied++;
   uint32_t seq = beats[0] >> 32;
   int symbol = (beats[0] >> 16) & 0xFFF;
   if (px_seq_known && seq != px_expected) {
+    stats.px_gaps++;
     for (auto& sym : symbols) sym.valid = false;
     prices_cleared_at = cycle;
   }
@@ -594,9 +608,10 @@ bool Model::expected_write_resp(int port, uint32_t addr, uint32_t data, int* res
   return false;
 }
 
-void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle) {
+void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle, uint8_t strb) {
   int expected = 2;
   bool known = expected_write_resp(port, addr, data, &expected);
+  if (strb != 0xF) known = true, expected = 2;
   if (known && expected != resp)
     report.fail(cycle, "%s write of 0x%08x to 0x%04x answered %s, expected %s (Access rules)",
                 port == DESK ? "desk" : "safety", data, addr, resp ? "SLVERR" : "OKAY", expected ? "SLVERR" : "OKAY");
@@ -1147,6 +1162,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     return;
   }
   dropcopy_applied++;
+  stats.dc_applied++;
   switch (r.type) {
     case DC_ACK: o.request = REQ_NONE; o.request_expired = false; break;
     case DC_EXCH_REJECT: o.request = REQ_NONE; o.request_expired = false; o.state = ORDER_FINISHED; break;
@@ -1335,6 +1351,33 @@ void Model::check_account_notional(int account, uint64_t buy, uint64_t sell, uin
     report.fail(cycle, "account %d: open notional reads buy %llu sell %llu, model has buy %llu sell %llu", account,
                 (unsigned long long)buy, (unsigned long long)sell, (unsigned long long)account_open_buy[account],
                 (unsigned long long)account_open_sell[account]);
+}
+
+// Statistics counters
+
+void Model::check_stats(const uint32_t port_stats[][4], const uint32_t session_stats[][4], const uint32_t feed[4],
+                        uint64_t cycle) {
+  static const char* port_names[] = {"messages", "acks", "rejects", "KILLED rejects"};
+  static const char* session_names[] = {"messages sent", "echoes matched", "echo faults", "gate cancels"};
+  for (int p = 0; p < kPorts; p++)
+    for (int i = 0; i < 4; i++)
+      if (port_stats[p][i] != stats.port[p][i])
+        report.fail(cycle, "statistics: port %d %s reads %u, model counts %u (Statistics)", p, port_names[i],
+                    port_stats[p][i], stats.port[p][i]);
+  for (int s = 0; s < kSessions; s++)
+    for (int i = 0; i < 4; i++)
+      if (session_stats[s][i] != stats.session[s][i])
+        report.fail(cycle, "statistics: session %d %s reads %u, model counts %u (Statistics)", s, session_names[i],
+                    session_stats[s][i], stats.session[s][i]);
+  if (feed[0] != stats.dc_applied && feed[0] != stats.dc_applied + stats.dc_heartbeats)
+    report.fail(cycle, "statistics: drop-copy records applied reads %u, model counts %u (%u with heartbeats)", feed[0],
+                stats.dc_applied, stats.dc_applied + stats.dc_heartbeats);
+  if (feed[1] != stats.dc_discarded)
+    report.fail(cycle, "statistics: drop-copy records discarded reads %u, model counts %u", feed[1], stats.dc_discarded);
+  if (feed[2] != stats.px_applied && feed[2] != stats.px_applied + stats.px_heartbeats)
+    report.fail(cycle, "statistics: price records applied reads %u, model counts %u", feed[2], stats.px_applied);
+  if (feed[3] != stats.px_gaps)
+    report.fail(cycle, "statistics: price gaps reads %u, model counts %u", feed[3], stats.px_gaps);
 }
 
 // Event ring

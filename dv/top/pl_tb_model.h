@@ -170,7 +170,7 @@ class Model {
   void on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cycle);
   void on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle);
   void on_price(const std::vector<uint64_t>& beats, uint64_t cycle);
-  void on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);
+  void on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle, uint8_t strb = 0xF);
   void on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);
   void on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle);
   void on_inhibit(int session, bool level, uint64_t cycle);
@@ -180,6 +180,21 @@ class Model {
   void check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle);
   void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle);
   void check_kill_bound(uint64_t upto);
+
+  void check_stats(const uint32_t port_stats[][4], const uint32_t session_stats[][4], const uint32_t feed[4],
+                   uint64_t cycle);
+
+  // Statistics as the specification counts them, since the last reset
+  struct Stats {
+    uint32_t port[kPorts][4] = {};
+    uint32_t session[kSessions][4] = {};
+    uint32_t dc_applied = 0;
+    uint32_t dc_heartbeats = 0;
+    uint32_t dc_discarded = 0;
+    uint32_t px_applied = 0;
+    uint32_t px_heartbeats = 0;
+    uint32_t px_gaps = 0;
+  } stats;
 
   // Queries
   int scope_state(int scope) const { return scopes[scope]; }

@@ -146,6 +146,7 @@ void scenario_random(Env& env) {
   env.run(200);
   readback_slots(env, s.slots);
   check_ring(env);
+  check_stats(env);
 }
 
 void scenario_reset(Env& env) {

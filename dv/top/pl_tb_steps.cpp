@@ -190,6 +190,23 @@ void print_ring(const std::vector<TripRecord>& records, uint32_t count) {
                 scope_name(r.scope).c_str(), cause_name(r.cause), r.detail, (unsigned long long)r.tod);
 }
 
+void check_stats(Env& env) {
+  env.wait_quiet(20000);
+  env.run(32);
+  env.model->settle(env.cycle);
+  uint32_t port_stats[kPorts][4];
+  uint32_t session_stats[kSessions][4];
+  uint32_t feed[4];
+  for (int p = 0; p < kPorts; p++)
+    for (int i = 0; i < 4; i++) port_stats[p][i] = env.read(SAFETY, reg::PORT_STATS_BASE + p * reg::PORT_STATS_STRIDE + 4 * i);
+  for (int s = 0; s < kSessions; s++)
+    for (int i = 0; i < 4; i++)
+      session_stats[s][i] = env.read(SAFETY, reg::SESSION_STATS_BASE + s * reg::SESSION_STATS_STRIDE + 4 * i);
+  for (int i = 0; i < 4; i++) feed[i] = env.read(SAFETY, 0x1280 + 4 * i);
+  env.model->check_stats(port_stats, session_stats, feed, env.cycle);
+  report.info("[%8llu] statistics counters checked", (unsigned long long)env.cycle);
+}
+
 void check_ring(Env& env) {
   env.wait_quiet(20000);
   env.run(32);

@@ -51,7 +51,8 @@ TOP_TESTS := \
   kill-bound@--scenario=kill-bound~--seed=41 \
   same-cycle@--scenario=same-cycle \
   session-modes@--scenario=session-modes \
-  ack-deadline@--scenario=ack-deadline
+  ack-deadline@--scenario=ack-deadline \
+  registers@--scenario=registers
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
