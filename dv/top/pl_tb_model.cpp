@@ -133,10 +133,6 @@ void Model::run_events(uint64_t until) {
 void Model::process(const Event& e) {
   switch (e.kind) {
     case EV_TRIP:
-      if (e.data[2]) {
-        wd_trip_time[e.data[2] - 1] = e.cycle;
-        wd_pending[e.port] |= 1u << (e.data[2] - 1);
-      }
       apply_trip(e.port, e.addr, e.cycle, e.data[0], e.data[1]);
       break;
     case EV_GATE: apply_gate(e.beats[0], e.port, e.cycle); break;
@@ -444,16 +440,23 @@ void Model::check_epoch(uint64_t token, uint64_t cycle) {
 
 void Model::watchdog_heartbeat(int index, uint64_t cycle) {
   Watchdog& w = watchdogs[index];
-  w.restart = cycle;
+  // The count is 0 in the cycle after the heartbeat
+  w.restart = cycle + 1;
   if (w.expired) wd_clear_time[index] = cycle;
   w.expired = false;
 }
 
 bool Model::cause_cleared(int scope, uint64_t cycle) const {
   if (cause_clear_at[scope] > cycle) return false;
-  for (int i = 0; i < kWatchdogs; i++)
-    if (((wd_pending[scope] >> i) & 1) && !(wd_clear_time[i] > wd_trip_time[i] && wd_clear_time[i] <= cycle))
-      return false;
+  std::vector<int> sources;
+  if (scope < kScopeAccountBase) sources = {scope};
+  else if (scope >= kScopeSessionBase && scope < kScopeGlobal) sources = {19 + scope - kScopeSessionBase};
+  else if (scope == kScopeGlobal) sources = {16, 17, 18, 23};
+  for (int i : sources) {
+    bool expired = wd_trip_time[i] && wd_trip_time[i] <= cycle;
+    bool cleared = wd_clear_time[i] > wd_trip_time[i] && wd_clear_time[i] <= cycle;
+    if (expired && !cleared) return false;
+  }
   return true;
 }
 
@@ -461,9 +464,10 @@ void Model::tick(uint64_t now) {
   // Watchdogs
   for (int i = 0; i < kWatchdogs; i++) {
     Watchdog& w = watchdogs[i];
-    if (i >= 19 && i <= 22 && inflight[i - 19].empty()) w.restart = now;
+    if (i >= 19 && i <= 22 && inflight[i - 19].empty()) w.restart = now + 1;
     if (w.timeout == 0 || w.expired || now < w.restart + w.timeout) continue;
     w.expired = true;
+    wd_trip_time[i] = w.restart + w.timeout;
     Event e;
     int cause = CAUSE_WDOG_PORT;
     e.port = scope_of_port(i);
@@ -620,11 +624,11 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
   if (addr >= reg::WATCHDOG_BASE && addr < reg::WATCHDOG_BASE + 4 * kWatchdogs) {
     int i = (addr - reg::WATCHDOG_BASE) / 4;
     watchdogs[i].timeout = data;
-    watchdogs[i].restart = cycle;
+    watchdogs[i].restart = cycle + 2;
     if (watchdogs[i].expired || data == 0) wd_clear_time[i] = cycle;
     watchdogs[i].expired = false;
   }
-  if (addr == reg::HEARTBEAT) watchdog_heartbeat(port == DESK ? 16 : 17, cycle);
+  if (addr == reg::HEARTBEAT) watchdog_heartbeat(port == DESK ? 16 : 17, cycle + 1);
   if (addr == reg::ACK_TIMEOUT && port == DESK) ack_timeout = data;
   if (addr == reg::ECHO_TIMEOUT && port == DESK) echo_timeout = data;
   Event e;
@@ -748,12 +752,11 @@ void Model::apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle) {
     return;
   }
   scopes[scope] = SCOPE_CANCEL_ONLY;
-  wd_pending[scope] = 0;
   closed_set(scope, SCOPE_CANCEL_ONLY, cycle + kLaneKillDelay);
   last_reset_done = cycle;
   last_reset_scope = scope;
   nonce_step(cycle);
-  ring_expect(scope, 0, 2, 0, cycle);
+  ring_expect(scope, 0, 2, key_nonce, cycle);
   resets_done++;
 }
 
@@ -764,7 +767,7 @@ void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, in
   last_trip_scope_cycle[scope] = cycle;
   scopes[scope] = SCOPE_TRIPPED;
   trip_cycle[scope] = cycle;
-  closed_set(scope, SCOPE_TRIPPED, cycle);
+  closed_set(scope, SCOPE_TRIPPED, cycle, slack);
   nonce_step(cycle);
   uint64_t clear = cycle;
   if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) clear = cycle + echo_timeout + 4;
@@ -792,8 +795,9 @@ void Model::ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_
   expected_ring.push_back(t);
 }
 
-void Model::closed_set(int scope, int state, uint64_t cause_cycle) {
+void Model::closed_set(int scope, int state, uint64_t cause_cycle, int slack) {
   ClosedInterval c;
+  c.slack = slack;
   c.scope = scope;
   c.state = state;
   c.cause = cause_cycle;
@@ -806,13 +810,12 @@ int Model::scope_state_at(int scope, uint64_t cycle, bool* uncertain) const {
   for (const auto& c : closed) {
     if (c.scope != scope) continue;
     if (c.state == SCOPE_TRIPPED) {
-      if (c.cause + kLaneKillDelay <= cycle) state = SCOPE_TRIPPED;
-      if (uncertain && c.cause + kLaneKillDelay + 1 >= cycle && c.cause + kLaneKillDelay <= cycle + 1)
-        *uncertain = true;
-    } else if (c.cause <= cycle) {
-      state = c.state;
-    } else if (c.cause <= cycle + 3 && uncertain) {
-      *uncertain = true;
+      uint64_t from = c.cause + kLaneKillDelay;
+      if (from <= cycle) state = SCOPE_TRIPPED;
+      if (uncertain && from + 1 + c.slack >= cycle && from <= cycle + 1 + c.slack) *uncertain = true;
+    } else {
+      if (c.cause <= cycle) state = c.state;
+      if (uncertain && c.cause + 4 >= cycle && c.cause <= cycle + 4) *uncertain = true;
     }
   }
   return state;

@@ -129,6 +129,7 @@ struct EgressRecord {
 };
 
 struct ClosedInterval {
+  int slack = 0;
   int scope = 0;
   int state = 0;
   uint64_t cause = 0;
@@ -343,7 +344,7 @@ class Model {
   void apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack = 0);
   void nonce_step(uint64_t cycle);
   void ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle, int slack = 0);
-  void closed_set(int scope, int state, uint64_t cause_cycle);
+  void closed_set(int scope, int state, uint64_t cause_cycle, int slack = 0);
   bool expected_write_resp(int port, uint32_t addr, uint32_t data, int* resp) const;
   void check_epoch(uint64_t token, uint64_t cycle);
   void age_echoes(int session, uint64_t now);
