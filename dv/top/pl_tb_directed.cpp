@@ -559,6 +559,7 @@ void scenario_kill_bound(Env& env) {
   Setup s;
   if (!bring_up(env, s)) return;
   quiet_exchange(env);
+  env.write(DESK, reg::ECHO_TIMEOUT, 200);
   Msg victim = new_order(10, 0, 10);
   uint64_t victim_token = place(env, 10, victim, "order of account 10");
   for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.05);

@@ -184,6 +184,13 @@ void scenario_reset(Env& env) {
   // The orders presented at release are answered once the gate is configured
   if (!bring_up(env, s)) return;
   env.wait_quiet(20000);
+
+  // The echo probes found nothing in flight, so every session tripped
+  for (int k = 0; k < kSessions; k++) {
+    expect_scope(env, scope_of_session(k), SCOPE_TRIPPED, "echo with nothing in flight");
+    two_key_reset(env, scope_of_session(k));
+    arm(env, scope_of_session(k));
+  }
   for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.05);
   env.run(env.opt.cycles / 2);
   stop_traffic(env);
