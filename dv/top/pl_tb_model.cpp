@@ -317,6 +317,7 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
   } else {
     reject_count[port]++;
     reason_count[r.reason]++;
+    port_reasons[port][r.reason]++;
     reject_latency[port].push_back(start - s.first_cycle);
   }
   uint64_t decision = stamp_to_cycle(r.stamp, cycle);

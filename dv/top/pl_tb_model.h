@@ -216,6 +216,7 @@ class Model {
   uint64_t ack_count[kPorts] = {};
   uint64_t reject_count[kPorts] = {};
   std::map<int, uint64_t> reason_count;
+  std::map<int, uint64_t> port_reasons[kPorts];
   std::vector<uint64_t> gate_cancels;
   std::vector<Trip> predicted_trips;
   std::vector<Trip> manual_trips;

@@ -224,6 +224,14 @@ void scenario_flood(Env& env) {
   print_latency(env);
   for (int p = 0; p < kPorts; p++) {
     if (p == flood) continue;
+    // Rejects that only a neighbour's traffic could cause
+    for (int reason : {RSN_KILLED, RSN_PORT_RATE, RSN_ACCOUNT_RATE, RSN_QUOTA, RSN_TABLE_FULL, RSN_SLOT_LIMIT,
+                       RSN_ACCOUNT_LIMIT}) {
+      auto it = env.model->port_reasons[p].find(reason);
+      if (it != env.model->port_reasons[p].end() && it->second)
+        report.fail(env.cycle, "port %d got %llu %s rejects while port %d flooded (Targets)", p,
+                    (unsigned long long)it->second, reason_name(reason), flood);
+    }
     uint64_t p99 = percentile(env.model->gate_latency[p], 99);
     if (p99 > 96) report.fail(env.cycle, "port %d: 99th-percentile gate latency %llu cycles above 96 (Targets)", p,
                               (unsigned long long)p99);

@@ -1,0 +1,142 @@
+=====================
+Top-Level Harness
+=====================
+
+The harness drives ``pl_top`` from C++ through Verilator. It holds models of
+the 16 strategy engines, the 4 session encoders with their echo streams, the
+exchange that answers on the drop-copy stream, the reference-price feed and
+both control masters. A transaction-level reference model, written from the
+*Puelo-PTR Interface Specification*, checks everything the block sends.
+
+Building and running
+====================
+
+``make test`` builds ``obj_dir/Vpl_top_tb`` from ``dv/top/pl_top_tb.sv``, the
+C++ files in ``dv/top/`` and the RTL file lists ``rtl/pl_top.f`` and
+``rtl/pl_checkers.f``, with assertions on and random initial values. Each
+top-level test is one run of the harness with fixed seeds, listed in
+``dv/top/test.mk``. You can also build the harness alone with
+``make obj_dir/Vpl_top_tb`` and run it by hand:
+
+.. code-block:: sh
+
+   obj_dir/Vpl_top_tb --scenario=flood --flood-port=3 --seed=11
+   obj_dir/Vpl_top_tb --scenario=kill --scope=account:7 --action=cancel-on-kill --seed=4
+
+A run prints its progress and ends with a line that starts with ``PASS:`` or
+``FAIL:``. The exit status is 0 only for a pass. Add ``+verilator+rand+reset+2``
+and ``+verilator+seed+N`` to start the design from random register values.
+
+====================== ========================================================
+Option                 Meaning
+====================== ========================================================
+``--scenario=NAME``    Scenario to run. ``--scenario=list`` prints them
+``--seed=N``           Seed of every random choice in the harness
+``--cycles=N``         Traffic cycles of the random scenarios
+``--flood-port=P``     Flooding port of the flood scenario
+``--scope=S``          ``port:N``, ``account:N``, ``session:N`` or ``global``
+``--action=A``         ``inhibit`` or ``cancel-on-kill`` for the kill scenario
+``--fault=F``          Fault of the echo and drop-copy anomaly scenarios
+``--expect-walk``      Kill scenario: fail unless gate cancels are sent
+``--no-backpressure``  Keep every ready high and every source continuous
+``--dc-latency=N``     Cycles from a drop-copy record's last beat to its lane
+                       decision (8 by default)
+``--watchdog=N``       End the run as failed after N cycles
+``--verbose``          Print model events
+====================== ========================================================
+
+Every run also ends as failed if it exceeds its cycle watchdog, if a wait for
+a response, a register access or a table command times out, or if traffic
+does not drain.
+
+Scenarios
+=========
+
+================ ==============================================================
+Scenario         What it does
+================ ==============================================================
+idle-latency     Measures a passing order from first ingress beat to first
+                 egress beat, and a lane and a framer reject to their first
+                 response beat, on an idle gate (limit 32 cycles)
+one-port         One order through ack, partial fill, replace and cancel,
+                 with table readbacks after each step
+random           Random traffic on every port and session, with malformed
+                 messages, exchange fills and cancels, and backpressure on
+                 every stream
+reset            Reset in mid-traffic, with a transfer presented on every
+                 input and control port in the first cycle after release
+flood            One port floods orders and cancels at line rate. Prints
+                 each port's egress share and 99th-percentile gate latency
+                 and every event ring record, and checks the others keep
+                 96 cycles and see no reject a neighbour could cause
+kill             Trips one scope under traffic, lists the gate cancels, then
+                 runs the two-key reset and ARM
+reasons          Every framer and lane reject reason
+lifecycle        Acks, fills, cancels, replaces, exchange rejects and the
+                 crossings of cancels and replaces with fills
+dc-anomaly       One drop-copy anomaly (``--fault``: overfill, mismatch,
+                 unknown-token, stale-generation, epoch), then the reset
+table-full       Fills the order table while one port sits at its quota
+price-gap        A sequence gap in the price feed fails closed
+rate-edge        Port and account buckets at their edges
+echo             One echo fault (``--fault``: lost, corrupt, duplicate,
+                 extra, delayed), then the reset and clean traffic
+kill-bound       Manual, echo, drop-copy and watchdog trips under traffic
+same-cycle       Requests that meet in one cycle: two TRIPs, a reset key and
+                 a trip, ARM and TRIP, one register from both ports, two
+                 table commands
+session-modes    Live, cancel-only, inhibited and mode 3
+backpressure     Heavy backpressure everywhere, and one port whose response
+                 stream stalls
+fairness         16 backlogged ports at weights 1 to 8 on one session, every
+                 4,096-message window within 2 percent of its weighted share
+ack-deadline     Missed ack deadlines, a late answer and the release command
+registers        Access rules, tenant windows and table command errors
+================ ==============================================================
+
+What the model checks
+=====================
+
+The model follows the block's state at transaction level. It orders every
+change by the cycle the specification gives for it: the decision stamp of a
+strategy message (``tod`` counts cycles from a fixed offset, so a stamp gives
+the decision cycle), the lane decision of a drop-copy record 8 cycles after
+its last beat, the handshake of a register write, and the cause cycle of each
+trip. Events are applied a fixed number of cycles behind the simulation, so a
+response that arrives after its decision still takes its place in order.
+
+It checks:
+
+* every response: exactly one per strategy message except a well-formed
+  heartbeat, with its kind, type, reason, sequence number, token and stamp,
+  and the order of responses from one source;
+* every egress message: beats equal to the strategy's message with the token
+  filled in, the token epoch, the session, and per session the order of lane
+  decisions;
+* every lane decision against the reason the model predicts, including rate
+  buckets replayed from the stamps;
+* the exposure invariants after every admission, and every slot, order and
+  account readback against the model's tables;
+* the echo comparator, with zlib's ``crc32()`` as the expected CRC of each
+  message;
+* the kill bound, from the cause cycle of every trip to every later start of
+  a message of the closed scope;
+* the event ring, the scope states, the nonce and the statistics counters.
+
+Where the specification leaves a choice to the block, the model checks the
+rule instead of a value. Any free handle may be issued, but it must be free,
+carry the next generation and carry the epoch of the last reset. The
+interleaving of sessions and ports is free, but a message of one port, class
+and session is never decided before an earlier one. A price record and a
+strategy message a few cycles apart may be ordered either way.
+
+Limits
+======
+
+A message dropped on egress by a kill has its KILLED reject stamped at the
+drop, so its earlier lane pass is not seen. The model treats it as never
+admitted and from then on accepts either outcome of a rate check on its port
+and account until the bucket is full again. It also stops checking the
+generation of handles issued after such a drop. The missed-deadline report
+of the ack wheel is made somewhere in a window of about 300 cycles, so its
+trip is checked against that window.
