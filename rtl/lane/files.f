@@ -1,0 +1,11 @@
+rtl/lane/pl_lane_pkg.sv
+rtl/lane/pl_dropcopy_ingest.sv
+rtl/lane/pl_symbol_table.sv
+rtl/lane/pl_lane_sequencer.sv
+rtl/lane/pl_static_check.sv
+rtl/lane/pl_order_table.sv
+rtl/lane/pl_order_match.sv
+rtl/lane/pl_exposure.sv
+rtl/lane/pl_rate_limiter.sv
+rtl/lane/pl_lane_decision.sv
+rtl/lane/pl_lane.sv

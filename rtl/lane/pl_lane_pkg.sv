@@ -1,0 +1,162 @@
+// Lane internal types
+
+package pl_lane_pkg;
+
+  import pl_pkg::*;
+
+  // Arithmetic widths
+  localparam int unsigned ROOM_W = 35;
+  localparam int unsigned DELTA_W = 35;
+  localparam int unsigned HEAD_W = NOTIONAL_W + 2;
+  localparam int unsigned PRODUCT_W = PRICE_W + QTY_W;
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned LEVEL_W = DEPTH_W + 16;
+  localparam int unsigned QUOTA_W = HANDLE_W + 1;
+
+  // Effective slot limits keep the 32-bit position and open fields from overflowing
+  localparam logic [31:0] LONG_CAP_MAX = 32'h7FFF_FFFF;
+  localparam logic [31:0] SHORT_CAP_MAX = 32'h8000_0000;
+
+  // Handle spacing: a strategy operation, unwind or order table command waits until
+  // every earlier operation on its handle is at least this far ahead
+  localparam int unsigned HANDLE_GAP = 5;
+
+  // Exposure request kinds
+  typedef enum logic [1:0] {
+    EXP_CHECK = 2'd0,
+    EXP_APPLY = 2'd1,
+    EXP_READ  = 2'd2,
+    EXP_WRITE = 2'd3
+  } pl_exp_op_e;
+
+  // Slot entry as the desk sees it
+  typedef struct packed {
+    logic [31:0]          long_limit;
+    logic [31:0]          short_limit;
+    logic [31:0]          position;
+    logic [31:0]          open_buy;
+    logic [31:0]          open_sell;
+    logic [ACCOUNT_W-1:0] account;
+    logic [SYMBOL_W-1:0]  symbol;
+  } pl_slot_view_t;
+
+  // Slot entry as stored, with the headroom under each effective limit
+  typedef struct packed {
+    pl_slot_view_t     view;
+    logic [ROOM_W-1:0] long_room;
+    logic [ROOM_W-1:0] short_room;
+  } pl_slot_entry_t;
+
+  // Change an operation makes to a slot
+  typedef struct packed {
+    logic [DELTA_W-1:0] position;
+    logic [DELTA_W-1:0] open_buy;
+    logic [DELTA_W-1:0] open_sell;
+    logic [DELTA_W-1:0] long_room;
+    logic [DELTA_W-1:0] short_room;
+  } pl_slot_delta_t;
+
+  // Open notional of one account side with its headroom under the limit
+  typedef struct packed {
+    logic [NOTIONAL_W-1:0] open;
+    logic [HEAD_W-1:0]     head;
+  } pl_account_side_t;
+
+  // Order entry states and requests
+  typedef enum logic [1:0] {
+    ORDER_FREE     = 2'd0,
+    ORDER_LIVE     = 2'd1,
+    ORDER_FINISHED = 2'd2
+  } pl_order_state_e;
+
+  typedef enum logic [1:0] {
+    REQUEST_NONE    = 2'd0,
+    REQUEST_NEW     = 2'd1,
+    REQUEST_REPLACE = 2'd2
+  } pl_request_e;
+
+  typedef struct packed {
+    pl_order_state_e      state;
+    pl_request_e          request;
+    logic                 request_expired;
+    logic                 cancel;
+    logic                 cancel_expired;
+    logic [GEN_W-1:0]     generation;
+    logic [PORT_W-1:0]    port;
+    logic [ACCOUNT_W-1:0] account;
+    logic [SLOT_W-1:0]    slot;
+    logic [SYMBOL_W-1:0]  symbol;
+    logic [SESSION_W-1:0] session;
+    logic                 side;
+    logic [PRICE_W-1:0]   price;
+    logic [QTY_W-1:0]     quantity;
+    logic [QTY_W-1:0]     filled;
+    logic [PRICE_W-1:0]   new_price;
+    logic [QTY_W-1:0]     new_qty;
+  } pl_order_entry_t;
+
+  // Free list element: a handle and the generation it carries when next allocated
+  typedef struct packed {
+    logic [GEN_W-1:0]    generation;
+    logic [HANDLE_W-1:0] handle;
+  } pl_free_handle_t;
+
+  // Lane operation sources
+  typedef enum logic [2:0] {
+    SRC_NONE     = 3'd0,
+    SRC_MESSAGE  = 3'd1,
+    SRC_DROPCOPY = 3'd2,
+    SRC_UNWIND   = 3'd3,
+    SRC_TABLE    = 3'd4
+  } pl_source_e;
+
+  // Table command as it travels down the lane
+  typedef struct packed {
+    logic                 requester;
+    pl_table_e            table_id;
+    logic                 write;
+    logic                 error;
+    logic [HANDLE_W-1:0]  index;
+    logic [31:0]          long_limit;
+    logic [31:0]          short_limit;
+    logic [31:0]          position;
+    logic [ACCOUNT_W-1:0] account;
+    logic [SYMBOL_W-1:0]  symbol;
+    logic [BAND_W-1:0]    band;
+    logic                 restricted;
+    logic [GEN_W-1:0]     generation;
+  } pl_table_cmd_t;
+
+  localparam int unsigned PAYLOAD_W = $bits(pl_msg_t);
+
+  typedef struct packed {
+    logic [PAYLOAD_W-$bits(pl_dc_rec_t)-1:0] pad;
+    pl_dc_rec_t                              record;
+  } pl_dc_payload_t;
+
+  typedef struct packed {
+    logic [PAYLOAD_W-$bits(pl_unwind_t)-1:0] pad;
+    pl_unwind_t                              unwind;
+  } pl_unwind_payload_t;
+
+  typedef struct packed {
+    logic [PAYLOAD_W-$bits(pl_table_cmd_t)-1:0] pad;
+    pl_table_cmd_t                              command;
+  } pl_table_payload_t;
+
+  typedef union packed {
+    pl_msg_t            msg;
+    pl_dc_payload_t     dropcopy;
+    pl_unwind_payload_t unwind;
+    pl_table_payload_t  table_cmd;
+  } pl_payload_u;
+
+  // Operation as it travels down the lane
+  typedef struct packed {
+    pl_source_e          source;
+    logic                uses_handle;
+    logic [HANDLE_W-1:0] handle;
+    pl_payload_u         payload;
+  } pl_lane_op_t;
+
+endpackage

@@ -1,0 +1,185 @@
+// Order entries, free list and handle quota
+
+module pl_order_table
+  import pl_pkg::*;
+  import pl_lane_pkg::*;
+#(
+    parameter  int unsigned HANDLE_DEPTH  = NUM_HANDLES,
+    localparam int unsigned HANDLE_ADDR_W = (HANDLE_DEPTH > 1) ? $clog2(HANDLE_DEPTH) : 1
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  pl_cfg_t                         cfg,
+    input  logic                            lane_ord_read_s0,
+    input  logic            [ HANDLE_W-1:0] lane_ord_handle_s0,
+    output pl_order_entry_t                 ord_lane_entry_s1,
+    input  logic                            lane_ord_write_s7,
+    input  logic            [ HANDLE_W-1:0] lane_ord_handle_s7,
+    input  pl_order_entry_t                 lane_ord_entry_s7,
+    output logic                            ord_lane_free_valid_s6,
+    output pl_free_handle_t                 ord_lane_free_handle_s6,
+    input  logic                            lane_ord_allocate_s6,
+    input  logic            [   PORT_W-1:0] lane_ord_allocate_port_s6,
+    input  logic                            lane_ord_release_s6,
+    input  pl_free_handle_t                 lane_ord_release_handle_s6,
+    input  logic            [   PORT_W-1:0] lane_ord_release_port_s6,
+    output logic            [NUM_PORTS-1:0] ord_lane_quota_full_s6,
+    output logic            [  QUOTA_W-1:0] ord_lane_fresh_count
+);
+
+  localparam int unsigned PREFETCH = 3;
+  localparam int unsigned PREFETCH_COUNT_W = 2;
+  localparam logic [HANDLE_ADDR_W-1:0] LAST_ADDR = HANDLE_ADDR_W'(HANDLE_DEPTH - 1);
+  localparam logic [QUOTA_W-1:0] ALL_HANDLES = QUOTA_W'(HANDLE_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // Entry RAM
+  // ---------------------------------------------------------------------------
+
+  pl_ram_1r1w #(
+      .WIDTH($bits(pl_order_entry_t)),
+      .DEPTH(HANDLE_DEPTH)
+  ) u_entry_ram (
+      .clk         (clk),
+      .read_enable (lane_ord_read_s0),
+      .read_addr   (lane_ord_handle_s0[HANDLE_ADDR_W-1:0]),
+      .read_data   (ord_lane_entry_s1),
+      .write_enable(lane_ord_write_s7),
+      .write_addr  (lane_ord_handle_s7[HANDLE_ADDR_W-1:0]),
+      .write_data  (lane_ord_entry_s7)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Free list: a RAM queue with a small prefetch buffer in front
+  // ---------------------------------------------------------------------------
+
+  logic                                   push_q;
+  pl_free_handle_t                        push_data_q;
+  logic            [   HANDLE_ADDR_W-1:0] write_ptr_q;
+  logic            [   HANDLE_ADDR_W-1:0] read_ptr_q;
+  logic            [         QUOTA_W-1:0] stored_q;
+  logic                                   inflight_q;
+  pl_free_handle_t                        read_data;
+  pl_free_handle_t                        prefetch_q       [PREFETCH];
+  logic            [PREFETCH_COUNT_W-1:0] prefetch_count_q;
+  logic                                   fetch;
+  logic                                   take_prefetch;
+  logic            [         QUOTA_W-1:0] fresh_q;
+
+  // Register each release before it is written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= lane_ord_release_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_ord_release_s6) begin
+      push_data_q <= lane_ord_release_handle_s6;
+    end
+  end
+
+  // Fetch ahead while the buffer and the read in flight leave room
+  assign fetch = stored_q != '0 && (32'(prefetch_count_q) + 32'(inflight_q)) < PREFETCH;
+
+  pl_ram_1r1w #(
+      .WIDTH($bits(pl_free_handle_t)),
+      .DEPTH(HANDLE_DEPTH)
+  ) u_free_ram (
+      .clk         (clk),
+      .read_enable (fetch),
+      .read_addr   (read_ptr_q),
+      .read_data   (read_data),
+      .write_enable(push_q),
+      .write_addr  (write_ptr_q),
+      .write_data  (push_data_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      stored_q    <= '0;
+      inflight_q  <= 1'b0;
+    end else begin
+      if (push_q) begin
+        write_ptr_q <= (write_ptr_q == LAST_ADDR) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (fetch) begin
+        read_ptr_q <= (read_ptr_q == LAST_ADDR) ? '0 : read_ptr_q + 1'b1;
+      end
+      if (push_q != fetch) begin
+        stored_q <= push_q ? stored_q + 1'b1 : stored_q - 1'b1;
+      end
+      inflight_q <= fetch;
+    end
+  end
+
+  // Prefetch buffer: allocation takes the head, a landing read joins the tail
+  assign take_prefetch = lane_ord_allocate_s6 && prefetch_count_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_count_q <= '0;
+    end else if (take_prefetch != inflight_q) begin
+      prefetch_count_q <= inflight_q ? prefetch_count_q + 1'b1 : prefetch_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < PREFETCH; i++) begin
+      if (take_prefetch) begin
+        if (i + 1 < PREFETCH) begin
+          prefetch_q[i] <= prefetch_q[i+1];
+        end
+        if (inflight_q && 32'(prefetch_count_q) == i + 1) begin
+          prefetch_q[i] <= read_data;
+        end
+      end else if (inflight_q && 32'(prefetch_count_q) == i) begin
+        prefetch_q[i] <= read_data;
+      end
+    end
+  end
+
+  // Handles never used since reset come from a counter, generation 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else if (lane_ord_allocate_s6 && prefetch_count_q == '0) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  assign ord_lane_free_valid_s6 = prefetch_count_q != '0 || fresh_q != ALL_HANDLES;
+  assign ord_lane_free_handle_s6 = (prefetch_count_q != '0) ? prefetch_q[0] : '{
+          generation: '0,
+          handle: HANDLE_W'(fresh_q)
+      };
+  assign ord_lane_fresh_count = fresh_q;
+
+  // ---------------------------------------------------------------------------
+  // Handles held per port
+  // ---------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_quota
+    logic [QUOTA_W-1:0] held_q;
+    logic               raise;
+    logic               lower;
+
+    assign raise = lane_ord_allocate_s6 && lane_ord_allocate_port_s6 == PORT_W'(p);
+    assign lower = lane_ord_release_s6 && lane_ord_release_port_s6 == PORT_W'(p);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q <= '0;
+      end else if (raise != lower) begin
+        held_q <= raise ? held_q + 1'b1 : held_q - 1'b1;
+      end
+    end
+
+    assign ord_lane_quota_full_s6[p] = held_q >= cfg.port_quota[p];
+  end
+
+endmodule
