@@ -63,6 +63,7 @@ void finish_with_ring(Env& env) {
   readback_slots(env, 64);
   check_ring(env);
   check_stats(env);
+  env.model->check_inhibit(env.init_done_cycle, env.cycle);
 }
 
 // Every framer and lane reject reason

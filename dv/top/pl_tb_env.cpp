@@ -459,7 +459,7 @@ void Env::dut_reset_begin() {
   for (auto& se : sessions) se.clear();
   exchange.clear();
   for (auto& m : masters) m.clear();
-  for (int s = 0; s < kSessions; s++) inhibit[s] = false;
+  for (int s = 0; s < kSessions; s++) inhibit[s] = true;
   model->reset(cycle);
 }
 

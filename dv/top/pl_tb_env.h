@@ -178,6 +178,7 @@ class Env {
   std::unique_ptr<Model> model;
   uint64_t cycle = 0;
   uint64_t reset_release_cycle = 0;
+  uint64_t init_done_cycle = 0;
   bool in_reset = true;
   bool first_ready_seen = false;
   std::vector<Strategy> strategies;

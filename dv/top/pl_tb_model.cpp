@@ -89,6 +89,7 @@ void Model::reset(uint64_t cycle) {
   }
   epoch_known = false;
   stats = Stats();
+  inhibit_log.clear();
   closed.clear();
   egress_log.clear();
   cause_clear_at.fill(0);
@@ -1410,6 +1411,74 @@ void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, u
 }
 
 // Inhibit outputs
+
+int Model::live_orders_in_scope(int scope) const {
+  int count = 0;
+  for (const auto& o : orders) {
+    if (!o.allocated || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired)) continue;
+    bool in = scope == kScopeGlobal || scope == scope_of_port(o.port) || scope == scope_of_account(o.account) ||
+              scope == scope_of_session(o.session);
+    if (in) count++;
+  }
+  return count;
+}
+
+// Every high period of session_inhibit after initialization lies in a trip of the session or global scope, and
+// every inhibit-only trip raises it within a cycle of the scope state
+void Model::check_inhibit(uint64_t init_done, uint64_t now) {
+  for (int s = 0; s < kSessions; s++) {
+    struct Period {
+      uint64_t from, to;
+      bool must;
+    };
+    std::vector<Period> tripped;
+    for (int scope : {scope_of_session(s), kScopeGlobal}) {
+      for (size_t i = 0; i < closed.size(); i++) {
+        const auto& c = closed[i];
+        if (c.scope != scope || c.state != SCOPE_TRIPPED) continue;
+        uint64_t end = now;
+        for (size_t j = i + 1; j < closed.size(); j++)
+          if (closed[j].scope == scope && closed[j].state != SCOPE_TRIPPED) {
+            end = closed[j].cause;
+            break;
+          }
+        tripped.push_back({c.cause + kLaneKillDelay, end, kill_action[scope] == 0});
+      }
+    }
+    bool level = false;
+    uint64_t rose = 0;
+    auto high_ok = [&](uint64_t from, uint64_t to) {
+      for (const auto& t : tripped)
+        if (from + 1 >= t.from && from <= t.to + 4 && to <= t.to + 6) return true;
+      return false;
+    };
+    for (const auto& ch : inhibit_log) {
+      if (ch.session != s || ch.cycle <= init_done) continue;
+      if (ch.level && !level) rose = ch.cycle;
+      if (!ch.level && level && !high_ok(rose, ch.cycle))
+        report.fail(ch.cycle, "session_inhibit[%d] was high from cycle %llu with no trip of its scopes (Hardware "
+                    "inhibit outputs)", s, (unsigned long long)rose);
+      level = ch.level;
+    }
+    if (level && !high_ok(rose, now))
+      report.fail(now, "session_inhibit[%d] high from cycle %llu with no trip of its scopes", s,
+                  (unsigned long long)rose);
+    for (const auto& t : tripped) {
+      if (!t.must || t.to < t.from + 4) continue;
+      bool high_at = false;
+      bool lvl = false;
+      for (const auto& ch : inhibit_log) {
+        if (ch.session != s) continue;
+        if (ch.cycle > t.from + 1) break;
+        lvl = ch.level;
+      }
+      high_at = lvl;
+      if (!high_at)
+        report.fail(t.from, "session_inhibit[%d] not high by cycle %llu, one after the scope state (Hardware inhibit "
+                    "outputs)", s, (unsigned long long)(t.from + 1));
+    }
+  }
+}
 
 void Model::on_inhibit(int session, bool level, uint64_t cycle) {
   inhibit_log.push_back({session, level, cycle});

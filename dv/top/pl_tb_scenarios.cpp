@@ -283,6 +283,11 @@ void scenario_kill(Env& env) {
   for (size_t i = gate_before; i < env.model->gate_cancels.size(); i++)
     report.info("  gate cancel token 0x%012llx (handle %u)", (unsigned long long)env.model->gate_cancels[i],
                 token_handle(env.model->gate_cancels[i]));
+  env.model->settle(env.cycle);
+  int left = env.model->live_orders_in_scope(scope);
+  if (walk && env.opt.expect_walk && left)
+    report.fail(env.cycle, "%d live orders of %s still have no cancel after the walk (Mass-cancel walk)", left,
+                scope_name(scope).c_str());
   if (walk && gates == 0) {
     if (env.opt.expect_walk)
       report.fail(env.cycle, "no gate cancels were sent for the cancel-on-kill trip of %s (Mass-cancel walk)",
@@ -297,6 +302,7 @@ void scenario_kill(Env& env) {
     if (env.inhibit[k]) report.fail(env.cycle, "session_inhibit[%d] still high after the reset", k);
   arm(env, scope);
   expect_scope(env, scope, SCOPE_ARMED, "after ARM");
+  env.model->check_inhibit(env.init_done_cycle, env.cycle);
   for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.03);
   env.run(2000);
   stop_traffic(env);

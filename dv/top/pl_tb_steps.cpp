@@ -39,6 +39,7 @@ bool wait_init(Env& env) {
     }
     env.run(64);
   }
+  env.init_done_cycle = env.cycle;
   report.info("[%8llu] initialization done %llu cycles after reset release", (unsigned long long)env.cycle,
               (unsigned long long)(env.cycle - env.reset_release_cycle));
   return true;
