@@ -1,0 +1,38 @@
+# Puelo-PTR unit constraints
+# Times in picoseconds, loads in femtofarads (ASAP7 library units)
+
+set clock_period 1876
+
+# Unit ports get the top-level port budget. Most unit outputs are registered, so
+# this is conservative for them and about right for the few combinational ones.
+set input_delay_max 375
+set input_delay_min 20
+set output_delay_max 375
+set output_delay_min -10
+
+# Clock
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Allow 25 ps of period jitter and 35 ps of skew until the clock tree is built.
+# Hold sees skew only, because jitter is common to launch and capture.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 15 [get_clocks clk]
+set_clock_transition 20 [get_clocks clk]
+
+# Port delays on every port but the clock
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# A unit's rst_n comes from the reset synchronizer's register and is timed like
+# any input. Before placement it is one unbuffered net to every register, so
+# synthesis times data pins only.
+if {[info exists pl_before_placement] && $pl_before_placement} {
+  set_false_path -to [all_registers -async_pins]
+}
