@@ -14,21 +14,44 @@ module pl_ram_1r1w #(
     input  logic [ WIDTH-1:0] write_data
 );
 
-  // Behavioural array. A PDK macro with the same one-cycle read and old data on a
-  // read of the address being written can replace it without touching the ports.
-  logic [WIDTH-1:0] memory_q[DEPTH];
+  // Arrays over this size are built from macros where the build provides them
+`ifdef PL_RAM_MACROS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACROS = (WIDTH * DEPTH) > FLOP_MAX_BITS;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  // Write port
-  always_ff @(posedge clk) begin
-    if (write_enable) begin
-      memory_q[write_addr] <= write_data;
+  if (USE_MACROS) begin : g_macros
+`ifdef PL_RAM_MACROS
+    pl_ram_1r1w_banked #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_banked (
+        .clk         (clk),
+        .read_enable (read_enable),
+        .read_addr   (read_addr),
+        .read_data   (read_data),
+        .write_enable(write_enable),
+        .write_addr  (write_addr),
+        .write_data  (write_data)
+    );
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] memory_q[DEPTH];
+
+    // Write port
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        memory_q[write_addr] <= write_data;
+      end
     end
-  end
 
-  // Read port, data held while not enabled
-  always_ff @(posedge clk) begin
-    if (read_enable) begin
-      read_data <= memory_q[read_addr];
+    // Read port, data held while not enabled
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_data <= memory_q[read_addr];
+      end
     end
   end
 

@@ -13,20 +13,43 @@ module pl_ram_1rw #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  // Behavioural array in place of a one-port PDK macro
-  logic [WIDTH-1:0] memory_q[DEPTH];
+  // Arrays over this size are built from macros where the build provides them
+`ifdef PL_RAM_MACROS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACROS = (WIDTH * DEPTH) > FLOP_MAX_BITS;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  // Write cycle
-  always_ff @(posedge clk) begin
-    if (enable && write_enable) begin
-      memory_q[addr] <= write_data;
+  if (USE_MACROS) begin : g_macros
+`ifdef PL_RAM_MACROS
+    pl_ram_1rw_banked #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_banked (
+        .clk         (clk),
+        .enable      (enable),
+        .write_enable(write_enable),
+        .addr        (addr),
+        .write_data  (write_data),
+        .read_data   (read_data)
+    );
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] memory_q[DEPTH];
+
+    // Write cycle
+    always_ff @(posedge clk) begin
+      if (enable && write_enable) begin
+        memory_q[addr] <= write_data;
+      end
     end
-  end
 
-  // A write cycle leaves read_data unchanged, as the one-port macros do not define it.
-  always_ff @(posedge clk) begin
-    if (enable && !write_enable) begin
-      read_data <= memory_q[addr];
+    // A write cycle leaves read_data unchanged, as the one-port macros do not define it.
+    always_ff @(posedge clk) begin
+      if (enable && !write_enable) begin
+        read_data <= memory_q[addr];
+      end
     end
   end
 
