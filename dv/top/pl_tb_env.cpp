@@ -341,11 +341,9 @@ void Env::sample_outputs() {
     bool valid = (dut->egress_tvalid >> s) & 1;
     uint64_t data = wide_get(dut->egress_tdata.data(), s);
     bool last = (dut->egress_tlast >> s) & 1;
-    bool was_started = se.egress.started;
     char what[32];
     std::snprintf(what, sizeof what, "egress %d", s);
     bool complete = se.egress.sample(valid, data, last, cycle, what);
-    if (!was_started && se.egress.started) model->on_egress_start(s, data, cycle);
     if (complete) {
       std::vector<uint64_t> beats = se.egress.beats;
       uint64_t start = se.egress.start_cycle;

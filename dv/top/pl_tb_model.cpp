@@ -68,7 +68,6 @@ void Model::reset(uint64_t cycle) {
   }
   session_mode.fill(MODE_INHIBITED);
   scopes.fill(SCOPE_ARMED);
-  trip_cycle.fill(0);
   walked.fill(false);
   wd_pending.fill(0);
   for (auto& w : watchdogs) w = Watchdog();
@@ -137,7 +136,7 @@ void Model::process(const Event& e) {
       apply_trip(e.port, e.addr, e.cycle, e.data[0], e.data[1]);
       break;
     case EV_GATE: apply_gate(e.beats[0], e.port, e.cycle); break;
-    case EV_DEADLINE: apply_deadline(e.beats[0], e.port, e.beats[1], e.cycle); break;
+    case EV_DEADLINE: apply_deadline(e.beats[0], e.port, e.beats[1]); break;
     case EV_CONFIG: apply_config(e.port, e.addr, e.data[0], e.cycle); break;
     case EV_TABLE:
       if (e.port == TABLE_ORDER) apply_release(e.addr, e.data, e.id, e.cycle);
@@ -337,12 +336,6 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
 }
 
 // Egress
-
-void Model::on_egress_start(int session, uint64_t first_beat, uint64_t cycle) {
-  (void)session;
-  (void)first_beat;
-  (void)cycle;
-}
 
 void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle) {
   egress_messages++;
@@ -764,11 +757,9 @@ void Model::apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle) {
 
 void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack) {
   // A trip in the same cycle as a completed reset wins
-  if (last_reset_done == cycle && last_reset_scope == scope) resets_done--;
   last_trip_cycle = cycle;
   last_trip_scope_cycle[scope] = cycle;
   scopes[scope] = SCOPE_TRIPPED;
-  trip_cycle[scope] = cycle;
   closed_set(scope, SCOPE_TRIPPED, cycle, slack);
   nonce_step(cycle);
   uint64_t clear = cycle;
@@ -1199,8 +1190,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
 }
 
 // A request whose answer never came within the ack timeout
-void Model::apply_deadline(uint64_t token, bool cancel, uint64_t start, uint64_t cycle) {
-  (void)cycle;
+void Model::apply_deadline(uint64_t token, bool cancel, uint64_t start) {
   Order& o = orders[token_handle(token)];
   bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
   if (!current) return;
@@ -1273,7 +1263,6 @@ void Model::on_table_write(int port, int table, uint32_t index, const uint32_t d
 }
 
 void Model::apply_table(int table, uint32_t index, const uint32_t* data, uint64_t cycle) {
-  (void)cycle;
   if (table == TABLE_SLOT) {
     SlotState& s = slots[index];
     s.long_limit = data[0];

@@ -166,7 +166,6 @@ class Model {
   void on_ingress_first(int id, uint64_t cycle);
   void on_ingress_last(int id, uint64_t cycle);
   void on_response(int port, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle);
-  void on_egress_start(int session, uint64_t first_beat, uint64_t cycle);
   void on_egress(int session, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle);
   void on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cycle);
   void on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle);
@@ -272,7 +271,6 @@ class Model {
   // Lane state
   std::array<int, kSessions> session_mode{};
   std::array<int, kScopes> scopes{};
-  std::array<uint64_t, kScopes> trip_cycle{};
   std::array<uint64_t, kScopes> cause_clear_at{};
   std::array<uint64_t, kScopes> last_trip_scope_cycle{};
   std::array<uint8_t, kScopes> kill_action{};
@@ -305,7 +303,7 @@ class Model {
   uint32_t reset_window = 0;
   uint32_t echo_timeout = 0;
   uint32_t ack_timeout = 0;
-  void apply_deadline(uint64_t token, bool cancel, uint64_t start, uint64_t cycle);
+  void apply_deadline(uint64_t token, bool cancel, uint64_t start);
   void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle);
   uint64_t last_trip_cycle = UINT64_MAX;
   uint64_t last_reset_done = UINT64_MAX;
