@@ -151,9 +151,9 @@ module pl_egress_session
   // Start and continue messages
   assign out_free = !out_valid_q || egress_tready;
   assign ack_space = !rsp_queue_full;
-  assign head_start = head_valid && !head_started && !head_dead && !head_closed && !hold
-      && (head.gate || ack_space);
-  assign beat_load = out_free && ((head_valid && head_started) || head_start);
+  assign head_start = out_free && head_valid && !head_started && !head_dead && !head_closed
+      && !hold && (head.gate || ack_space);
+  assign beat_load = (out_free && head_valid && head_started) || head_start;
   assign pop_sent = beat_load && head_last_beat;
 
   // Remove a dead head once its response and unwind have been taken
@@ -211,7 +211,7 @@ module pl_egress_session
       .rst_n    (rst_n),
       .push     (rsp_push),
       .push_data(rsp_push_data),
-      .pop      (rsp_ready),
+      .pop      (rsp_valid && rsp_ready),
       .pop_data (rsp),
       .empty    (rsp_queue_empty),
       .full     (rsp_queue_full),

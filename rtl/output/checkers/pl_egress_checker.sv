@@ -1,0 +1,162 @@
+// Egress checker
+
+module pl_egress_checker
+  import pl_pkg::*;
+#(
+    parameter int unsigned DEPTH            = EGRESS_FIFO_DEPTH,
+    parameter int unsigned DROP_QUEUE_DEPTH = 16
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      lane_egr_valid,
+    input pl_egress_entry_t                          lane_egr_entry,
+    input logic             [NUM_SESSIONS-1:0]       egress_tvalid,
+    input logic             [NUM_SESSIONS-1:0]       egress_tready,
+    input logic             [NUM_SESSIONS-1:0][63:0] egress_tdata,
+    input logic             [NUM_SESSIONS-1:0]       egress_tlast,
+    input logic             [NUM_SESSIONS-1:0][ 1:0] egr_arb_credit_count,
+    input logic                                      egr_lane_unwind_valid,
+    input pl_unwind_t                                egr_lane_unwind,
+    input logic                                      lane_egr_unwind_ready,
+    input logic             [NUM_SESSIONS-1:0]       egr_rsp_valid,
+    input logic             [NUM_SESSIONS-1:0]       egr_rsp_ready,
+    input pl_rsp_req_t      [NUM_SESSIONS-1:0]       egr_rsp,
+    input logic             [NUM_SESSIONS-1:0]       session_write,
+    input logic             [NUM_SESSIONS-1:0]       session_drop,
+    input logic             [NUM_SESSIONS-1:0]       session_release,
+    input logic                                      drop_pop
+);
+
+  localparam int unsigned HELD_W = $clog2(DEPTH + 1);
+
+  localparam int unsigned DROP_COUNT_W = $clog2(DROP_QUEUE_DEPTH + 1);
+
+  logic [NUM_SESSIONS-1:0][HELD_W-1:0] held_q;
+  logic [DROP_COUNT_W-1:0]             drop_count_q;
+  logic                                drop_push;
+  logic [NUM_SESSIONS-1:0][       1:0] beat_q;
+  logic [NUM_SESSIONS-1:0][       3:0] mtype_q;
+
+  // Egress streams
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
+    pl_axis_checker #(
+        .DATA_W(64)
+    ) u_egress_axis (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .tvalid(egress_tvalid[s]),
+        .tready(egress_tready[s]),
+        .tdata (egress_tdata[s]),
+        .tlast (egress_tlast[s])
+    );
+
+    // Count beats of each message
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_q[s]  <= '0;
+        mtype_q[s] <= '0;
+      end else if (egress_tvalid[s] && egress_tready[s]) begin
+        beat_q[s] <= egress_tlast[s] ? '0 : beat_q[s] + 1'b1;
+        if (beat_q[s] == '0) begin
+          mtype_q[s] <= egress_tdata[s][3:0];
+        end
+      end
+    end
+
+    // A started message has no gaps and the right length
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_tvalid[s] && egress_tready[s] && !egress_tlast[s] |=> egress_tvalid[s])
+    else $error("pl_egress_checker: session %0d message stopped after it started", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_tvalid[s] && beat_q[s] == '0 |-> egress_tdata[s][3:0] inside {
+        MSG_NEW, MSG_REPLACE, MSG_CANCEL, MSG_GATE_CANCEL})
+    else $error("pl_egress_checker: session %0d sent an unknown message type", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_tvalid[s] && beat_q[s] != '0 |-> egress_tlast[s] == (
+        (mtype_q[s] == MSG_NEW || mtype_q[s] == MSG_REPLACE) ? beat_q[s] == 2'd3 : beat_q[s] == 2'd1))
+    else $error("pl_egress_checker: session %0d tlast on the wrong beat", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_tvalid[s] && beat_q[s] == '0 |-> !egress_tlast[s])
+    else $error("pl_egress_checker: session %0d single-beat message", s);
+
+    // Response stream to the response mux
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egr_rsp_valid[s] && !egr_rsp_ready[s] |=> egr_rsp_valid[s] && $stable(
+        egr_rsp[s]
+    ))
+    else $error("pl_egress_checker: session %0d response changed while stalled", s);
+
+    // Credits: entries held follow writes and releases, and every release or drop
+    // comes back as a credit in the next cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[s] <= '0;
+      end else begin
+        held_q[s] <= held_q[s] + HELD_W'(session_write[s]) - HELD_W'(session_release[s]);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        session_write[s] |-> held_q[s] < HELD_W'(DEPTH))
+    else $error("pl_egress_checker: session %0d written beyond its credits", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        1'b1 |=> egr_arb_credit_count[s] == 2'($past(
+        session_release[s]
+    )) + 2'($past(
+        session_drop[s]
+    )))
+    else $error("pl_egress_checker: session %0d credit count does not match releases and drops", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !(session_write[s] && session_drop[s]))
+    else $error("pl_egress_checker: session %0d write both kept and dropped", s);
+  end
+
+  // Every lane write is kept or dropped, gate cancels always kept
+  assert property (@(posedge clk) disable iff (!rst_n) lane_egr_valid |-> $onehot(
+      session_write | session_drop
+  ))
+  else $error("pl_egress_checker: lane write lost or duplicated");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_egr_valid && lane_egr_entry.gate |-> session_drop == '0)
+  else $error("pl_egress_checker: gate cancel dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lane_egr_valid |-> session_write == '0 && session_drop == '0)
+  else $error("pl_egress_checker: queue written without a lane write");
+
+  // Drop queue
+  assign drop_push = session_drop != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_count_q <= '0;
+    end else begin
+      drop_count_q <= drop_count_q + DROP_COUNT_W'(drop_push) - DROP_COUNT_W'(drop_pop);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_push && !drop_pop |-> drop_count_q < DROP_COUNT_W'(DROP_QUEUE_DEPTH))
+  else $error("pl_egress_checker: drop queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) drop_pop |-> drop_count_q != '0)
+  else $error("pl_egress_checker: drop queue popped while empty");
+
+  // Unwind stream
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_lane_unwind_valid && !lane_egr_unwind_ready |=>
+      egr_lane_unwind_valid && $stable(
+      egr_lane_unwind
+  ))
+  else $error("pl_egress_checker: unwind changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_lane_unwind_valid |-> egr_lane_unwind.mtype inside {MSG_NEW, MSG_REPLACE, MSG_CANCEL})
+  else $error("pl_egress_checker: unwind of an unexpected type");
+
+endmodule
