@@ -343,6 +343,8 @@ void Env::sample_outputs() {
     bool last = (dut->egress_tlast >> s) & 1;
     char what[32];
     std::snprintf(what, sizeof what, "egress %d", s);
+    if (se.egress.started && !valid)
+      report.fail(cycle, "egress %d: tvalid fell inside a message (Egress FIFOs)", s);
     bool complete = se.egress.sample(valid, data, last, cycle, what);
     if (complete) {
       std::vector<uint64_t> beats = se.egress.beats;
@@ -652,8 +654,9 @@ void Env::traffic_step() {
       continue;
     }
     roll -= t.heartbeat_frac;
-    std::vector<uint64_t> tokens = model->live_tokens(st.port);
-    if (roll < t.cancel_frac + t.replace_frac && !tokens.empty()) {
+    std::vector<uint64_t> tokens;
+    if (roll < t.cancel_frac + t.replace_frac) tokens = model->live_tokens(st.port);
+    if (!tokens.empty()) {
       uint64_t token = tokens[pick(rng, 0, tokens.size() - 1)];
       const Order* o = model->order_by_token(token);
       if (!o) continue;

@@ -76,6 +76,7 @@ void Model::reset(uint64_t cycle) {
   std::fill(symbols.begin(), symbols.end(), SymbolState());
   std::fill(orders.begin(), orders.end(), Order());
   allocated = 0;
+  allocated_high = 0;
   handle_uncertain = false;
   px_seq_known = false;
   nonce = 0;
@@ -1027,8 +1028,12 @@ void Model::decide(Sent& s, uint64_t cycle) {
     if (s.egressed && s.token != token)
       report.fail(cycle, "ack token 0x%012llx differs from the egress token 0x%012llx", (unsigned long long)token,
                   (unsigned long long)s.token);
+    if (h >= kHandles) {
+      report.fail(cycle, "handle %u out of range", h);
+      return;
+    }
     Order& o = orders[h];
-    if (h >= kHandles || (o.allocated && o.state != ORDER_FREE)) {
+    if (o.allocated && o.state != ORDER_FREE) {
       report.fail(cycle, "handle %u allocated to port %d seq %u while still in use (Handles)", h, s.port, m.seq);
       return;
     }
@@ -1036,6 +1041,7 @@ void Model::decide(Sent& s, uint64_t cycle) {
     if (!handle_uncertain && gen != o.generation)
       report.fail(cycle, "handle %u issued with generation %u, expected %u (Handles)", h, gen, o.generation);
     o = Order();
+    if (int(h) >= allocated_high) allocated_high = h + 1;
     o.allocated = true;
     o.state = ORDER_LIVE;
     o.request = REQ_NEW;
@@ -1492,7 +1498,7 @@ void Model::check_kill_bound(uint64_t upto) {
       for (const auto& c : closed) {
         if (c.scope != x) continue;
         if (!(c.state == SCOPE_TRIPPED || (order && c.state == SCOPE_CANCEL_ONLY))) continue;
-        if (rec.start < c.cause + kKillBound) continue;
+        if (rec.start <= c.cause + kKillBound) continue;
         // Open again before the start?
         bool reopened = false;
         for (const auto& d : closed)
@@ -1567,7 +1573,7 @@ const Order* Model::order_by_token(uint64_t token) const {
 
 std::vector<uint64_t> Model::live_tokens(int port) const {
   std::vector<uint64_t> tokens;
-  for (size_t h = 0; h < orders.size() && tokens.size() < 64; h++) {
+  for (size_t h = 0; h < size_t(allocated_high) && tokens.size() < 64; h++) {
     const Order& o = orders[h];
     if (o.allocated && o.state == ORDER_LIVE && o.port == port) tokens.push_back(o.token);
   }

@@ -287,6 +287,7 @@ class Model {
   Bucket account_bucket[kAccounts];
   int port_held[kPorts] = {};
   int allocated = 0;
+  int allocated_high = 0;
   bool handle_uncertain = false;
   bool px_seq_known = false;
   uint32_t px_expected = 0;
