@@ -173,11 +173,11 @@ foreach line [read_lines $out/estimate.rpt] {
     continue
   } elseif {[regexp {^\s+-?[0-9.]+\s+[0-9.]+\s+[0-9.]+\s+\d+\s+\S+ \(.*\)$} $line]} {
     incr depth
-  } elseif {[regexp {^(Module |Figures |Times count |Operators|Ends without)} $line]} {
+  } elseif {[regexp {^(Module |Figures |Times count |Operators that were built whole|Ends without)} $line]} {
     close_path
   } elseif {[regexp {^\s*$} $line]} {
     close_path
-  } elseif {[regexp {^\s+\d+\s+\S+.*$} $line] && $current eq ""} {
+  } elseif {[regexp {^\s+[0-9.]+\s+[-0-9.]+\s+[-0-9.]+\s+\d+ bits, .+$} $line] && $current eq ""} {
     continue
   } else {
     fail "unparsed line in estimate.rpt: $line"
