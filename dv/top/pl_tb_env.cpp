@@ -608,10 +608,14 @@ bool Env::wait_quiet(uint64_t timeout) {
     if (hung) return false;
     if (cycle >= end) {
       report.fail(cycle, "traffic did not drain within %llu cycles", (unsigned long long)timeout);
+      int listed = 0;
       for (const auto& s : model->sent)
-        if (s.accepted && s.expects_response && !s.responded)
+        if (s.accepted && s.expects_response && !s.responded && listed++ < 10)
           report.info("  no response yet: port %d %s seq %u (accepted at %llu)", s.port, type_name(s.intent.type),
                       s.intent.seq, (unsigned long long)s.last_cycle);
+      for (int p = 0; p < kPorts; p++)
+        if (strategies[p].ingress.depth())
+          report.info("  port %d still has %zu messages to send", p, strategies[p].ingress.depth());
       return false;
     }
     tick();
