@@ -335,6 +335,25 @@ void scenario_lifecycle(Env& env) {
   dc(env, DC_REPLACED, k, tk, k.price, 150);
   dc(env, DC_FILL, k, tk, k.price, 30, 150);
   readback(env, tk, slot);
+
+  report.info("malformed drop-copy records are discarded without a trip");
+  DcRecord bad;
+  bad.type = DC_FILL;
+  bad.token = 0x3ABC;
+  bad.qty = 1;
+  bad.cum = 1;
+  StreamSource::Item item;
+  item.beats = pack_dc(bad);
+  item.beats.pop_back();
+  env.exchange.dropcopy.queue.push_back(item);
+  item.beats = pack_dc(bad);
+  item.beats[0] = (item.beats[0] & ~0xFULL) | 0x9;
+  env.exchange.dropcopy.queue.push_back(item);
+  Msg l = new_order(slot, 0, 10);
+  uint64_t tl = place(env, port, l, "order L");
+  dc(env, DC_ACK, l, tl, l.price, l.qty);
+  readback(env, tl, slot);
+  expect_scope(env, kScopeGlobal, SCOPE_ARMED, "after the malformed records");
   finish_with_ring(env);
 }
 
