@@ -477,6 +477,25 @@ void scenario_price_gap(Env& env) {
   env.wait_quiet(2000);
   env.run(32);
   expect(env, 1, new_order(1, 0, 5, 0, 10), RSN_NONE, "symbol repriced after the gap");
+
+  // Malformed price records change nothing, not even the expected sequence number
+  PxRecord bad;
+  bad.symbol = slot_symbol(2);
+  bad.seq = env.exchange.px_seq + 7;
+  bad.price = 1;
+  StreamSource::Item item;
+  item.beats = pack_px(bad);
+  item.beats.push_back(0);
+  env.exchange.refprice.queue.push_back(item);
+  item.beats = pack_px(bad);
+  item.beats[0] = (item.beats[0] & ~0xFULL) | 0x5;
+  env.exchange.refprice.queue.push_back(item);
+  env.send_px_heartbeat();
+  env.send_price(slot_symbol(2), symbol_price(slot_symbol(2)));
+  env.wait_quiet(2000);
+  env.run(32);
+  expect(env, 1, new_order(1, 0, 5, 0, 10), RSN_NONE, "no gap after malformed records");
+  expect(env, 2, new_order(2, 0, 5), RSN_NONE, "symbol priced after malformed records");
   uint32_t data[8];
   bool ok = env.table_read(DESK, TABLE_SYMBOL, slot_symbol(2), data);
   env.model->check_table_read(TABLE_SYMBOL, slot_symbol(2), data, !ok, env.cycle);
