@@ -106,11 +106,18 @@ void AxilMaster::drive(Rng& rng, uint64_t cycle) {
     queue.pop_front();
     current->issue_cycle = cycle;
     aw_done = w_done = ar_done = false;
+    // Under backpressure, address and data may come in either order
+    current->aw_at = cycle;
+    current->w_at = cycle;
+    if (ready_prob < 1.0) {
+      current->aw_at += pick(rng, 0, 2);
+      current->w_at += pick(rng, 0, 2);
+    }
   }
   awvalid = wvalid = arvalid = false;
   if (current && current->write) {
-    awvalid = !aw_done;
-    wvalid = !w_done;
+    awvalid = !aw_done && cycle >= current->aw_at;
+    wvalid = !w_done && cycle >= current->w_at;
     awaddr = current->addr;
     wdata = current->data;
     wstrb = current->strb;

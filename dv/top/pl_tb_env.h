@@ -67,6 +67,8 @@ struct AxilMaster {
     int resp = 0;
     bool done = false;
     uint64_t issue_cycle = 0;
+    uint64_t aw_at = 0;
+    uint64_t w_at = 0;
     uint64_t accept_cycle = 0;
     uint64_t done_cycle = 0;
   };
