@@ -39,6 +39,8 @@ module pl_ram_1r1w_banked #(
   logic                   read_bypass_q;
   logic [     BANK_W-1:0] read_bank_q;
   logic [      WIDTH-1:0] read_held_q;
+  logic [      WIDTH-1:0] bypass_data_q;
+  logic [      WIDTH-1:0] fresh_data;
   logic [   PADDED_W-1:0] bank_data       [BANKS];
   logic [      WIDTH-1:0] macro_data;
 
@@ -108,10 +110,12 @@ module pl_ram_1r1w_banked #(
     end
   end
 
-  // Track the read issued last cycle
+  // Track the read issued last cycle. Only the bypass flag depends on the read
+  // address, which tends to arrive late in the cycle.
   always_ff @(posedge clk) begin
     read_pending_q <= read_enable;
     read_bypass_q  <= read_enable && read_hit;
+    bypass_data_q  <= pending_data_q;
   end
 
   always_ff @(posedge clk) begin
@@ -121,16 +125,15 @@ module pl_ram_1r1w_banked #(
   end
 
   assign macro_data = bank_data[read_bank_q][WIDTH-1:0];
+  assign fresh_data = read_bypass_q ? bypass_data_q : macro_data;
 
   // Keep the last read, because macro outputs are unknown after an idle cycle
   always_ff @(posedge clk) begin
-    if (read_enable && read_hit) begin
-      read_held_q <= pending_data_q;
-    end else if (read_pending_q && !read_bypass_q) begin
-      read_held_q <= macro_data;
+    if (read_pending_q) begin
+      read_held_q <= fresh_data;
     end
   end
 
-  assign read_data = (read_pending_q && !read_bypass_q) ? macro_data : read_held_q;
+  assign read_data = read_pending_q ? fresh_data : read_held_q;
 
 endmodule
