@@ -5,7 +5,6 @@ module pl_top_checker
 (
     input logic                           clk,
     input logic                           rst_n_sync,
-    input logic [    NUM_PORTS-1:0]       ingress_tvalid,
     input logic [    NUM_PORTS-1:0]       ingress_tready,
     input logic [    NUM_PORTS-1:0]       response_tvalid,
     input logic [    NUM_PORTS-1:0]       response_tready,
