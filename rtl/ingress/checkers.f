@@ -1,0 +1,3 @@
+rtl/ingress/checkers/pl_framer_checker.sv
+rtl/ingress/checkers/pl_arbiter_checker.sv
+rtl/ingress/checkers/pl_ingress_binds.sv

@@ -1,0 +1,164 @@
+// Arbiter checker
+
+module pl_arbiter_checker
+  import pl_pkg::*;
+  import pl_ingress_pkg::*;
+#(
+    parameter int unsigned CREDIT_W = $clog2(SESSION_CREDITS + 1),
+    parameter int unsigned ADMISSION_COUNT_W = $clog2(ADMISSION_QUEUE_DEPTH + 1)
+) (
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic          [   NUM_PORTS-1:0][          DEPTH_W-1:0] cfg_cancel_depth,
+    input logic          [   NUM_PORTS-1:0]                        frm_arb_order_valid,
+    input pl_msg_t       [   NUM_PORTS-1:0]                        frm_arb_order_msg,
+    input logic          [   NUM_PORTS-1:0]                        frm_arb_cancel_valid,
+    input pl_msg_t       [   NUM_PORTS-1:0]                        frm_arb_cancel_msg,
+    input logic          [   NUM_PORTS-1:0]                        arb_frm_order_pop,
+    input logic          [   NUM_PORTS-1:0]                        arb_frm_cancel_pop,
+    input logic          [NUM_SESSIONS-1:0]                        arb_lane_valid,
+    input pl_msg_t       [NUM_SESSIONS-1:0]                        arb_lane_msg,
+    input logic          [NUM_SESSIONS-1:0]                        lane_arb_pop,
+    input logic                                                    lane_arb_credit_valid,
+    input logic          [   SESSION_W-1:0]                        lane_arb_credit_session,
+    input logic          [NUM_SESSIONS-1:0][                  1:0] egr_arb_credit_count,
+    input logic          [NUM_SESSIONS-1:0]                        arb_lane_gate_grant,
+    input logic          [NUM_SESSIONS-1:0]                        credit_take,
+    input logic          [NUM_SESSIONS-1:0][         CREDIT_W-1:0] credit_free,
+    input pl_arb_grant_t [NUM_SESSIONS-1:0]                        grant_land,
+    input pl_arb_word_t  [ MERGE_WORDS-1:0]                        merged_words,
+    input logic          [   NUM_PORTS-1:0]                        bucket_available,
+    input logic          [   NUM_PORTS-1:0]                        bucket_debit,
+    input logic          [   NUM_PORTS-1:0]                        bucket_refund,
+    input logic          [   NUM_PORTS-1:0][          DEPTH_W-1:0] bucket_tokens,
+    input logic          [NUM_SESSIONS-1:0]                        admission_full,
+    input logic          [NUM_SESSIONS-1:0][ADMISSION_COUNT_W-1:0] admission_count
+);
+
+  // Priority words live from the request register to the grant stage
+  localparam int unsigned PriorityInFlightMax = 1 + SORT_STAGES + MERGE_STAGES;
+
+  int held_q     [NUM_SESSIONS];
+  int in_flight_q[   NUM_PORTS];
+
+  // Session credits: free plus held equals the limit
+  for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
+    int taken;
+    int returned;
+
+    assign taken = int'(credit_take[session]) + int'(arb_lane_gate_grant[session]);
+    assign returned = int'(egr_arb_credit_count[session]) +
+        int'(lane_arb_credit_valid && lane_arb_credit_session == SESSION_W'(session));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[session] <= 0;
+      end else begin
+        held_q[session] <= held_q[session] + taken - returned;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(credit_free[session]) + held_q[session] == SESSION_CREDITS)
+    else
+      $error(
+          "pl_arbiter_checker: session %0d free plus held credits differ from the limit", session
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n) returned <= held_q[session] + taken)
+    else $error("pl_arbiter_checker: session %0d returned a credit it never took", session);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(admission_count[session]) <= held_q[session])
+    else
+      $error("pl_arbiter_checker: session %0d queues more messages than it holds credits", session);
+
+    // One grant per session, landing on a head of its own session
+    assert property (@(posedge clk) disable iff (!rst_n) grant_land[session].valid |->
+        !admission_full[session] || lane_arb_pop[session])
+    else $error("pl_arbiter_checker: session %0d admission queue overflow", session);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_land[session].valid && grant_land[session].source_queue == QUEUE_ORDER |->
+        frm_arb_order_valid[grant_land[session].port] &&
+        frm_arb_order_msg[grant_land[session].port].session == SESSION_W'(session))
+    else $error("pl_arbiter_checker: session %0d order grant found no matching head", session);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_land[session].valid && grant_land[session].source_queue == QUEUE_CANCEL |->
+        frm_arb_cancel_valid[grant_land[session].port] &&
+        frm_arb_cancel_msg[grant_land[session].port].session == SESSION_W'(session))
+    else $error("pl_arbiter_checker: session %0d cancel grant found no matching head", session);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_land[session].valid && grant_land[session].message_class == CLASS_PRIORITY |->
+        grant_land[session].source_queue == QUEUE_CANCEL)
+    else
+      $error("pl_arbiter_checker: session %0d priority grant not from the cancel queue", session);
+
+    assert property (@(posedge clk) disable iff (!rst_n) arb_lane_valid[session] |->
+        arb_lane_msg[session].session == SESSION_W'(session))
+    else $error("pl_arbiter_checker: session %0d admission queue holds another session", session);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_arb_pop[session] |-> arb_lane_valid[session])
+    else $error("pl_arbiter_checker: session %0d admission queue popped while empty", session);
+  end
+
+  // A port is granted at most once per cycle
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic [NUM_SESSIONS-1:0] port_granted;
+    logic                    priority_at_grant;
+
+    for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
+      assign port_granted[session] = grant_land[session].valid &&
+          grant_land[session].port == PORT_W'(port);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_granted))
+    else $error("pl_arbiter_checker: port %0d granted by two sessions in one cycle", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(arb_frm_order_pop[port] && arb_frm_cancel_pop[port]))
+    else $error("pl_arbiter_checker: port %0d popped from both queues", port);
+
+    // Token accounting: each debit resolves at the grant stage, as a win or a refund
+    always_comb begin
+      priority_at_grant = 1'b0;
+      for (int position = 0; position < MERGE_WORDS; position++) begin
+        if (!merged_words[position].key.inactive && merged_words[position].key.control &&
+            merged_words[position].key.message_class == CLASS_PRIORITY &&
+            merged_words[position].key.port == PORT_W'(port)) begin
+          priority_at_grant = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_flight_q[port] <= 0;
+      end else begin
+        in_flight_q[port] <= in_flight_q[port] + int'(bucket_debit[port]) - int'(priority_at_grant);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_flight_q[port] >= 0 && in_flight_q[port] <= PriorityInFlightMax)
+    else
+      $error(
+          "pl_arbiter_checker: port %0d has %0d priority words in flight", port, in_flight_q[port]
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n) bucket_refund[port] |-> priority_at_grant)
+    else $error("pl_arbiter_checker: port %0d refunded without a priority word", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n) bucket_debit[port] |-> bucket_available[port])
+    else $error("pl_arbiter_checker: port %0d debited an empty bucket", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $stable(
+        cfg_cancel_depth[port]
+    ) |=> bucket_tokens[port] <= cfg_cancel_depth[port])
+    else $error("pl_arbiter_checker: port %0d bucket above its depth", port);
+  end
+
+endmodule
