@@ -77,6 +77,8 @@ module pl_arb_grant
             (pick[session][position] & merge_grant_words[position].source_queue);
         grant[session].message_class = grant[session].message_class |
             (pick[session][position] & merge_grant_words[position].key.message_class);
+        grant[session].start = grant[session].start |
+            ({TAG_W{pick[session][position]}} & merge_grant_words[position].start);
       end
     end
 

@@ -24,6 +24,7 @@ module pl_arb_request
     logic                 offer_active;
     logic [SESSION_W-1:0] offer_session;
     logic [    TAG_W-1:0] start_offset;
+    logic                 start_behind;
 
     // Pick the offer: priority cancel, order, then cancel at order class
     assign offer_priority = bucket_request_available[port] && head_request_cancel[port].valid;
@@ -35,6 +36,7 @@ module pl_arb_request
     // Start tag offset from the session's virtual time, zero when behind
     assign start_offset = tags_request_finish[port][offer_session] -
         tags_request_virtual[offer_session];
+    assign start_behind = start_offset[TAG_W-1];
 
     always_comb begin
       word[port] = ARB_IDLE_WORD;
@@ -44,7 +46,9 @@ module pl_arb_request
         word[port].key.session = offer_session;
         word[port].key.control = 1'b1;
         word[port].key.message_class = offer_priority ? CLASS_PRIORITY : CLASS_ORDER;
-        word[port].key.offset = start_offset[TAG_W-1] ? '0 : start_offset[OFFSET_W-1:0];
+        word[port].key.offset = start_behind ? '0 : start_offset[OFFSET_W-1:0];
+        word[port].start = start_behind ? tags_request_virtual[offer_session] :
+            tags_request_finish[port][offer_session];
         word[port].source_queue = offer_cancel ? QUEUE_CANCEL : QUEUE_ORDER;
       end
     end

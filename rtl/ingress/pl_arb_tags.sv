@@ -23,7 +23,7 @@ module pl_arb_tags
   logic [PhaseW-1:0] sweep_phase_q;
 
   logic [NUM_SESSIONS-1:0][TAG_W-1:0] land_finish;
-  logic [NUM_SESSIONS-1:0][TAG_W-1:0] land_start;
+  logic [NUM_SESSIONS-1:0][TAG_W-1:0] land_virtual_next;
   logic [NUM_SESSIONS-1:0][TAG_W-1:0] land_finish_next;
   logic [NUM_SESSIONS-1:0][CHARGE_W-1:0] land_charge;
   logic [NUM_PORTS-1:0][NUM_SESSIONS-1:0] land_write;
@@ -46,6 +46,7 @@ module pl_arb_tags
     logic [TAG_W-1:0] finish_plus;
     logic [TAG_W-1:0] virtual_plus;
     logic             finish_behind;
+    logic [TAG_W-1:0] word_offset;
 
     assign land_charge[session] = (grant_tags_land[session].source_queue == QUEUE_CANCEL) ?
         CHARGE_W'(port_step_q[grant_tags_land[session].port]) << 1 :
@@ -57,7 +58,13 @@ module pl_arb_tags
     assign finish_behind = finish_offset[TAG_W-1];
     assign finish_plus = land_finish[session] + TAG_W'(land_charge[session]);
     assign virtual_plus = virtual_q[session] + TAG_W'(land_charge[session]);
-    assign land_start[session] = finish_behind ? virtual_q[session] : land_finish[session];
+
+    // Virtual time follows the start tag the winning word carried and never moves back.
+    // A stale copy can land with its port's finish tag far ahead, and taking that as the
+    // start would clamp every other backlogged port up to it.
+    assign word_offset = grant_tags_land[session].start - virtual_q[session];
+    assign land_virtual_next[session] = word_offset[TAG_W-1] ? virtual_q[session] :
+        grant_tags_land[session].start;
     assign land_finish_next[session] = finish_behind ? virtual_plus : finish_plus;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -110,7 +117,7 @@ module pl_arb_tags
     end else begin
       for (int session = 0; session < NUM_SESSIONS; session++) begin
         if (grant_tags_land[session].valid) begin
-          virtual_q[session] <= land_start[session];
+          virtual_q[session] <= land_virtual_next[session];
         end
       end
     end

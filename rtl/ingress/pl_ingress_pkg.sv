@@ -51,14 +51,17 @@ package pl_ingress_pkg;
     logic [PORT_W-1:0]    port;
   } pl_arb_key_t;
 
+  // The start tag rides along for the virtual time update, only the key is compared
   typedef struct packed {
-    pl_arb_key_t key;
-    logic        source_queue;
+    pl_arb_key_t      key;
+    logic             source_queue;
+    logic [TAG_W-1:0] start;
   } pl_arb_word_t;
 
   localparam pl_arb_word_t ARB_IDLE_WORD = '{
       key: '{inactive: 1'b1, default: '0},
-      source_queue: 1'b0
+      source_queue: 1'b0,
+      start: '0
   };
 
   // Queue head as seen by the arbiter after any pop in flight
@@ -73,6 +76,7 @@ package pl_ingress_pkg;
     logic [PORT_W-1:0] port;
     logic              source_queue;
     logic              message_class;
+    logic [TAG_W-1:0]  start;
   } pl_arb_grant_t;
 
   // Compare keys, every live key is unique
