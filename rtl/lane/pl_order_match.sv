@@ -102,8 +102,10 @@ module pl_order_match
   assign open_old_floor = (entry.quantity > entry.filled) ? open_old : '0;
   assign filled_sum = SUM_W'(entry.filled) + SUM_W'(record.quantity);
 
-  assign price_before = live ? top_price : '0;
-  assign qty_before = !live ? '0 : (replace_pending && new_above_old) ? open_new : open_old;
+  // A new order reads no entry, so it holds nothing before
+  assign holds_before = live && !(lane_match_op_s2.source == SRC_MESSAGE && msg.mtype == MSG_NEW);
+  assign price_before = holds_before ? top_price : '0;
+  assign qty_before = !holds_before ? '0 : (replace_pending && new_above_old) ? open_new : open_old;
 
   // Held values and entry after the operation, if it is applied
   always_comb begin
@@ -191,8 +193,8 @@ module pl_order_match
             if (entry.filled >= entry.new_qty) begin
               after.state = ORDER_FINISHED;
             end
-            price_after = entry.new_price;
-            qty_after   = (entry.new_qty > entry.filled) ? open_new : '0;
+            price_after = live ? entry.new_price : '0;
+            qty_after   = (live && entry.new_qty > entry.filled) ? open_new : '0;
             exp_valid   = 1'b1;
           end
           DC_CANCEL_REJECT: begin
@@ -205,8 +207,8 @@ module pl_order_match
             if (entry.filled >= entry.quantity) begin
               after.state = ORDER_FINISHED;
             end
-            price_after = entry.price;
-            qty_after   = open_old_floor;
+            price_after = live ? entry.price : '0;
+            qty_after   = live ? open_old_floor : '0;
             exp_valid   = 1'b1;
           end
         endcase
@@ -227,8 +229,8 @@ module pl_order_match
             if (entry.filled >= entry.quantity) begin
               after.state = ORDER_FINISHED;
             end
-            price_after = entry.price;
-            qty_after   = open_old_floor;
+            price_after = live ? entry.price : '0;
+            qty_after   = live ? open_old_floor : '0;
             exp_valid   = 1'b1;
           end
           default: begin
