@@ -50,6 +50,7 @@ module pl_order_match
   logic                          known;
 
   logic                          live;
+  logic                          holds_before;
   logic                          replace_pending;
   logic            [PRICE_W-1:0] top_price;
   logic            [  QTY_W-1:0] open_old;
