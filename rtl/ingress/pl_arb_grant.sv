@@ -28,23 +28,22 @@ module pl_arb_grant
 
   // Classify words and look up each word's queue head
   for (genvar position = 0; position < MERGE_WORDS; position++) begin : g_word
-    pl_arb_word_t word;
+    logic         source_queue;
     pl_arb_head_t head;
 
-    assign word = merge_grant_words[position];
-    assign head = (word.source_queue == QUEUE_CANCEL) ? head_grant_cancel[word.key.port] :
-        head_grant_order[word.key.port];
-    assign word_request[position] = !word.key.inactive && word.key.control;
-    assign word_priority[position] = word_request[position] &&
-        word.key.message_class == CLASS_PRIORITY;
+    assign source_queue = merge_grant_words[position].source_queue;
+    assign head = (source_queue == QUEUE_CANCEL) ? head_grant_cancel[merge_grant_words[position].key.port] :
+        head_grant_order[merge_grant_words[position].key.port];
+    assign word_request[position] = !merge_grant_words[position].key.inactive && merge_grant_words[position].key.control;
+    assign word_priority[position] = word_request[position] && merge_grant_words[position].key.message_class == CLASS_PRIORITY;
 
     // A stale copy whose port no longer queues a message of its session is skipped
     assign word_match[position] = word_request[position] && head.valid &&
-        head.session == word.key.session;
+        head.session == merge_grant_words[position].key.session;
 
     for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
-      assign inserter_at[session][position] = !word.key.inactive && !word.key.control &&
-          word.key.session == SESSION_W'(session);
+      assign inserter_at[session][position] = !merge_grant_words[position].key.inactive && !merge_grant_words[position].key.control &&
+          merge_grant_words[position].key.session == SESSION_W'(session);
     end
   end
 
