@@ -1,0 +1,126 @@
+======
+Timing
+======
+
+The gate runs on one clock, ``clk``, at 533 MHz (1876 ps), and is timed at the ASAP7
+slow corner (SS, 0.63 V, 100 C) with RVT standard cells. Tables over 4,096 bits are
+built from the platform's RAM macros. The clock is never relaxed to meet a path, and a
+failing path is fixed in the RTL.
+
+Constraints
+-----------
+
+``syn/pl_top.sdc`` constrains the full design and ``syn/pl_unit.sdc`` any single unit.
+Both are in picoseconds and femtofarads, the units of the ASAP7 libraries.
+
+=======================  ============  ====================================================
+Setting                  Value         Reason
+=======================  ============  ====================================================
+Clock period             1876 ps       533 MHz
+Setup uncertainty        60 ps         25 ps of period jitter and 35 ps of skew before the
+                                       clock tree exists
+Hold uncertainty         15 ps         Skew only, because jitter is common to both edges
+Clock transition         20 ps         Ideal clock before the clock tree
+Input delay, max / min   375 / 20 ps   About a fifth of the period for the neighbouring
+                                       block's register and wire
+Output delay, max / min  375 / -10 ps  The same budget out, and 10 ps of receiver hold
+Input drive              BUFx2         Typical on-chip driver
+Output load              4 fF          A few gates and a short wire
+=======================  ============  ====================================================
+
+Every port but ``clk`` has both delays. Two exceptions apply:
+
+* At the top, ``rst_n`` is a false path. It is asynchronous to ``clk`` and reaches only
+  the clear pins of the reset synchronizer, which resolves its release.
+* Synthesis does not time the asynchronous reset pins. The synchronized reset is then
+  one unbuffered net to every register, so only data pins are timed. The layout buffers
+  the net and times its recovery and removal. The synthesis script selects this by
+  setting ``pl_before_placement`` before it reads the constraints.
+
+In a unit, ``rst_n`` comes from the synchronizer's register and is timed like any other
+input. The unit budget is conservative for registered outputs of the neighbouring unit
+and about right for the few combinational ones.
+
+RAM macros
+----------
+
+With the macro ``PL_RAM_MACROS`` defined, as synthesis defines it, every RAM wrapper
+over 4,096 bits is built from ASAP7 macros. Simulation leaves the macro undefined and
+uses the behavioural arrays. ``make test-macros-ram`` (and its four-state variant) runs
+both wrappers on the macro models in ``dv/macros/`` against a reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macro
+     - Tiling
+     - Tables at full size
+   * - ``pl_ram_1r1w``
+     - ``fakeregfile_128x64`` (``fakeregfile_64x64`` under 65 entries)
+     - Banks of 128 rows, columns of 64 bits
+     - Order entries, free list, slot table, symbol table
+   * - ``pl_ram_1rw``
+     - ``fakeram7_256x32``
+     - Banks of 256 rows, columns of 32 bits
+     - Event ring
+
+The two-port wrapper holds each write for one cycle in a register before it reaches
+the macros, and a read of that address takes the held data instead. The macros
+therefore never see a read and a write of the same row in one cycle, which they do not
+define. The one-cycle read latency and the old data on a read during a write are kept.
+Both wrappers hold their last read data in a register, because macro outputs are
+unknown after a cycle without a read.
+
+One-port ``fakeram7`` macros are not used for two-port tables. A read and a write can
+fall in the same bank in any cycle, so banking alone cannot serve them, and a second
+clock for double pumping does not exist. Narrow tables (the 14-bit free list) take one
+entry per 64-bit macro word. Packing several entries into a word with the write mask
+would need the macro to define a read of a word whose other entry is being written.
+
+Running synthesis
+-----------------
+
+``make synth`` synthesizes ``pl_top`` under ``syn/pl_top.sdc``, and
+``make synth-unit UNIT=<module>`` one module under ``syn/pl_unit.sdc``. Results go to
+``build/syn/<module>/``. ``summary.txt`` there gives the figures of the table below, and
+the tools used are listed in ``tools/README.rst``.
+
+The worst slack is taken from the synthesis tool's estimate of the layout, which
+counts wires, the clock tree and buffers at the ports. The tool trades spare time for
+area, so a path that meets the clock shows a slack near zero whatever its margin. The
+unrepaired slack times the netlist as built, with ideal clocks and wires by fan-out. It
+is pessimistic on nets of wide fan-out, which the layout buffers, and is given so that
+you can see which paths depend on that repair.
+
+Results
+-------
+
+Each row was measured by ``make synth-unit UNIT=<unit>`` at full table sizes. Slacks
+are setup slacks at 1876 ps in picoseconds, and cells include registers and macros.
+
+================  ========  ==========  =====  ======================================  =======
+Unit              Slack     Unrepaired  Depth  Worst path                              Cells
+================  ========  ==========  =====  ======================================  =======
+pl_arb_sorter     0.4       -189.6      32     Sort stage 3 to stage 4 words           14,443
+pl_arb_merger     28.5      -82.7       29     Merge stage 0 to stage 1 words          11,902
+pl_arb_grant      14.5      60.0        20     Merged words in to bucket refund out    3,769
+pl_arbiter        13.1      -124.8      37     Grant register to finish tag            78,507
+pl_framer         17.8      140.9       26     Skid buffer to order queue              7,590
+pl_lane_decision  24.7      23.7        18     Operation in to consume out             259
+pl_exposure       59.1      -343.5      33     Notional product to account headroom    46,671
+pl_order_table    9.8       -209.3      13     Entry RAM bank select to entry out      20,043
+pl_symbol_table   115.3     67.1        7      Price RAM read to price out             16,989
+pl_lane           40.1      -399.2      30     Order match price to exposure partial   134,394
+pl_egress         8.1       -114.3      15     Session read index to output data       51,378
+pl_response       13.4      -211.4      13     Egress response valid in to ready out   60,767
+pl_echo           47.3      -91.4       37     Session read index to age difference    68,693
+pl_kill           23.6      -183.9      22     Ring batch FIFO pointer to storage      14,746
+pl_regfile        3.4       -195.3      27     Desk read request to read data          48,026
+pl_watchdog       307.0     226.7       32     Timer count increment                   5,028
+pl_stats          370.9     311.7       31     Counter increment                       10,267
+================  ========  ==========  =====  ======================================  =======
+
+The lane holds 960 ``fakeregfile_128x64`` macros at full size (512 for order entries,
+128 for the free list, 256 for the slot table and 64 for the symbol table), and the
+kill controller 4 ``fakeram7_256x32`` macros for the event ring.
