@@ -29,6 +29,7 @@ module pl_echo
   localparam int unsigned TIME_W = TIMEOUT_W + 1;
 
   logic [TIME_W-1:0] cycle_q;
+  logic [TIME_W-1:0] age_limit_q;
 
   // Count cycles for the age stamps
   always_ff @(posedge clk or negedge rst_n) begin
@@ -36,6 +37,15 @@ module pl_echo
       cycle_q <= '0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  // Register the oldest push cycle that has not yet reached the timeout
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_limit_q <= '0;
+    end else begin
+      age_limit_q <= cycle_q + 1'b1 - TIME_W'(cfg.echo_timeout);
     end
   end
 
@@ -52,6 +62,7 @@ module pl_echo
         .init_done    (init_done),
         .echo_timeout (cfg.echo_timeout),
         .cycle        (cycle_q),
+        .age_limit    (age_limit_q),
         .egress_tvalid(egress_tvalid[s]),
         .egress_tready(egress_tready[s]),
         .egress_tdata (egress_tdata[s]),

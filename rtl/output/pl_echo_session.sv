@@ -11,6 +11,7 @@ module pl_echo_session
     input  logic                     init_done,
     input  logic     [TIMEOUT_W-1:0] echo_timeout,
     input  logic     [   TIME_W-1:0] cycle,
+    input  logic     [   TIME_W-1:0] age_limit,
     input  logic                     egress_tvalid,
     input  logic                     egress_tready,
     input  logic     [   BEAT_W-1:0] egress_tdata,
@@ -43,7 +44,7 @@ module pl_echo_session
 
   // In-flight storage
   logic      [    CRC_W-1:0] crc_store_q     [DEPTH];
-  logic      [   TIME_W-1:0] due_store_q     [DEPTH];
+  logic      [   TIME_W-1:0] stamp_store_q   [DEPTH];
   logic      [  INDEX_W-1:0] write_index_q;
   logic      [  INDEX_W-1:0] read_index_q;
   logic      [  COUNT_W-1:0] count_q;
@@ -53,7 +54,6 @@ module pl_echo_session
   logic      [    CRC_W-1:0] egress_crc_next;
   logic                      egress_fire;
   logic                      push;
-  logic      [   TIME_W-1:0] push_due;
 
   // Echo side
   logic                      echo_valid_q;
@@ -107,10 +107,6 @@ module pl_echo_session
 
   assign egress_fire = egress_tvalid && egress_tready;
   assign push = egress_fire && egress_tlast;
-  // Age is checked one cycle late, in step with the registered echo beat, so that an
-  // echo accepted in the cycle the age reaches the timeout is compared first
-  assign push_due = cycle + TIME_W'(echo_timeout);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_crc_q <= CRC_INIT;
@@ -119,11 +115,11 @@ module pl_echo_session
     end
   end
 
-  // Store the final CRC and its due time
+  // Store the final CRC and the cycle of the last beat
   always_ff @(posedge clk) begin
     if (push) begin
-      crc_store_q[write_index_q] <= ~egress_crc_next;
-      due_store_q[write_index_q] <= push_due;
+      crc_store_q[write_index_q]   <= ~egress_crc_next;
+      stamp_store_q[write_index_q] <= cycle;
     end
   end
 
@@ -177,14 +173,17 @@ module pl_echo_session
   assign head_match = head_present && (echo_value == head_crc);
   assign next_match = next_present && (echo_value == next_crc);
 
-  // Age the head. The difference is registered and used only when the head has not
-  // moved since, so a new head is first checked in its second cycle at the head.
+  // Age the head against the limit (cycle minus timeout). The difference is registered
+  // and used only when the head has not moved since, so a new head is first checked in
+  // its second cycle at the head. The check runs one cycle late, in step with the
+  // registered echo beat, so that an echo accepted in the cycle the age reaches the
+  // timeout is compared first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_diff_q  <= '0;
       age_check_q <= 1'b0;
     end else begin
-      age_diff_q  <= cycle - due_store_q[read_index_q];
+      age_diff_q  <= age_limit - stamp_store_q[read_index_q];
       age_check_q <= head_present && !pop_one && !pop_two && !flush;
     end
   end
