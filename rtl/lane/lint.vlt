@@ -10,3 +10,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lane/pl_lane_pkg.sv"
 
 // The gate-cancel grant serves the mass-cancel walk, which this lane does not contain yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*arb_lane_gate_grant*"
+
+// The handle scoreboard in the order table checker holds one bit per handle.
+lint_off -rule WIDTHCONCAT -file "*rtl/lane/checkers/pl_order_table_checker.sv"

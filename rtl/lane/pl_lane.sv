@@ -178,7 +178,7 @@ module pl_lane
     end
   end
 
-  assign lane_reg_req_ready = !table_hold_q && rst_n;
+  assign lane_reg_req_ready = !table_hold_q;
 
   pl_lane_sequencer u_sequencer (
       .clk                 (clk),

@@ -163,23 +163,24 @@ module pl_order_table
   // Handles held per port
   // ---------------------------------------------------------------------------
 
+  logic [NUM_PORTS-1:0][QUOTA_W-1:0] held_q;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_quota
-    logic [QUOTA_W-1:0] held_q;
-    logic               raise;
-    logic               lower;
+    logic raise;
+    logic lower;
 
     assign raise = lane_ord_allocate_s6 && lane_ord_allocate_port_s6 == PORT_W'(p);
     assign lower = lane_ord_release_s6 && lane_ord_release_port_s6 == PORT_W'(p);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        held_q <= '0;
+        held_q[p] <= '0;
       end else if (raise != lower) begin
-        held_q <= raise ? held_q + 1'b1 : held_q - 1'b1;
+        held_q[p] <= raise ? held_q[p] + 1'b1 : held_q[p] - 1'b1;
       end
     end
 
-    assign ord_lane_quota_full_s6[p] = held_q >= cfg.port_quota[p];
+    assign ord_lane_quota_full_s6[p] = held_q[p] >= cfg.port_quota[p];
   end
 
 endmodule

@@ -1,0 +1,100 @@
+// Lane checker binds
+
+bind pl_lane pl_lane_checker u_lane_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .init_done            (init_done),
+    .arb_lane_valid       (arb_lane_valid),
+    .lane_arb_pop         (lane_arb_pop),
+    .lane_arb_credit_valid(lane_arb_credit_valid),
+    .dropcopy_tready      (dropcopy_tready),
+    .refprice_tready      (refprice_tready),
+    .lane_egr_valid       (lane_egr_valid),
+    .lane_rsp_valid       (lane_rsp_valid),
+    .reg_lane_req_valid   (reg_lane_req_valid),
+    .lane_reg_req_ready   (lane_reg_req_ready),
+    .lane_reg_rsp_valid   (lane_reg_rsp_valid),
+    .epoch_q              (epoch_q),
+    .epoch_taken_q        (epoch_taken_q)
+);
+
+bind pl_lane pl_axis_checker #(
+    .DATA_W(pl_pkg::BEAT_W)
+) u_dropcopy_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(dropcopy_tvalid),
+    .tready(dropcopy_tready),
+    .tdata (dropcopy_tdata),
+    .tlast (dropcopy_tlast)
+);
+
+bind pl_lane pl_axis_checker #(
+    .DATA_W(pl_pkg::BEAT_W)
+) u_refprice_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(refprice_tvalid),
+    .tready(refprice_tready),
+    .tdata (refprice_tdata),
+    .tlast (refprice_tlast)
+);
+
+bind pl_lane_sequencer pl_lane_sequencer_checker u_sequencer_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_done           (init_done),
+    .dc_seq_valid_s0     (dc_seq_valid_s0),
+    .pick_dropcopy       (pick_dropcopy),
+    .pick_unwind         (pick_unwind),
+    .pick_table          (pick_table),
+    .pick_message        (pick_message),
+    .bubble_q            (bubble_q),
+    .seq_lane_valid_s0   (seq_lane_valid_s0),
+    .seq_lane_op_s0      (seq_lane_op_s0),
+    .lane_seq_busy_valid (lane_seq_busy_valid),
+    .lane_seq_busy_handle(lane_seq_busy_handle),
+    .dc_seq_ahead_valid  (dc_seq_ahead_valid),
+    .dc_seq_ahead_handle (dc_seq_ahead_handle),
+    .table_seq_valid     (table_seq_valid),
+    .table_wait_q        (table_wait_q)
+);
+
+bind pl_order_table pl_order_table_checker #(
+    .HANDLE_DEPTH(HANDLE_DEPTH)
+) u_order_table_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .lane_ord_allocate_s6      (lane_ord_allocate_s6),
+    .ord_lane_free_valid_s6    (ord_lane_free_valid_s6),
+    .ord_lane_free_handle_s6   (ord_lane_free_handle_s6),
+    .lane_ord_release_s6       (lane_ord_release_s6),
+    .lane_ord_release_handle_s6(lane_ord_release_handle_s6),
+    .fresh_q                   (fresh_q),
+    .stored_q                  (stored_q),
+    .prefetch_count_q          (prefetch_count_q),
+    .inflight_q                (inflight_q),
+    .push_q                    (push_q),
+    .held                      (held_q)
+);
+
+bind pl_exposure pl_exposure_checker u_exposure_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .init_done_q       (init_done_q),
+    .lane_exp_valid_s3 (lane_exp_valid_s3),
+    .lane_exp_op_s3    (lane_exp_op_s3),
+    .valid_s7_q        (valid_s7_q),
+    .write_op_s7       (request_s7_q.op),
+    .lane_exp_commit_s7(lane_exp_commit_s7)
+);
+
+bind pl_rate_limiter pl_rate_limiter_checker u_rate_limiter_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lane_rate_consume_s6   (lane_rate_consume_s6),
+    .lane_rate_port_s6      (lane_rate_port_s6),
+    .lane_rate_account_s6   (lane_rate_account_s6),
+    .rate_lane_port_token   (rate_lane_port_token),
+    .rate_lane_account_token(rate_lane_account_token)
+);

@@ -1,0 +1,72 @@
+// Lane interface checker
+
+module pl_lane_checker
+  import pl_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    init_done,
+    input logic [NUM_SESSIONS-1:0] arb_lane_valid,
+    input logic [NUM_SESSIONS-1:0] lane_arb_pop,
+    input logic                    lane_arb_credit_valid,
+    input logic                    dropcopy_tready,
+    input logic                    refprice_tready,
+    input logic                    lane_egr_valid,
+    input logic                    lane_rsp_valid,
+    input logic                    reg_lane_req_valid,
+    input logic                    lane_reg_req_ready,
+    input logic                    lane_reg_rsp_valid,
+    input logic [     EPOCH_W-1:0] epoch_q,
+    input logic                    epoch_taken_q
+);
+
+  localparam int unsigned OUTSTANDING_W = 4;
+  localparam int unsigned LANE_CAPACITY = 9;
+
+  logic [OUTSTANDING_W-1:0] table_outstanding_q;
+
+  // Streams stay closed until the tables are cleared
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !dropcopy_tready &&
+      !refprice_tready)
+  else $error("pl_lane_checker: stream ready before init_done");
+
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+  else $error("pl_lane_checker: init_done fell");
+
+  // Admission queue pops: one per cycle, only from a queue with a head
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_arb_pop))
+  else $error("pl_lane_checker: more than one admission queue popped");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_arb_pop & ~arb_lane_valid) == '0)
+  else $error("pl_lane_checker: pop of an empty admission queue");
+
+  // One decision per message: an egress write or a reject, never both
+  assert property (@(posedge clk) disable iff (!rst_n) !(lane_egr_valid && lane_rsp_valid))
+  else $error("pl_lane_checker: one operation wrote egress and a reject");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lane_arb_credit_valid == lane_rsp_valid)
+  else $error("pl_lane_checker: credit return differs from the reject");
+
+  // Every table command taken gets exactly one response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_outstanding_q <= '0;
+    end else begin
+      table_outstanding_q <= table_outstanding_q +
+          OUTSTANDING_W'(reg_lane_req_valid && lane_reg_req_ready) -
+          OUTSTANDING_W'(lane_reg_rsp_valid);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) lane_reg_rsp_valid |->
+      table_outstanding_q != '0)
+  else $error("pl_lane_checker: table response without a command");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(table_outstanding_q) <= LANE_CAPACITY)
+  else $error("pl_lane_checker: table commands lost in the lane");
+
+  // The epoch is taken once
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_taken_q |=> $stable(epoch_q))
+  else $error("pl_lane_checker: epoch changed after reset");
+
+endmodule

@@ -1,0 +1,99 @@
+// Lane sequencer checker
+
+module pl_lane_sequencer_checker
+  import pl_pkg::*;
+  import pl_lane_pkg::*;
+(
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       init_done,
+    input logic                                       dc_seq_valid_s0,
+    input logic                                       pick_dropcopy,
+    input logic                                       pick_unwind,
+    input logic                                       pick_table,
+    input logic                                       pick_message,
+    input logic                                       bubble_q,
+    input logic                                       seq_lane_valid_s0,
+    input pl_lane_op_t                                seq_lane_op_s0,
+    input logic        [HANDLE_GAP-2:0]               lane_seq_busy_valid,
+    input logic        [HANDLE_GAP-2:0][HANDLE_W-1:0] lane_seq_busy_handle,
+    input logic        [           2:0]               dc_seq_ahead_valid,
+    input logic        [           2:0][HANDLE_W-1:0] dc_seq_ahead_handle,
+    input logic                                       table_seq_valid,
+    input logic        [           3:0]               table_wait_q
+);
+
+  localparam int unsigned TABLE_WAIT_BOUND = 16;
+
+  logic spaced;
+  logic ahead_clear;
+  logic [4:0] table_age_q;
+
+  // One source per cycle, and a record is never held back
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {pick_dropcopy, pick_unwind, pick_table, pick_message}
+  ))
+  else $error("pl_lane_sequencer_checker: two sources picked");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dc_seq_valid_s0 |-> pick_dropcopy)
+  else $error("pl_lane_sequencer_checker: drop-copy record delayed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bubble_q |-> !pick_dropcopy)
+  else $error("pl_lane_sequencer_checker: record in the cycle after a slot write");
+
+  // Same-handle operations other than records keep their distance
+  always_comb begin
+    spaced = 1'b1;
+    ahead_clear = 1'b1;
+    for (int unsigned i = 0; i < HANDLE_GAP - 1; i++) begin
+      if (lane_seq_busy_valid[i] && lane_seq_busy_handle[i] == seq_lane_op_s0.handle) begin
+        spaced = 1'b0;
+      end
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (dc_seq_ahead_valid[i] && dc_seq_ahead_handle[i] == seq_lane_op_s0.handle) begin
+        ahead_clear = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) seq_lane_valid_s0 &&
+      seq_lane_op_s0.uses_handle && seq_lane_op_s0.source != SRC_DROPCOPY |-> spaced && ahead_clear)
+  else $error("pl_lane_sequencer_checker: operation on a handle still in flight");
+
+  // A record finds its handle only in a record four stages ahead
+  logic near_clear;
+
+  always_comb begin
+    near_clear = 1'b1;
+    for (int unsigned i = 0; i < HANDLE_GAP - 2; i++) begin
+      if (lane_seq_busy_valid[i] && lane_seq_busy_handle[i] == seq_lane_op_s0.handle) begin
+        near_clear = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_dropcopy |-> near_clear &&
+      (spaced || $past(
+      pick_dropcopy, HANDLE_GAP - 1
+  )))
+  else $error("pl_lane_sequencer_checker: record too close behind another operation");
+
+  // Once initialized, table commands get a slot within the bound
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_age_q <= '0;
+    end else if (!init_done || !table_seq_valid || pick_table) begin
+      table_age_q <= '0;
+    end else if (table_age_q != '1) begin
+      table_age_q <= table_age_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(table_age_q) < TABLE_WAIT_BOUND)
+  else $error("pl_lane_sequencer_checker: table command waited 16 cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(table_wait_q) <= 8)
+  else $error("pl_lane_sequencer_checker: table wait count out of range");
+
+endmodule
