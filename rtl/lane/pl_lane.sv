@@ -356,7 +356,7 @@ module pl_lane
   logic            [63:0] symbol_view_s1;
   logic            [63:0] symbol_view_q         [2:STAGES-1];
   logic                   s1_is_order;
-  pl_reason_e             static_lane_reason_s4;
+  pl_reason_e             static_lane_reason_s5;
 
   // Take entries written in the read cycle (S8) or being written now (S7)
   assign s1_hit_s7 = entry_write_s7 && entry_handle_s7 == op_q[1].handle;
@@ -385,7 +385,7 @@ module pl_lane
       .sym_static_band_s1       (sym_lane_band_s1),
       .sym_static_restricted_s1 (sym_lane_restricted_s1),
       .sym_static_price_valid_s1(sym_lane_price_valid_s1),
-      .static_lane_reason_s4    (static_lane_reason_s4)
+      .static_lane_reason_s5    (static_lane_reason_s5)
   );
 
   // Symbol table readback; a write answers with what it wrote
@@ -539,7 +539,6 @@ module pl_lane
   typedef struct packed {
     logic            known;
     logic            allocated;
-    pl_reason_e      static_reason;
     pl_reason_e      order_reason;
     pl_cause_e       cause;
     logic            release_ok;
@@ -552,11 +551,11 @@ module pl_lane
   result_t         result_s5_q;
   result_t         result_s6_q;
   pl_order_entry_t final_s5_q;
+  pl_reason_e      static_reason_s6_q;
 
   assign result_s4 = '{
           known: known_s4_q,
           allocated: allocated_s4_q,
-          static_reason: static_lane_reason_s4,
           order_reason: match_lane_reason_s4,
           cause: match_lane_cause_s4,
           release_ok: match_lane_release_ok_s4,
@@ -572,7 +571,8 @@ module pl_lane
     end
     if (valid_q[5]) begin
       result_s6_q <= result_s5_q;
-      final_s6_q  <= final_s5_q;
+      static_reason_s6_q <= static_lane_reason_s5;
+      final_s6_q <= final_s5_q;
     end
   end
 
@@ -589,7 +589,7 @@ module pl_lane
       .lane_op_s6             (op_q[6]),
       .lane_before_s6         (result_s6_q.entry_before),
       .lane_known_s6          (result_s6_q.known),
-      .lane_static_reason_s6  (result_s6_q.static_reason),
+      .lane_static_reason_s6  (static_reason_s6_q),
       .lane_order_reason_s6   (result_s6_q.order_reason),
       .lane_cause_s6          (result_s6_q.cause),
       .lane_release_ok_s6     (result_s6_q.release_ok),

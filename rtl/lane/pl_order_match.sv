@@ -35,6 +35,7 @@ module pl_order_match
 );
 
   localparam int unsigned SUM_W = QTY_W + 1;
+  localparam int unsigned REST_W = QTY_W + 2;
 
   // ---------------------------------------------------------------------------
   // S2: token, held values and the entry as the operation would leave it
@@ -56,6 +57,7 @@ module pl_order_match
   logic            [  QTY_W-1:0] open_old;
   logic            [  QTY_W-1:0] open_new;
   logic            [  QTY_W-1:0] open_message;
+  logic            [ REST_W-1:0] fill_rest;
   logic            [  QTY_W-1:0] open_after_fill_old;
   logic            [  QTY_W-1:0] open_after_fill_new;
   logic            [  QTY_W-1:0] open_old_floor;
@@ -98,7 +100,8 @@ module pl_order_match
   assign open_old = entry.quantity - entry.filled;
   assign open_new = entry.new_qty - entry.filled;
   assign open_message = msg.quantity - entry.filled;
-  assign open_after_fill_old = entry.quantity - entry.filled - record.quantity;
+  assign fill_rest = {2'b00, entry.quantity} - {2'b00, entry.filled} - {2'b00, record.quantity};
+  assign open_after_fill_old = fill_rest[QTY_W-1:0];
   assign open_after_fill_new = entry.new_qty - entry.filled - record.quantity;
   assign open_old_floor = (entry.quantity > entry.filled) ? open_old : '0;
   assign filled_sum = SUM_W'(entry.filled) + SUM_W'(record.quantity);
@@ -168,7 +171,8 @@ module pl_order_match
           end
           DC_FILL: begin
             after.filled = filled_sum[QTY_W-1:0];
-            if (!replace_pending && filled_sum >= SUM_W'(entry.quantity)) begin
+            // Finished when nothing of the quantity is left, judged without the sum
+            if (!replace_pending && (fill_rest[REST_W-1] || fill_rest == '0)) begin
               after.state = ORDER_FINISHED;
             end
             qty_after = (replace_pending && new_above_old) ? open_after_fill_new :

@@ -16,7 +16,7 @@ module pl_static_check
     input  logic       [   BAND_W-1:0] sym_static_band_s1,
     input  logic                       sym_static_restricted_s1,
     input  logic                       sym_static_price_valid_s1,
-    output pl_reason_e                 static_lane_reason_s4
+    output pl_reason_e                 static_lane_reason_s5
 );
 
   localparam int unsigned BAND_PRODUCT_W = PRICE_W + BAND_W;
@@ -24,41 +24,39 @@ module pl_static_check
 
   typedef logic [2*HALF_W-1:0] partial_t;
 
-  // ---------------------------------------------------------------------------
-  // S1: partial products and the quantity check
-  // ---------------------------------------------------------------------------
+  // Fields carried to the collar compare
+  typedef struct packed {
+    logic                 order;
+    logic [PRICE_W-1:0]   price;
+    logic [PRICE_W-1:0]   ref_price;
+    logic                 restricted;
+    logic                 priced;
+    logic                 over_qty;
+    logic [ACCOUNT_W-1:0] account;
+  } carry_t;
 
-  logic                     valid_s2_q;
-  logic                     valid_s3_q;
-  logic                     order_s2_q;
-  logic                     order_s3_q;
-  partial_t [          3:0] notional_partial_s2_q;
-  partial_t [          1:0] band_partial_s2_q;
-  logic     [  PRICE_W-1:0] price_s2_q;
-  logic     [  PRICE_W-1:0] price_s3_q;
-  logic     [  PRICE_W-1:0] reference_s2_q;
-  logic     [  PRICE_W-1:0] reference_s3_q;
-  logic                     restricted_s2_q;
-  logic                     restricted_s3_q;
-  logic                     priced_s2_q;
-  logic                     priced_s3_q;
-  logic                     over_qty_s2_q;
-  logic                     over_qty_s3_q;
-  logic     [ACCOUNT_W-1:0] account_s2_q;
+  logic   [4:2] valid_q;
+  carry_t       carry_s2_q;
+  carry_t       carry_s3_q;
+  carry_t       carry_s4_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2_q <= 1'b0;
-      valid_s3_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_s2_q <= lane_static_valid_s1;
-      valid_s3_q <= valid_s2_q;
+      valid_q <= {valid_q[3:2], lane_static_valid_s1};
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // S1: notional partial products and the quantity check; symbol data registered
+  // ---------------------------------------------------------------------------
+
+  partial_t [       3:0] notional_partial_s2_q;
+  logic     [BAND_W-1:0] band_s2_q;
+
   always_ff @(posedge clk) begin
     if (lane_static_valid_s1) begin
-      order_s2_q <= lane_static_order_s1;
       notional_partial_s2_q[0] <= lane_static_price_s1[HALF_W-1:0] * lane_static_qty_s1[HALF_W-1:0];
       notional_partial_s2_q[1] <= lane_static_price_s1[HALF_W-1:0] *
           lane_static_qty_s1[QTY_W-1:HALF_W];
@@ -66,80 +64,94 @@ module pl_static_check
           lane_static_qty_s1[HALF_W-1:0];
       notional_partial_s2_q[3] <= lane_static_price_s1[PRICE_W-1:HALF_W] *
           lane_static_qty_s1[QTY_W-1:HALF_W];
-      band_partial_s2_q[0] <= sym_static_price_s1[HALF_W-1:0] * sym_static_band_s1;
-      band_partial_s2_q[1] <= sym_static_price_s1[PRICE_W-1:HALF_W] * sym_static_band_s1;
-      price_s2_q <= lane_static_price_s1;
-      reference_s2_q <= sym_static_price_s1;
-      restricted_s2_q <= sym_static_restricted_s1;
-      priced_s2_q <= sym_static_price_valid_s1;
-      over_qty_s2_q <= lane_static_qty_s1 > cfg.account_max_qty[lane_static_account_s1];
-      account_s2_q <= lane_static_account_s1;
+      band_s2_q <= sym_static_band_s1;
+      carry_s2_q <= '{
+          order: lane_static_order_s1,
+          price: lane_static_price_s1,
+          ref_price: sym_static_price_s1,
+          restricted: sym_static_restricted_s1,
+          priced: sym_static_price_valid_s1,
+          over_qty: lane_static_qty_s1 > cfg.account_max_qty[lane_static_account_s1],
+          account: lane_static_account_s1
+      };
     end
   end
 
   // ---------------------------------------------------------------------------
-  // S2: notional and collar band
+  // S2: notional sum, band partial products
   // ---------------------------------------------------------------------------
 
-  logic [     PRODUCT_W-1:0] notional_s2;
-  logic [BAND_PRODUCT_W-1:0] band_product_s2;
-  logic [       PRICE_W-1:0] band_s3_q;
-  logic                      over_notional_s3_q;
-  logic [    NOTIONAL_W-1:0] max_notional_s2;
+  logic     [PRODUCT_W-1:0] notional_s2;
+  logic     [PRODUCT_W-1:0] notional_s3_q;
+  partial_t [          1:0] band_partial_s3_q;
 
   assign notional_s2 = {notional_partial_s2_q[3], notional_partial_s2_q[0]} +
       {{HALF_W{1'b0}}, notional_partial_s2_q[1], {HALF_W{1'b0}}} +
       {{HALF_W{1'b0}}, notional_partial_s2_q[2], {HALF_W{1'b0}}};
-  assign band_product_s2 = {band_partial_s2_q[1], {HALF_W{1'b0}}} +
-      BAND_PRODUCT_W'(band_partial_s2_q[0]);
-  assign max_notional_s2 = cfg.account_max_notional[account_s2_q];
 
   always_ff @(posedge clk) begin
-    if (valid_s2_q) begin
-      order_s3_q <= order_s2_q;
-      band_s3_q <= band_product_s2[BAND_PRODUCT_W-1:BAND_W];
-      over_notional_s3_q <= notional_s2 > max_notional_s2;
-      price_s3_q <= price_s2_q;
-      reference_s3_q <= reference_s2_q;
-      restricted_s3_q <= restricted_s2_q;
-      priced_s3_q <= priced_s2_q;
-      over_qty_s3_q <= over_qty_s2_q;
+    if (valid_q[2]) begin
+      notional_s3_q <= notional_s2;
+      band_partial_s3_q[0] <= carry_s2_q.ref_price[HALF_W-1:0] * band_s2_q;
+      band_partial_s3_q[1] <= carry_s2_q.ref_price[PRICE_W-1:HALF_W] * band_s2_q;
+      carry_s3_q <= carry_s2_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // S3: collar and the first static reason
+  // S3: collar band and the notional check
   // ---------------------------------------------------------------------------
 
-  logic       [BOUND_W-1:0] upper_s3;
-  logic       [BOUND_W-1:0] lower_s3;
-  logic                     outside_collar_s3;
-  pl_reason_e               reason_s3;
+  logic [BAND_PRODUCT_W-1:0] band_product_s3;
+  logic [       PRICE_W-1:0] band_s4_q;
+  logic                      over_notional_s4_q;
 
-  assign upper_s3 = BOUND_W'(reference_s3_q) + BOUND_W'(band_s3_q);
-  assign lower_s3 = BOUND_W'(price_s3_q) + BOUND_W'(band_s3_q);
-  assign outside_collar_s3 = BOUND_W'(price_s3_q) > upper_s3 || lower_s3 < BOUND_W'(reference_s3_q);
+  // Band = ref_price * fraction / 65536
+  assign band_product_s3 = {band_partial_s3_q[1], {HALF_W{1'b0}}} +
+      BAND_PRODUCT_W'(band_partial_s3_q[0]);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      band_s4_q <= band_product_s3[BAND_PRODUCT_W-1:BAND_W];
+      over_notional_s4_q <= notional_s3_q > cfg.account_max_notional[carry_s3_q.account];
+      carry_s4_q <= carry_s3_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S4: collar and the first static reason
+  // ---------------------------------------------------------------------------
+
+  logic       [BOUND_W-1:0] upper_s4;
+  logic       [BOUND_W-1:0] lower_s4;
+  logic                     outside_collar_s4;
+  pl_reason_e               reason_s4;
+
+  assign upper_s4 = BOUND_W'(carry_s4_q.ref_price) + BOUND_W'(band_s4_q);
+  assign lower_s4 = BOUND_W'(carry_s4_q.price) + BOUND_W'(band_s4_q);
+  assign outside_collar_s4 = BOUND_W'(carry_s4_q.price) > upper_s4 ||
+      lower_s4 < BOUND_W'(carry_s4_q.ref_price);
 
   always_comb begin
-    reason_s3 = RSN_NONE;
-    if (order_s3_q) begin
-      if (restricted_s3_q) begin
-        reason_s3 = RSN_RESTRICTED;
-      end else if (!priced_s3_q) begin
-        reason_s3 = RSN_NO_PRICE;
-      end else if (outside_collar_s3) begin
-        reason_s3 = RSN_COLLAR;
-      end else if (over_qty_s3_q) begin
-        reason_s3 = RSN_MAX_QTY;
-      end else if (over_notional_s3_q) begin
-        reason_s3 = RSN_MAX_NOTIONAL;
+    reason_s4 = RSN_NONE;
+    if (carry_s4_q.order) begin
+      if (carry_s4_q.restricted) begin
+        reason_s4 = RSN_RESTRICTED;
+      end else if (!carry_s4_q.priced) begin
+        reason_s4 = RSN_NO_PRICE;
+      end else if (outside_collar_s4) begin
+        reason_s4 = RSN_COLLAR;
+      end else if (carry_s4_q.over_qty) begin
+        reason_s4 = RSN_MAX_QTY;
+      end else if (over_notional_s4_q) begin
+        reason_s4 = RSN_MAX_NOTIONAL;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3_q) begin
-      static_lane_reason_s4 <= reason_s3;
+    if (valid_q[4]) begin
+      static_lane_reason_s5 <= reason_s4;
     end
   end
 
