@@ -303,13 +303,15 @@ Lane reject         The lane decision cycle    Cancel or replace: the token
                                                sent. New order: 0
 KILLED from egress  The cycle the message was  As for a lane reject
                     dropped or marked dead
-Framer reject       The cycle the message's    Cancel or replace of the right
-                    last beat is accepted      length: the token beat's
-                                               ``[47:0]``. Otherwise 0
+Framer reject       The framer's decision      Type 2 or 3 whose token beat
+                    cycle, one cycle after     arrived (beat 3 or beat 1):
+                    the message's last beat    that beat's ``[47:0]``.
+                    is accepted                Otherwise 0
 =================== ========================== ===============================
 
 In a framer reject the type field is beat 0 ``[3:0]`` as received, and the
-seq field is beat 0 ``[47:32]`` for types 1 to 3 and 0 for every other type.
+seq field is beat 0 ``[47:32]`` for every type except 4, whose seq field is
+0.
 
 Drop-copy records
 -----------------
@@ -416,10 +418,12 @@ Response credits
 ----------------
 
 Each port has 8 response credits. Every message except a well-formed
-heartbeat holds one credit from when its first beat is accepted until the
-last beat of its response is accepted on the response stream. A port with no
-free credit, or whose queue for the arriving message's class is full, holds
-``ingress_tready`` low. The credit affects only the port's own ingress. It
+heartbeat, malformed heartbeats included, holds one credit from when its last
+beat is accepted until the last beat of its response is accepted on the
+response stream. The framer decides each message at its last beat and holds
+that beat (``ingress_tready`` low) while the port has no free credit, while
+an earlier framer reject is still waiting for the response mux, or while the
+queue for the message's class is full. The credit affects only the port's own ingress. It
 never changes what the port offers to the arbiter, so a port whose response
 stream stalls cannot block the other ports or lose its place in arbitration.
 
@@ -457,11 +461,16 @@ queues:
 2. otherwise its head order, at order class;
 3. otherwise its head cancel, at order class.
 
-The cancel bucket holds tokens in units of 1/65,536. It gains
-``port_cancel_rate`` units every cycle up to ``port_cancel_depth`` whole
-tokens and starts empty after reset. A priority offer takes one token when
-the word is formed and gives it back if the word is not granted, so a port
-never has more priority words in flight than tokens.
+The cancel bucket holds a count of whole tokens, capped at
+``port_cancel_depth``, and a 16-bit fraction. Every cycle
+``port_cancel_rate`` is added to the fraction, and the whole tokens carried
+out of it are added to the count one cycle later. While the count is at the
+depth the fraction is held at 0. The bucket is empty after reset. A priority
+offer needs a count of at least 1 in the cycle the word is formed and takes
+one token at the end of that cycle. A priority word that is not granted,
+including one skipped at the grant stage, gives its token back at the end of
+the cycle after the grant stage. A port therefore never has more priority
+words in flight than tokens.
 
 The word is compared, most significant field first, on: inactive flag,
 session, control bit (1 for requests), class (0 for priority cancels, 1
@@ -478,16 +487,18 @@ has a virtual time ``V[s]``. Tags are 24 bits and wrap.
 * ``step(w) = floor(65536 / w)``, read from a constant table.
 * A message of *b* beats (4 for new orders and replaces, 2 for cancels) is
   charged ``b * step(w)``.
-* The head message's start tag is ``S = max(V[s], F[p][s])``.
-* When a grant lands, ``F[p][s]`` becomes ``S + charge`` and ``V[s]`` becomes
-  ``S``.
+* A request word carries the start tag ``S = max(V[s], F[p][s])`` of the
+  head it was formed for, as an offset in its key and as an absolute value.
+* When a grant lands, ``V[s]`` becomes the winning word's start tag unless
+  that is behind ``V[s]`` (virtual time never moves back), and ``F[p][s]``
+  becomes ``max(V[s], F[p][s]) + charge``, computed from the tags at landing.
 
 Comparisons use offsets from ``V[s]`` modulo 2^24. An offset of 2^23 or more
-means the tag is behind ``V[s]``, and the start tag is then ``V[s]``. The
-arbiter refreshes every finish tag at least once every 64 cycles and sets it
-to ``V[s]`` when it is behind, so an idle port's tag never falls far enough
-behind to wrap ahead. Live tags stay within 2^22 of ``V[s]``. A model may
-therefore use unbounded integer tags with ``S = max(V[s], F[p][s])``.
+means the tag is behind ``V[s]``, and the start tag is then ``V[s]``. A sweep
+covers a quarter of the ports in every cycle and sets each finish tag that is
+between 2^22 and 2^23 behind ``V[s]`` to ``V[s]``, so an idle port's tag never
+falls far enough behind to wrap ahead. Live tags stay within 2^22 of
+``V[s]``. A model may therefore use unbounded integer tags.
 
 Sort, merge and grant
 ---------------------
@@ -554,7 +565,8 @@ operation enters. Operations come from these sources, highest priority first:
 2. unwinds of messages dropped by a kill;
 3. table commands from the control ports and missed-deadline reports from the
    ack-deadline wheel, each of which is given a lane slot at least once every
-   16 cycles;
+   16 cycles (a table command that has waited 8 cycles goes ahead of
+   unwinds);
 4. reads of the mass-cancel walk, at most every other cycle while granted
    messages are waiting;
 5. granted strategy messages, round robin across the four admission queues.
@@ -567,10 +579,19 @@ decision cycle.
 
 Each operation sees the state left by every operation that entered the lane
 before it, whatever the distance between them. Results of a decision are
-forwarded to the next operation on the same slot, account, port or order
-handle, so a replace directly behind a fill of the same order is checked
-against the filled quantity after that fill. A model can therefore apply lane
+forwarded to the next operation on the same slot, account or port.
+Operations on one order handle are kept apart instead: a strategy message, an
+unwind or a table command enters the select stage only when no operation on
+its handle is in the 4 stages after select and no drop-copy record on that
+handle will enter within 4 cycles. Drop-copy records never wait. A replace
+directly behind a fill of the same order is therefore delayed and checked
+against the filled quantity after that fill. A model can apply lane
 operations one at a time in lane order.
+
+One case differs from that model. A token that names a handle being
+allocated by one of the 4 operations just ahead is treated as unknown. No
+token the gate has issued can do that, because a token is issued only when
+its new order starts on egress.
 
 Lane reject reasons
 -------------------
@@ -837,7 +858,7 @@ Request starts on egress  The request's deadline timer starts (see
 Missed deadline report    request_expired or cancel_expired set, trip cause
 New order unwound         Exposure released, handle freed at once
 Replace unwound           Request cleared, old values kept. Finished if
-                          ``f = q``
+                          ``f >= q``
 Cancel unwound            cancel cleared
 Release command           Handle freed (see `Releasing a handle`_)
 ========================= ====================================================
@@ -937,10 +958,10 @@ FILL            ``f`` rises by the quantity, the slot's position moves. With no
 CANCELLED       State finished. Solicited: cancel cleared. Unsolicited: a
                 pending cancel stays until its own answer
 REPLACED        ``p = p'``, ``q = q'``, request cleared, state finished when
-                ``f = q``
+                ``f >= q``
 CANCEL_REJECT   Cancel cleared
 REPLACE_REJECT  Request cleared, old values kept, state finished when
-                ``f = q``
+                ``f >= q``
 =============== ==============================================================
 
 Clearing a request or a cancel also clears its expired bit and stops its
@@ -993,11 +1014,12 @@ whole vector is cleared first, and then the record is applied. In both cases
 the expected number becomes ``seq + 1`` (modulo 2^32). A heartbeat record
 takes no sequence number and only feeds the reference-price watchdog. A
 record whose ``tlast`` is not on beat 1, or whose type is not 1 or 2, is
-discarded without any effect.
+discarded without any effect, and it does not feed the watchdog.
 
-A price record takes effect for orders whose symbol read comes after it. The
-order between a price record and a strategy message that arrive within a few
-cycles of each other is free. ``refprice_tready`` is high whenever
+A price record is applied (price written, valid bit set, or the vector
+cleared by a gap) at the end of the cycle after its last beat is accepted.
+A lane operation selected 2 or more cycles after that last beat sees it, and
+one selected earlier does not. ``refprice_tready`` is high whenever
 initialization is done.
 
 
@@ -1520,8 +1542,9 @@ TABLE_DATA while busy gets SLVERR. Busy reads 1 from the go write until the
 lane answers. A read command's result overwrites TABLE_DATA, and a write
 command leaves it unchanged. The error bit is cleared by the next go. A
 command for table 3, or any write from the safety port, ends at once with
-the error bit set and never reaches the lane. Once initialization is done a command
-finishes within 40 cycles. A command issued before that waits for it.
+the error bit set and never reaches the lane. Once initialization is done a
+command finishes within 40 cycles, and a command issued before that waits for
+it. A table write takes effect for every lane operation selected after it.
 
 A command ends with its error bit set, and without effect, when the table
 number is 3, the index is at or above the table's depth, the safety port
@@ -1685,7 +1708,8 @@ Desk, safety        A HEARTBEAT write from that control port
 Drop copy           Any record, well formed or not
 Echo of session *s* Any echo message. The count is held at 0 while the
                     session's in-flight FIFO is empty
-Reference price     Any record, well formed or not
+Reference price     Any well-formed record (a discarded record does not
+                    count)
 =================== ===========================================================
 
 A heartbeat in cycle *h* makes the count 0 in cycle *h* + 1, and the count
@@ -1758,8 +1782,9 @@ Price valid vector: a gap and the The vector is cleared and then the record's
 gap's own record                  bit is set
 Symbol entry: a price record and  Both take effect. They write different
 a table write                     fields
-Symbol entry: a price record and  Free. A price record takes effect for
-a strategy message                messages whose symbol read follows it
+Symbol entry: a price record and  The message sees the price when it is
+a strategy message                selected 2 or more cycles after the
+                                  record's last beat
 Table commands from both ports    The desk's enters the lane first
 Watchdog: a heartbeat and expiry  The heartbeat wins
 In-flight FIFO: a push and an     An echo is compared with every entry whose
@@ -1792,16 +1817,19 @@ Cycle 0 below is the first rising edge of ``clk`` with ``rst_n`` high.
 Cycle                      Event
 ========================== ===================================================
 2                          Internal reset released. The token epoch is
-                           sampled from ``tod[23:0]`` in this cycle
+                           sampled from ``tod[23:0]`` at this edge, and
+                           initialization starts
 4                          The control ports accept transfers. Registers read
                            their reset values
-At most SLOT_DEPTH + 16    Initialization done. Every input stream may raise
-                           ``tready``, STATUS[0] reads 1, table commands run,
-                           and ``session_inhibit`` follows the kill state
+SLOT_DEPTH + 3             Initialization done (8,195 at full size). Every
+                           input stream can take its first transfer, STATUS[0]
+                           reads 1, table commands run, and
+                           ``session_inhibit`` follows the kill state
 ========================== ===================================================
 
-During initialization the slot table and the symbol table are cleared, one
-entry of each per cycle. No input stream accepts a transfer before then.
+During initialization the slot table, the symbol attributes and the reference
+prices are cleared in parallel, one entry of each per cycle, for SLOT_DEPTH
+cycles. No input stream accepts a transfer before it is done.
 
 Reset leaves nothing from before it observable, whatever the RAMs still hold:
 
@@ -1835,18 +1863,21 @@ Request word formed                             1       6
 Sort, 10 levels                                 5       11
 Merge with inserters, 5 levels                  3       14
 Grant                                           1       15
-Into the admission queue                        1       16
-Lane                                            9       25
-Egress FIFO and first beat                      2       27
+Into the admission queue, lane select           1       16
+Lane decision                                   6       22
+Lane output to the egress FIFO                  2       24
+Egress FIFO and first beat                      2       26
 =============================================== ======= =====
 
-A lane reject leaves the lane in cycle 25, and its first response beat is out
-by cycle 27.
+A lane reject is written to the response path in cycle 24, and its first
+response beat is out by cycle 26. In the lane, an operation selected in cycle
+*x* is decided in cycle *x* + 6 (stamp, kill state and session mode sampled,
+rate buckets, quota and free handle checked) and its egress entry, response,
+returned credit or table response is written in cycle *x* + 8.
 
-A drop-copy record enters the lane's select stage 2 cycles after its last
-beat is accepted, and its decision is made 6 cycles later. So
-``DC_LANE_LATENCY`` is 2, and an anomaly's cause cycle is 8 cycles after the
-record's last beat.
+A drop-copy record whose last beat is accepted in cycle *c* is in the lane's
+select stage in cycle *c* + 3, so ``DC_LANE_LATENCY`` is 3. It is decided in
+cycle *c* + 9, which is an anomaly's cause cycle.
 
 Targets
 -------
