@@ -32,7 +32,8 @@ module pl_egress_session
   localparam int unsigned DEPTH = EGRESS_FIFO_DEPTH;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned BEAT_INDEX_W = 2;
-  localparam int unsigned RSP_QUEUE_DEPTH = 4;
+  localparam int unsigned ACK_QUEUE_DEPTH = 4;
+  localparam int unsigned KILLED_QUEUE_DEPTH = 2;
   localparam logic [SESSION_W-1:0] SESSION_ID = SESSION_W'(SESSION);
   localparam logic [BEAT_INDEX_W-1:0] ORDER_LAST_BEAT = BEAT_INDEX_W'(ORDER_BEATS - 1);
   localparam logic [BEAT_INDEX_W-1:0] CANCEL_LAST_BEAT = BEAT_INDEX_W'(CANCEL_BEATS - 1);
@@ -93,10 +94,19 @@ module pl_egress_session
   body_t                          rsp_body;
   body_t                          unwind_body;
 
-  logic                           rsp_push;
-  pl_rsp_req_t                    rsp_push_data;
-  logic                           rsp_queue_full;
-  logic                           rsp_queue_empty;
+  logic                           ack_queue_full;
+  logic                           ack_queue_empty;
+  logic                           ack_pop;
+  pl_rsp_req_t                    ack_head;
+  logic                           killed_queue_full;
+  logic                           killed_queue_empty;
+  logic                           killed_pop;
+  pl_rsp_req_t                    killed_head;
+  pl_rsp_req_t                    killed_push_data;
+  logic                           select_killed;
+  logic                           select_killed_q;
+  logic                           presented_q;
+  logic                           prefer_killed_q;
   logic                           ack_push;
   logic                           killed_push;
   pl_rsp_req_t                    ack;
@@ -150,7 +160,7 @@ module pl_egress_session
 
   // Start and continue messages
   assign out_free = !out_valid_q || egress_tready;
-  assign ack_space = !rsp_queue_full;
+  assign ack_space = !ack_queue_full;
   assign head_start = out_free && head_valid && !head_started && !head_dead && !head_closed
       && !hold && (head.gate || ack_space);
   assign beat_load = (out_free && head_valid && head_started) || head_start;
@@ -167,11 +177,11 @@ module pl_egress_session
   assign rsp_body = body_q[rsp_index];
   assign unwind_body = body_q[unwind_index];
 
-  // Response queue: acks first, then dropped writes, then dead entries
+  // Acks and KILLED rejects wait in queues of their own, so that the late start
+  // decision only enables the ack write and never steers write data.
   assign ack_push = head_start && !head.gate;
-  assign drop_rsp_ready = drop_rsp_valid && !rsp_queue_full && !ack_push;
-  assign killed_push = (|rsp_pending_q) && !rsp_queue_full && !ack_push && !drop_rsp_valid;
-  assign rsp_push = ack_push || drop_rsp_ready || killed_push;
+  assign drop_rsp_ready = drop_rsp_valid && !killed_queue_full;
+  assign killed_push = (|rsp_pending_q) && !killed_queue_full && !drop_rsp_valid;
 
   always_comb begin
     ack.port = head.msg.port;
@@ -193,32 +203,60 @@ module pl_egress_session
     killed.rsp.token = (rsp_body.msg.mtype == MSG_NEW) ? '0 : rsp_body.msg.token;
   end
 
-  always_comb begin
-    if (ack_push) begin
-      rsp_push_data = ack;
-    end else if (drop_rsp_valid) begin
-      rsp_push_data = drop_rsp;
-    end else begin
-      rsp_push_data = killed;
-    end
-  end
-
   pl_fifo #(
       .WIDTH($bits(pl_rsp_req_t)),
-      .DEPTH(RSP_QUEUE_DEPTH)
-  ) u_rsp_queue (
+      .DEPTH(ACK_QUEUE_DEPTH)
+  ) u_ack_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (rsp_push),
-      .push_data(rsp_push_data),
-      .pop      (rsp_valid && rsp_ready),
-      .pop_data (rsp),
-      .empty    (rsp_queue_empty),
-      .full     (rsp_queue_full),
+      .push     (ack_push),
+      .push_data(ack),
+      .pop      (ack_pop),
+      .pop_data (ack_head),
+      .empty    (ack_queue_empty),
+      .full     (ack_queue_full),
       .count    ()
   );
 
-  assign rsp_valid = !rsp_queue_empty;
+  // Dropped writes go ahead of dead entries
+  assign killed_push_data = drop_rsp_valid ? drop_rsp : killed;
+
+  pl_fifo #(
+      .WIDTH($bits(pl_rsp_req_t)),
+      .DEPTH(KILLED_QUEUE_DEPTH)
+  ) u_killed_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (drop_rsp_ready || killed_push),
+      .push_data(killed_push_data),
+      .pop      (killed_pop),
+      .pop_data (killed_head),
+      .empty    (killed_queue_empty),
+      .full     (killed_queue_full),
+      .count    ()
+  );
+
+  // Alternate between the queues, and keep a presented response until it is taken
+  assign rsp_valid = !ack_queue_empty || !killed_queue_empty;
+  assign select_killed = presented_q ? select_killed_q
+      : !killed_queue_empty && (ack_queue_empty || prefer_killed_q);
+  assign rsp = select_killed ? killed_head : ack_head;
+  assign ack_pop = rsp_valid && rsp_ready && !select_killed;
+  assign killed_pop = rsp_valid && rsp_ready && select_killed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      presented_q <= 1'b0;
+      select_killed_q <= 1'b0;
+      prefer_killed_q <= 1'b0;
+    end else begin
+      presented_q <= rsp_valid && !rsp_ready;
+      select_killed_q <= select_killed;
+      if (rsp_valid && rsp_ready) begin
+        prefer_killed_q <= !select_killed;
+      end
+    end
+  end
 
   // Unwind of the oldest dead entry
   assign unwind_valid = |unwind_pending_q;
