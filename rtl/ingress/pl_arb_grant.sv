@@ -76,8 +76,8 @@ module pl_arb_grant
             (pick[session][position] & merge_grant_words[position].source_queue);
         grant[session].message_class = grant[session].message_class |
             (pick[session][position] & merge_grant_words[position].key.message_class);
-        grant[session].start = grant[session].start |
-            ({TAG_W{pick[session][position]}} & merge_grant_words[position].start);
+        grant[session].offset = grant[session].offset |
+            ({OFFSET_W{pick[session][position]}} & merge_grant_words[position].key.offset);
       end
     end
 

@@ -20,8 +20,7 @@ module pl_arb_merger
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_inserter
     assign inserter_words[session] = '{
             key: '{inactive: 1'b0, session: SESSION_W'(session), control: 1'b0, default: '0},
-            source_queue: 1'b0,
-            start: '0
+            source_queue: 1'b0
         };
   end
 

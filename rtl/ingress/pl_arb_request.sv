@@ -47,8 +47,6 @@ module pl_arb_request
         word[port].key.control = 1'b1;
         word[port].key.message_class = offer_priority ? CLASS_PRIORITY : CLASS_ORDER;
         word[port].key.offset = start_behind ? '0 : start_offset[OFFSET_W-1:0];
-        word[port].start = start_behind ? tags_request_virtual[offer_session] :
-            tags_request_finish[port][offer_session];
         word[port].source_queue = offer_cancel ? QUEUE_CANCEL : QUEUE_ORDER;
       end
     end

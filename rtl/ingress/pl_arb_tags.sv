@@ -20,6 +20,7 @@ module pl_arb_tags
   logic [NUM_PORTS-1:0][STEP_W-1:0] port_step_q;
   logic [NUM_PORTS-1:0][NUM_SESSIONS-1:0][TAG_W-1:0] finish_q;
   logic [NUM_SESSIONS-1:0][TAG_W-1:0] virtual_q;
+  logic [LANDING_DELAY-1:0][NUM_SESSIONS-1:0][TAG_W-1:0] virtual_history_q;
   logic [PhaseW-1:0] sweep_phase_q;
 
   logic [NUM_SESSIONS-1:0][TAG_W-1:0] land_finish;
@@ -46,6 +47,7 @@ module pl_arb_tags
     logic [TAG_W-1:0] finish_plus;
     logic [TAG_W-1:0] virtual_plus;
     logic             finish_behind;
+    logic [TAG_W-1:0] word_start;
     logic [TAG_W-1:0] word_offset;
 
     assign land_charge[session] = (grant_tags_land[session].source_queue == QUEUE_CANCEL) ?
@@ -58,14 +60,16 @@ module pl_arb_tags
     assign finish_behind = finish_offset[TAG_W-1];
     assign finish_plus = land_finish[session] + TAG_W'(land_charge[session]);
     assign virtual_plus = virtual_q[session] + TAG_W'(land_charge[session]);
+    assign land_finish_next[session] = finish_behind ? virtual_plus : finish_plus;
 
     // Virtual time follows the start tag the winning word carried and never moves back.
     // A stale copy can land with its port's finish tag far ahead, and taking that as the
-    // start would clamp every other backlogged port up to it.
-    assign word_offset = grant_tags_land[session].start - virtual_q[session];
-    assign land_virtual_next[session] = word_offset[TAG_W-1] ? virtual_q[session] :
-        grant_tags_land[session].start;
-    assign land_finish_next[session] = finish_behind ? virtual_plus : finish_plus;
+    // start would clamp every other backlogged port up to it. The word's start tag is its
+    // offset from the virtual time of its formation cycle.
+    assign word_start = virtual_history_q[LANDING_DELAY-1][session] +
+        TAG_W'(grant_tags_land[session].offset);
+    assign word_offset = word_start - virtual_q[session];
+    assign land_virtual_next[session] = word_offset[TAG_W-1] ? virtual_q[session] : word_start;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
       assign land_write[port][session] = grant_tags_land[session].valid &&
@@ -120,6 +124,15 @@ module pl_arb_tags
           virtual_q[session] <= land_virtual_next[session];
         end
       end
+    end
+  end
+
+  // Keep the virtual time of the cycles whose words are still in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      virtual_history_q <= '0;
+    end else begin
+      virtual_history_q <= {virtual_history_q[LANDING_DELAY-2:0], virtual_q};
     end
   end
 

@@ -25,6 +25,9 @@ package pl_ingress_pkg;
   localparam int unsigned MERGE_WORDS = NUM_PORTS + NUM_SESSIONS;
   localparam int unsigned MERGE_STAGES = 3;
 
+  // Cycles from request word formation to the landing of its grant
+  localparam int unsigned LANDING_DELAY = 1 + SORT_STAGES + MERGE_STAGES + 1;
+
   localparam int unsigned NETWORK_SORT = 0;
   localparam int unsigned NETWORK_MERGE = 1;
 
@@ -51,17 +54,14 @@ package pl_ingress_pkg;
     logic [PORT_W-1:0]    port;
   } pl_arb_key_t;
 
-  // The start tag rides along for the virtual time update, only the key is compared
   typedef struct packed {
-    pl_arb_key_t      key;
-    logic             source_queue;
-    logic [TAG_W-1:0] start;
+    pl_arb_key_t key;
+    logic        source_queue;
   } pl_arb_word_t;
 
   localparam pl_arb_word_t ARB_IDLE_WORD = '{
       key: '{inactive: 1'b1, default: '0},
-      source_queue: 1'b0,
-      start: '0
+      source_queue: 1'b0
   };
 
   // Queue head as seen by the arbiter after any pop in flight
@@ -72,11 +72,11 @@ package pl_ingress_pkg;
 
   // Registered grant of one session
   typedef struct packed {
-    logic              valid;
-    logic [PORT_W-1:0] port;
-    logic              source_queue;
-    logic              message_class;
-    logic [TAG_W-1:0]  start;
+    logic                valid;
+    logic [PORT_W-1:0]   port;
+    logic                source_queue;
+    logic                message_class;
+    logic [OFFSET_W-1:0] offset;
   } pl_arb_grant_t;
 
   // Compare keys, every live key is unique
