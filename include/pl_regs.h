@@ -274,6 +274,9 @@
 #define PL_EVENT_KIND_RESET 2u
 #define PL_EVENT_KIND_ARM 3u
 
+/* Event detail of a two-key reset record */
+#define PL_DETAIL_NONCE_MASK 0x00FFFFFFu
+
 /* Event detail of lane anomalies */
 #define PL_DETAIL_HANDLE_MASK 0x00003FFFu
 #define PL_DETAIL_RECORD_TYPE_SHIFT 16u
