@@ -25,7 +25,7 @@ module pl_echo
     output logic     [NUM_SESSIONS-1:0]             echo_stats_fault
 );
 
-  // One bit wider than the timeout so that a due time compares by sign
+  // Widen time by one bit so that an age difference compares by sign
   localparam int unsigned TIME_W = TIMEOUT_W + 1;
 
   logic [TIME_W-1:0] cycle_q;
@@ -51,7 +51,7 @@ module pl_echo
 
   assign echo_tready = {NUM_SESSIONS{init_done}};
 
-  // Sessions
+  // Compare each session
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
     pl_echo_session #(
         .SESSION(s),

@@ -96,7 +96,7 @@ module pl_echo_session
   logic                      match_q;
   logic                      fault_q;
 
-  // Running CRC of the egress message. The tap is taken straight from the egress
+  // Run the CRC of the egress message. The tap is taken straight from the egress
   // output register so that an echo looped back in the same cycle still finds its
   // entry.
   pl_crc32_64 u_egress_crc (
@@ -146,7 +146,7 @@ module pl_echo_session
     end
   end
 
-  // Running CRC of the echo message
+  // Run the CRC of the echo message
   pl_crc32_64 u_echo_crc (
       .crc_in (echo_crc_q),
       .data   (echo_data_q),
@@ -251,7 +251,7 @@ module pl_echo_session
     end
   end
 
-  // Queue pointers. A flush keeps only an entry pushed in the same cycle.
+  // Move the queue pointers. A flush keeps only an entry pushed in the same cycle.
   always_comb begin
     read_index_next = read_index_q;
     count_next = count_q;
@@ -288,7 +288,7 @@ module pl_echo_session
     end
   end
 
-  // Trip report and status
+  // Register the trip request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trip_valid_q <= 1'b0;

@@ -154,7 +154,7 @@ module pl_egress
     end
   end
 
-  // Session queues
+  // Queue each session
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
     pl_egress_session #(
         .SESSION(s)
@@ -184,7 +184,7 @@ module pl_egress
     );
   end
 
-  // Unwind output: dropped writes first, then dead entries round robin
+  // Send unwinds, dropped writes first, then dead entries round robin
   assign unwind_load_ok   = !unwind_valid_q || lane_egr_unwind_ready;
   assign unwind_from_drop = drop_valid && !drop_unwind_done_q;
 

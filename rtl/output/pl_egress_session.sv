@@ -139,7 +139,7 @@ module pl_egress_session
     );
   end
 
-  // Head of the queue
+  // Read the head of the queue
   assign head = body_q[read_index_q];
   assign head_stamp = stamp_q[read_index_q];
   assign head_valid = valid_q[read_index_q];
@@ -171,14 +171,14 @@ module pl_egress_session
       && !unwind_pending_q[read_index_q];
   assign pop = pop_sent || pop_dead;
 
-  // Dead entry reports, oldest first
+  // Report dead entries oldest first
   assign rsp_index = oldest(rsp_pending_q, read_index_q);
   assign unwind_index = oldest(unwind_pending_q, read_index_q);
   assign rsp_body = body_q[rsp_index];
   assign unwind_body = body_q[unwind_index];
 
-  // Acks and KILLED rejects wait in queues of their own, so that the late start
-  // decision only enables the ack write and never steers write data.
+  // Queue acks and KILLED rejects apart, so that the late start decision only
+  // enables the ack write and never steers write data.
   assign ack_push = head_start && !head.gate;
   assign drop_rsp_ready = drop_rsp_valid && !killed_queue_full;
   assign killed_push = (|rsp_pending_q) && !killed_queue_full && !drop_rsp_valid;
@@ -218,7 +218,7 @@ module pl_egress_session
       .count    ()
   );
 
-  // Dropped writes go ahead of dead entries
+  // Put dropped writes ahead of dead entries
   assign killed_push_data = drop_rsp_valid ? drop_rsp : killed;
 
   pl_fifo #(
@@ -258,14 +258,14 @@ module pl_egress_session
     end
   end
 
-  // Unwind of the oldest dead entry
+  // Offer the unwind of the oldest dead entry
   assign unwind_valid = |unwind_pending_q;
   assign unwind.mtype = unwind_body.msg.mtype;
   assign unwind.handle = unwind_body.handle;
   assign unwind.port = unwind_body.msg.port;
   assign unwind.session = SESSION_ID;
 
-  // Per-entry flag updates
+  // Update the per-entry flags
   always_comb begin
     write_select = '0;
     pop_select = '0;
@@ -297,7 +297,7 @@ module pl_egress_session
     end
   end
 
-  // Entry data, no reset
+  // Store entry data, without reset
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
     always_ff @(posedge clk) begin
       if (write_select[i]) begin
@@ -317,7 +317,7 @@ module pl_egress_session
     end
   end
 
-  // Queue pointers
+  // Advance the queue pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_index_q <= '0;
@@ -334,7 +334,7 @@ module pl_egress_session
     end
   end
 
-  // Beat position within the head message
+  // Count beats within the head message
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_index_q <= '0;
@@ -343,7 +343,7 @@ module pl_egress_session
     end
   end
 
-  // Output beat register
+  // Register the output beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;

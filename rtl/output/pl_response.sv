@@ -53,7 +53,7 @@ module pl_response
     end
   end
 
-  // Port queues
+  // Queue each port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     pl_response_port #(
         .NUM_SOURCES(NUM_SOURCES)

@@ -30,7 +30,7 @@ module pl_echo_checker
 
   localparam logic [SCOPE_W-1:0] SESSION_SCOPE = SCOPE_W'(SCOPE_SESSION_BASE + SESSION);
 
-  // The harness must follow AXI-Stream on the echo input
+  // Check that the harness follows AXI-Stream on the echo input
   pl_axis_checker #(
       .DATA_W(BEAT_W)
   ) u_echo_axis (
@@ -42,7 +42,7 @@ module pl_echo_checker
       .tlast (echo_tlast)
   );
 
-  // In-flight queue bounds
+  // Bound the in-flight queue
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(DEPTH) || flush)
   else $error("pl_echo_checker: in-flight FIFO overflow");
 
@@ -65,7 +65,7 @@ module pl_echo_checker
   assert property (@(posedge clk) disable iff (!rst_n) $past(count) >= COUNT_W'(DEPTH - 2) |-> hold)
   else $error("pl_echo_checker: starts not held near full");
 
-  // Trip requests
+  // Check the trip requests
   assert property (@(posedge clk) disable iff (!rst_n)
       trip_valid |-> trip.scope == SESSION_SCOPE
       && trip.cause inside {CAUSE_ECHO_MISMATCH, CAUSE_ECHO_MISSING, CAUSE_ECHO_EXTRA})

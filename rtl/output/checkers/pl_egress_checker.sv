@@ -37,7 +37,7 @@ module pl_egress_checker
   logic [NUM_SESSIONS-1:0][       1:0] beat_q;
   logic [NUM_SESSIONS-1:0][       3:0] mtype_q;
 
-  // Egress streams
+  // Check the egress streams
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
     pl_axis_checker #(
         .DATA_W(64)
@@ -63,7 +63,7 @@ module pl_egress_checker
       end
     end
 
-    // A started message has no gaps and the right length
+    // Check that a started message has no gaps and the right length
     assert property (@(posedge clk) disable iff (!rst_n)
         egress_tvalid[s] && egress_tready[s] && !egress_tlast[s] |=> egress_tvalid[s])
     else $error("pl_egress_checker: session %0d message stopped after it started", s);
@@ -82,15 +82,15 @@ module pl_egress_checker
         egress_tvalid[s] && beat_q[s] == '0 |-> !egress_tlast[s])
     else $error("pl_egress_checker: session %0d single-beat message", s);
 
-    // Response stream to the response mux
+    // Check the response stream to the response mux
     assert property (@(posedge clk) disable iff (!rst_n)
         egr_rsp_valid[s] && !egr_rsp_ready[s] |=> egr_rsp_valid[s] && $stable(
         egr_rsp[s]
     ))
     else $error("pl_egress_checker: session %0d response changed while stalled", s);
 
-    // Credits: entries held follow writes and releases, and every release or drop
-    // comes back as a credit in the next cycle
+    // Follow entries held through writes and releases, and check that every release
+    // or drop comes back as a credit in the next cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_q[s] <= '0;
@@ -115,7 +115,7 @@ module pl_egress_checker
     else $error("pl_egress_checker: session %0d write both kept and dropped", s);
   end
 
-  // Every lane write is kept or dropped, gate cancels always kept
+  // Check that every lane write is kept or dropped, and gate cancels kept
   assert property (@(posedge clk) disable iff (!rst_n) lane_egr_valid |-> $onehot(
       session_write | session_drop
   ))
@@ -129,7 +129,7 @@ module pl_egress_checker
       !lane_egr_valid |-> session_write == '0 && session_drop == '0)
   else $error("pl_egress_checker: queue written without a lane write");
 
-  // Drop queue
+  // Check the drop queue depth
   assign drop_push = session_drop != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,7 +147,7 @@ module pl_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n) drop_pop |-> drop_count_q != '0)
   else $error("pl_egress_checker: drop queue popped while empty");
 
-  // Unwind stream
+  // Check the unwind stream
   assert property (@(posedge clk) disable iff (!rst_n)
       egr_lane_unwind_valid && !lane_egr_unwind_ready |=>
       egr_lane_unwind_valid && $stable(

@@ -64,7 +64,7 @@ module pl_egress_session_checker
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !valid[write_index])
   else $error("pl_egress_session_checker: write into an occupied entry (FIFO overflow)");
 
-  // Exactly one response per strategy entry
+  // Check exactly one response per strategy entry
   assert property (@(posedge clk) disable iff (!rst_n) ack_push |-> !responded_q[read_index])
   else $error("pl_egress_session_checker: second response for an entry at start");
 
@@ -79,7 +79,7 @@ module pl_egress_session_checker
   assert property (@(posedge clk) disable iff (!rst_n) pop && head_gate |-> !responded_q[read_index])
   else $error("pl_egress_session_checker: gate cancel got a response");
 
-  // Exactly one unwind per dead entry, none for sent ones
+  // Check exactly one unwind per dead entry and none for sent ones
   assert property (@(posedge clk) disable iff (!rst_n)
       unwind_taken |-> dead[unwind_index] && !unwound_q[unwind_index])
   else $error("pl_egress_session_checker: unwind of a live or unwound entry");
@@ -88,7 +88,7 @@ module pl_egress_session_checker
       pop |-> unwound_q[read_index] == dead[read_index])
   else $error("pl_egress_session_checker: entry left with wrong unwind count");
 
-  // Dead entries and gate cancels
+  // Check dead entries
   assert property (@(posedge clk) disable iff (!rst_n) dead != '0 |-> (dead & ~valid) == '0)
   else $error("pl_egress_session_checker: dead flag on an empty entry");
 
@@ -96,7 +96,7 @@ module pl_egress_session_checker
       beat_load && !head_started |-> !dead[read_index])
   else $error("pl_egress_session_checker: dead entry started");
 
-  // Never start a message whose scope is closed or while held
+  // Check that no message of a closed scope starts, nor any while held
   assign head_order = (head_msg.mtype == MSG_NEW) || (head_msg.mtype == MSG_REPLACE);
   assign head_tripped = kill_state.port_tripped[head_msg.port]
       || kill_state.account_tripped[head_msg.account]
@@ -114,7 +114,7 @@ module pl_egress_session_checker
   assert property (@(posedge clk) disable iff (!rst_n) head_start |-> !hold)
   else $error("pl_egress_session_checker: start while held");
 
-  // Only strategy message types and gate cancels are queued
+  // Queue only strategy messages and gate cancels
   assert property (@(posedge clk) disable iff (!rst_n) valid[read_index] |-> head_msg.mtype inside {
       MSG_NEW, MSG_REPLACE, MSG_CANCEL, MSG_GATE_CANCEL})
   else $error("pl_egress_session_checker: queued message of an unknown type");

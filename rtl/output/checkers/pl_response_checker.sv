@@ -41,7 +41,7 @@ module pl_response_checker
     end
   end
 
-  // Two beats per response
+  // Check two beats per response
   assert property (@(posedge clk) disable iff (!rst_n) response_tvalid |-> response_tlast == beat_q)
   else $error("pl_response_checker: tlast not on the second beat");
 
@@ -49,17 +49,17 @@ module pl_response_checker
       response_tvalid && !beat_q |-> response_tdata[3:0] inside {RSP_ACK, RSP_REJECT})
   else $error("pl_response_checker: response of unknown kind");
 
-  // Credit back exactly once per response, the cycle after its last beat
+  // Return one credit per response, the cycle after its last beat
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> credit == $past(
       response_tvalid && response_tready && response_tlast
   ))
   else $error("pl_response_checker: credit pulse does not follow a last beat");
 
-  // The framer credits guarantee queue space
+  // Rely on the framer credits for queue space
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !queue_full)
   else $error("pl_response_checker: response queue overflow");
 
-  // One write per cycle, the lane first, and lane rejects never lost
+  // Write once per cycle, the lane first, and never lose a lane reject
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(source_ready))
   else $error("pl_response_checker: two sources written in one cycle");
 
@@ -72,7 +72,7 @@ module pl_response_checker
   assert property (@(posedge clk) disable iff (!rst_n) !lane_valid && source_valid != '0 |-> push)
   else $error("pl_response_checker: waiting response not written");
 
-  // Sources hold their response until it is taken
+  // Hold each source response until it is taken
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
     assert property (@(posedge clk) disable iff (!rst_n)
         source_valid[s] && !source_ready[s] |=> source_valid[s] && $stable(
