@@ -1,0 +1,1286 @@
+// Lane random test against a transaction model
+
+module pl_lane_tb;
+  import pl_pkg::*;
+
+  localparam int unsigned SLOT_DEPTH = 256;
+  localparam int unsigned SYMBOL_DEPTH = 64;
+  localparam int unsigned HANDLE_DEPTH = 1024;
+  localparam int unsigned N_SLOTS = 16;
+  localparam int unsigned N_SYMBOLS = 8;
+  localparam int unsigned N_ACCOUNTS = 4;
+
+  int unsigned seed;
+  int unsigned cycles_to_run;
+  longint unsigned cycle;
+  int errors;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  logic [63:0] tod;
+  pl_cfg_t cfg;
+  pl_kill_state_t kill_state;
+  logic init_done;
+
+  logic [3:0] arb_lane_valid;
+  pl_msg_t [3:0] arb_lane_msg;
+  logic [3:0] lane_arb_pop;
+  logic lane_arb_credit_valid;
+  logic [1:0] lane_arb_credit_session;
+  logic [3:0] lane_arb_gate_request;
+  logic dropcopy_tvalid, dropcopy_tready, dropcopy_tlast;
+  logic [63:0] dropcopy_tdata;
+  logic refprice_tvalid, refprice_tready, refprice_tlast;
+  logic [63:0] refprice_tdata;
+  logic lane_egr_valid;
+  pl_egress_entry_t lane_egr_entry;
+  logic egr_lane_unwind_valid;
+  pl_unwind_t egr_lane_unwind;
+  logic lane_egr_unwind_ready;
+  logic lane_rsp_valid;
+  pl_rsp_req_t lane_rsp;
+  logic lane_kill_trip_valid;
+  pl_trip_t lane_kill_trip;
+  logic reg_lane_req_valid;
+  pl_table_req_t reg_lane_req;
+  logic lane_reg_req_ready;
+  logic lane_reg_rsp_valid;
+  pl_table_rsp_t lane_reg_rsp;
+  logic [31:0][63:0] lane_reg_open_buy, lane_reg_open_sell;
+  logic lane_wdog_dropcopy, lane_wdog_refprice;
+  logic st_dc_applied, st_dc_discarded, st_px_applied, st_px_gap;
+
+  pl_lane #(
+      .SLOT_DEPTH  (SLOT_DEPTH),
+      .SYMBOL_DEPTH(SYMBOL_DEPTH),
+      .HANDLE_DEPTH(HANDLE_DEPTH)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tod(tod),
+      .cfg(cfg),
+      .kill_state(kill_state),
+      .init_done(init_done),
+      .arb_lane_valid(arb_lane_valid),
+      .arb_lane_msg(arb_lane_msg),
+      .lane_arb_pop(lane_arb_pop),
+      .lane_arb_credit_valid(lane_arb_credit_valid),
+      .lane_arb_credit_session(lane_arb_credit_session),
+      .lane_arb_gate_request(lane_arb_gate_request),
+      .arb_lane_gate_grant(4'b0),
+      .dropcopy_tvalid(dropcopy_tvalid),
+      .dropcopy_tready(dropcopy_tready),
+      .dropcopy_tdata(dropcopy_tdata),
+      .dropcopy_tlast(dropcopy_tlast),
+      .refprice_tvalid(refprice_tvalid),
+      .refprice_tready(refprice_tready),
+      .refprice_tdata(refprice_tdata),
+      .refprice_tlast(refprice_tlast),
+      .lane_egr_valid(lane_egr_valid),
+      .lane_egr_entry(lane_egr_entry),
+      .egr_lane_unwind_valid(egr_lane_unwind_valid),
+      .egr_lane_unwind(egr_lane_unwind),
+      .lane_egr_unwind_ready(lane_egr_unwind_ready),
+      .lane_rsp_valid(lane_rsp_valid),
+      .lane_rsp(lane_rsp),
+      .lane_kill_trip_valid(lane_kill_trip_valid),
+      .lane_kill_trip(lane_kill_trip),
+      .reg_lane_req_valid(reg_lane_req_valid),
+      .reg_lane_req(reg_lane_req),
+      .lane_reg_req_ready(lane_reg_req_ready),
+      .lane_reg_rsp_valid(lane_reg_rsp_valid),
+      .lane_reg_rsp(lane_reg_rsp),
+      .lane_reg_open_buy(lane_reg_open_buy),
+      .lane_reg_open_sell(lane_reg_open_sell),
+      .lane_wdog_dropcopy(lane_wdog_dropcopy),
+      .lane_wdog_refprice(lane_wdog_refprice),
+      .lane_stats_dropcopy_applied(st_dc_applied),
+      .lane_stats_dropcopy_discarded(st_dc_discarded),
+      .lane_stats_refprice_applied(st_px_applied),
+      .lane_stats_refprice_gap(st_px_gap)
+  );
+
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int state;  // 0 free 1 live 2 finished
+    int request;  // 0 none 1 new 2 replace
+    bit cancel;
+    int gen;
+    int port, account, slot, symbol, session, side;
+    longint unsigned p, q, f, np, nq;
+  } m_entry_t;
+
+  typedef struct {
+    longint unsigned long_limit, short_limit;
+    int pos;  // signed 32
+    longint unsigned buy, sell;
+    int account, symbol;
+  } m_slot_t;
+
+  m_entry_t m_entry[int];
+  int m_gen[int];
+  int m_fresh;
+  m_slot_t m_slot[int];
+  longint unsigned m_px[int];
+  bit m_pxv[int];
+  int m_band[int];
+  bit m_restricted[int];
+  longint unsigned m_open[32][2];
+  int m_held[16];
+  longint unsigned m_level[48];
+  int m_epoch;
+  bit m_epoch_taken;
+  bit m_seq_known;
+  int unsigned m_seq_expected;
+
+  // Operations in the lane, in select order
+  typedef struct {
+    longint unsigned select_cycle;
+    pl_lane_pkg::pl_lane_op_t op;
+    longint unsigned px;
+    bit pxv;
+    int band;
+    bit restricted;
+  } m_op_t;
+
+  m_op_t lane_ops[$];
+
+  typedef struct {
+    longint unsigned due;
+    int kind;  // 0 egress 1 response 2 table response 3 trip
+    pl_egress_entry_t egress;
+    pl_rsp_req_t rsp;
+    logic [1:0] credit_session;
+    pl_table_rsp_t table_rsp;
+    pl_trip_t trip;
+    bit new_order;
+  } m_expect_t;
+
+  m_expect_t expects[$];
+
+  // Statistics
+  int n_admit, n_reject, n_trip, n_table, n_dc;
+  int reasons[256];
+  int causes [256];
+
+  function automatic longint unsigned held_qty(m_entry_t e);
+    longint unsigned top;
+    if (e.state != 1) return 0;
+    top = (e.request == 2 && e.nq > e.q) ? e.nq : e.q;
+    return top - e.f;
+  endfunction
+
+  function automatic longint unsigned held_price(m_entry_t e);
+    if (e.state != 1) return 0;
+    return (e.request == 2 && e.np > e.p) ? e.np : e.p;
+  endfunction
+
+  function automatic longint unsigned min64(longint unsigned a, longint unsigned b);
+    return a < b ? a : b;
+  endfunction
+
+  // Apply a change of held values to the slot and account
+  function automatic void move_exposure(m_entry_t prior, m_entry_t after, longint signed fill);
+    longint signed dq;
+    longint unsigned nb, na;
+    m_slot_t s;
+    s = m_slot[prior.slot];
+    dq = longint'(held_qty(after)) - longint'(held_qty(prior));
+    nb = held_price(prior) * held_qty(prior);
+    na = held_price(after) * held_qty(after);
+    s.pos = s.pos + int'(prior.side ? -fill : fill);
+    if (prior.side) s.sell = (s.sell + dq) & 64'hFFFF_FFFF;
+    else s.buy = (s.buy + dq) & 64'hFFFF_FFFF;
+    m_slot[prior.slot] = s;
+    m_open[prior.account][prior.side] = m_open[prior.account][prior.side] + na - nb;
+  endfunction
+
+  int op_index;
+  int m_allocated;
+  int freed_op[int];
+  int pending_alloc;
+  bit table_full_either;
+
+  // Handles free for more than three operations, and all free handles
+  function automatic int free_settled();
+    int n;
+    n = HANDLE_DEPTH - m_fresh - pending_alloc;
+    foreach (freed_op[k]) if (freed_op[k] + 3 < op_index) n++;
+    return n;
+  endfunction
+
+  function automatic int free_total();
+    return HANDLE_DEPTH - m_fresh - pending_alloc + freed_op.size();
+  endfunction
+
+  function automatic void release_handle(int handle);
+    m_entry_t e;
+    e = m_entry[handle];
+    if (e.state == 2 && e.request == 0 && !e.cancel) begin
+      freed_op[handle] = op_index;
+      m_held[e.port]--;
+      e.state = 0;
+      e.gen = (e.gen + 1) % 1024;
+      m_gen[handle] = e.gen;
+      m_entry[handle] = e;
+    end
+  endfunction
+
+  function automatic bit token_known(logic [47:0] token);
+    pl_token_t t;
+    t = token;
+    if (t.epoch != m_epoch[23:0]) return 0;
+    if (int'(t.handle) >= m_fresh) return 0;
+    if (!m_entry.exists(int'(t.handle))) return 0;
+    if (m_entry[int'(t.handle)].state == 0) return 0;
+    return m_entry[int'(t.handle)].gen == int'(t.generation);
+  endfunction
+
+  // Check whether a slot admission stays inside its limits
+  function automatic bit slot_ok(m_entry_t prior, m_entry_t after);
+    longint signed dq, cap;
+    m_slot_t s;
+    s  = m_slot[after.slot];
+    dq = longint'(held_qty(after)) - longint'(held_qty(prior));
+    if (dq <= 0) return 1;
+    if (after.side == 0) begin
+      cap = longint'(min64(s.long_limit, 64'h7FFF_FFFF));
+      return longint'(s.pos) + longint'(s.buy) + dq <= cap;
+    end
+    cap = longint'(min64(s.short_limit, 64'h8000_0000));
+    return longint'(s.sell) + dq - longint'(s.pos) <= cap;
+  endfunction
+
+  function automatic bit account_ok(m_entry_t prior, m_entry_t after);
+    longint unsigned nb, na, limit, open;
+    nb = held_price(prior) * held_qty(prior);
+    na = held_price(after) * held_qty(after);
+    if (na <= nb) return 1;
+    limit = after.side ? cfg.account_sell_limit[after.account] :
+        cfg.account_buy_limit[after.account];
+    open = m_open[after.account][after.side];
+    // Compare without overflow
+    return (na - nb) <= limit && open <= limit - (na - nb);
+  endfunction
+
+  // Decide one operation at its decision cycle
+  function automatic void decide(m_op_t o);
+    m_expect_t x;
+    pl_msg_t msg;
+    pl_token_t tok;
+    int h;
+    m_entry_t e, a;
+    bit known, is_order, killed, co;
+    int acct;
+    pl_reason_e reason;
+    longint unsigned band, upper;
+    x = '{default: 0};
+    x.due = o.select_cycle + 8;
+    h = int'(o.op.handle);
+    op_index++;
+    table_full_either = 0;
+    last_ops.push_back(
+        $sformatf("cycle %0d src %0d handle %0d payload %h", cycle, o.op.source, h, o.op.payload));
+    if (last_ops.size() > 12) void'(last_ops.pop_front());
+    case (o.op.source)
+      pl_lane_pkg::SRC_MESSAGE: begin
+        msg = o.op.payload.msg;
+        tok = msg.token;
+        is_order = msg.mtype != MSG_CANCEL;
+        known = (msg.mtype != MSG_NEW) && token_known(msg.token);
+        if (known) e = m_entry[int'(tok.handle)];
+        acct = is_order ? int'(msg.account) : (known ? e.account : -1);
+        killed = kill_state.port_tripped[msg.port] || kill_state.session_tripped[msg.session] ||
+            kill_state.global_tripped || (acct >= 0 && kill_state.account_tripped[acct]);
+        co = kill_state.port_cancel_only[msg.port] || kill_state.session_cancel_only[msg.session]
+            || kill_state.global_cancel_only || (acct >= 0 && kill_state.account_cancel_only[acct]);
+        reason = RSN_NONE;
+        // Build the entry after admission
+        if (msg.mtype == MSG_NEW) begin
+          e = '{default: 0};
+          e.slot = msg.slot;
+          e.account = msg.account;
+          e.side = msg.side;
+          a = e;
+          a.state = 1;
+          a.request = 1;
+          a.port = msg.port;
+          a.symbol = msg.symbol;
+          a.session = msg.session;
+          a.p = msg.price;
+          a.q = msg.quantity;
+        end else begin
+          a = e;
+          if (msg.mtype == MSG_REPLACE) begin
+            a.np = msg.price;
+            a.nq = msg.quantity;
+            a.request = 2;
+          end else begin
+            a.cancel = 1;
+          end
+        end
+        band  = (o.px * longint'(o.band)) >> 16;
+        upper = o.px + band;
+        if (killed || (is_order && co)) reason = RSN_KILLED;
+        else if (cfg.session_mode[msg.session] != MODE_LIVE &&
+                 (cfg.session_mode[msg.session] != MODE_CANCEL_ONLY || is_order))
+          reason = RSN_SESSION_MODE;
+        else if (is_order && (m_slot[msg.slot].account != msg.account ||
+                              m_slot[msg.slot].symbol != msg.symbol))
+          reason = RSN_SLOT_OWNER;
+        else if (is_order && o.restricted) reason = RSN_RESTRICTED;
+        else if (is_order && !o.pxv) reason = RSN_NO_PRICE;
+        else if (is_order && (msg.price > upper || msg.price + band < o.px)) reason = RSN_COLLAR;
+        else if (is_order && msg.quantity > cfg.account_max_qty[msg.account]) reason = RSN_MAX_QTY;
+        else if (is_order && longint'(msg.price) * msg.quantity >
+                 cfg.account_max_notional[msg.account])
+          reason = RSN_MAX_NOTIONAL;
+        else if (msg.mtype != MSG_NEW && !known) reason = RSN_UNKNOWN_ORDER;
+        else if (msg.mtype != MSG_NEW && e.port != msg.port) reason = RSN_NOT_OWNER;
+        else if (msg.mtype != MSG_NEW && (e.session != msg.session || (msg.mtype == MSG_REPLACE &&
+                 (e.account != msg.account || e.slot != msg.slot || e.symbol != msg.symbol ||
+                  e.side != msg.side))))
+          reason = RSN_ORDER_MISMATCH;
+        else if (msg.mtype != MSG_NEW && (e.state != 1 ||
+                 (msg.mtype == MSG_CANCEL && e.cancel) ||
+                 (msg.mtype == MSG_REPLACE && (e.request != 0 || e.cancel))))
+          reason = RSN_ORDER_STATE;
+        else if (msg.mtype == MSG_REPLACE && msg.quantity <= e.f) reason = RSN_BELOW_FILLED;
+        else if (is_order && !slot_ok(e, a)) reason = RSN_SLOT_LIMIT;
+        else if (is_order && !account_ok(e, a)) reason = RSN_ACCOUNT_LIMIT;
+        else if (is_order && m_level[msg.port] < 65536) reason = RSN_PORT_RATE;
+        else if (is_order && m_level[16+msg.account] < 65536) reason = RSN_ACCOUNT_RATE;
+        else if (msg.mtype == MSG_NEW && m_held[msg.port] >= int'(cfg.port_quota[msg.port]))
+          reason = RSN_QUOTA;
+        else if (msg.mtype == MSG_NEW && free_settled() <= 0) begin
+          if (free_total() <= 0) reason = RSN_TABLE_FULL;
+          else table_full_either = 1;
+        end
+        // A handle freed in the last three operations may or may not be back on the
+        // free list; the specification leaves it open, so the lane's own answer is taken
+        if (table_full_either && reason == RSN_NONE && dut.decide_reason_s6 == RSN_TABLE_FULL)
+          reason = RSN_TABLE_FULL;
+        reasons[reason]++;
+        if (reason == RSN_NONE) begin
+          n_admit++;
+          if (is_order) move_exposure(e, a, 0);
+          if (is_order) begin
+            m_level[msg.port] -= 65536;
+            m_level[16+msg.account] -= 65536;
+            consumed[msg.port] = 1;
+            consumed[16+msg.account] = 1;
+          end
+          x.kind = 0;
+          x.egress.msg = msg;
+          x.egress.stamp = tod[31:0];
+          x.egress.gate = 0;
+          if (msg.mtype == MSG_NEW) begin
+            x.new_order = 1;
+            pending_new[o.select_cycle+8] = a;
+            pending_alloc++;
+            m_held[msg.port]++;
+          end else begin
+            x.egress.handle = tok.handle;
+            m_entry[int'(tok.handle)] = a;
+          end
+        end else begin
+          n_reject++;
+          x.kind = 1;
+          x.rsp.port = msg.port;
+          x.rsp.rsp.kind = RSP_REJECT;
+          x.rsp.rsp.mtype = msg.mtype;
+          x.rsp.rsp.reason = reason;
+          x.rsp.rsp.seq = msg.seq;
+          x.rsp.rsp.stamp = tod[31:0];
+          x.rsp.rsp.token = msg.mtype == MSG_NEW ? '0 : msg.token;
+          x.credit_session = msg.session;
+        end
+        expects.push_back(x);
+      end
+      pl_lane_pkg::SRC_DROPCOPY: begin
+        pl_dc_rec_t r;
+        pl_cause_e  cause;
+        longint unsigned fsum, top;
+        bit fails, over;
+        r   = o.op.payload.dropcopy.record;
+        tok = r.token;
+        n_dc++;
+        known = token_known(r.token);
+        cause = CAUSE_NONE;
+        if (!known) cause = CAUSE_DC_UNKNOWN_TOKEN;
+        else begin
+          e = m_entry[int'(tok.handle)];
+          a = e;
+          fsum = e.f + r.quantity;
+          fails = r.session != e.session || r.side != e.side || r.symbol != e.symbol;
+          over = 0;
+          case (r.rtype)
+            DC_ACK: begin
+              fails |= e.request != 1 || r.price != e.p || r.quantity != e.q;
+              a.request = 0;
+            end
+            DC_EXCH_REJECT: begin
+              fails |= e.request != 1;
+              a.request = 0;
+              a.state   = 2;
+            end
+            DC_FILL: begin
+              fails |= e.state != 1 || r.quantity == 0 || (r.side == 0 ? r.price > held_price(
+                  e
+              ) : (r.price < e.p || (e.request == 2 && r.price < e.np))) || r.cum_quantity != fsum;
+              top  = (e.request == 2 && e.nq > e.q) ? e.nq : e.q;
+              over = fsum > top;
+              a.f  = fsum;
+              if (e.request != 2 && fsum >= e.q) a.state = 2;
+            end
+            DC_CANCELLED: begin
+              fails |= e.state != 1 || (r.solicited && !e.cancel);
+              a.state = 2;
+              if (r.solicited) a.cancel = 0;
+            end
+            DC_REPLACED: begin
+              fails |= e.request != 2 || r.price != e.np || r.quantity != e.nq;
+              over = e.f > e.nq;
+              a.p = e.np;
+              a.q = e.nq;
+              a.request = 0;
+              if (e.f >= e.nq) a.state = 2;
+            end
+            DC_CANCEL_REJECT: begin
+              fails |= !e.cancel;
+              a.cancel = 0;
+            end
+            default: begin
+              fails |= e.request != 2;
+              a.request = 0;
+              if (e.f >= e.q) a.state = 2;
+            end
+          endcase
+          if (fails) cause = CAUSE_DC_FIELD_MISMATCH;
+          else if (over) cause = CAUSE_DC_OVERFILL;
+          if (trace)
+            $display(
+                "model %0d: dc h %0d type %0d before p%0d q%0d f%0d np%0d nq%0d rq%0d st%0d held %0d/%0d after held %0d/%0d",
+                cycle,
+                h,
+                r.rtype,
+                e.p,
+                e.q,
+                e.f,
+                e.np,
+                e.nq,
+                e.request,
+                e.state,
+                held_price(
+                    e
+                ),
+                held_qty(
+                    e
+                ),
+                held_price(
+                    a
+                ),
+                held_qty(
+                    a
+                )
+            );
+          if (cause == CAUSE_NONE) begin
+            move_exposure(e, a, r.rtype == DC_FILL ? longint'(r.quantity) : 0);
+            m_entry[int'(tok.handle)] = a;
+            release_handle(int'(tok.handle));
+          end
+        end
+        causes[cause]++;
+        if (cause != CAUSE_NONE) begin
+          n_trip++;
+          x.kind = 3;
+          x.due = o.select_cycle + 7;
+          x.trip.cause = cause;
+          x.trip.scope = cause == CAUSE_DC_UNKNOWN_TOKEN ? 6'd52 : 6'(16 + e.account);
+          x.trip.detail = {12'd0, r.rtype, 2'd0, tok.handle};
+          expects.push_back(x);
+        end
+      end
+      pl_lane_pkg::SRC_UNWIND: begin
+        pl_unwind_t u;
+        u = o.op.payload.unwind.unwind;
+        e = m_entry[h];
+        a = e;
+        case (u.mtype)
+          MSG_NEW: begin
+            a.request = 0;
+            a.state   = 2;
+          end
+          MSG_REPLACE: begin
+            a.request = 0;
+            if (e.f >= e.q) a.state = 2;
+          end
+          default: a.cancel = 0;
+        endcase
+        move_exposure(e, a, 0);
+        m_entry[h] = a;
+        release_handle(h);
+      end
+      pl_lane_pkg::SRC_TABLE: begin
+        pl_lane_pkg::pl_table_cmd_t c;
+        c = o.op.payload.table_cmd.command;
+        n_table++;
+        x.kind = 2;
+        x.table_rsp.requester = c.requester;
+        x.table_rsp.error = (c.write && c.requester) ||
+            int'(c.index) >= (c.table_id == TABLE_SLOT ? SLOT_DEPTH :
+                              c.table_id == TABLE_SYMBOL ? SYMBOL_DEPTH :
+                              c.table_id == TABLE_ORDER ? HANDLE_DEPTH : 0);
+        c.error = x.table_rsp.error;
+        if (!c.error && c.table_id == TABLE_SLOT) begin
+          m_slot_t s;
+          s = m_slot.exists(int'(c.index)) ? m_slot[int'(c.index)] : '{default: 0};
+          if (c.write) begin
+            s.long_limit = c.long_limit;
+            s.short_limit = c.short_limit;
+            s.pos = c.position;
+            s.account = c.account;
+            s.symbol = c.symbol;
+            m_slot[int'(c.index)] = s;
+          end
+          x.table_rsp.rdata[31:0] = s.long_limit;
+          x.table_rsp.rdata[63:32] = s.short_limit;
+          x.table_rsp.rdata[95:64] = s.pos;
+          x.table_rsp.rdata[127:96] = s.buy;
+          x.table_rsp.rdata[159:128] = s.sell;
+          x.table_rsp.rdata[164:160] = s.account;
+          x.table_rsp.rdata[187:176] = s.symbol;
+        end else if (!c.error && c.table_id == TABLE_SYMBOL) begin
+          x.table_rsp.rdata[31:0] = o.px;
+          x.table_rsp.rdata[47:32] = o.band;
+          x.table_rsp.rdata[48] = o.restricted;
+          x.table_rsp.rdata[49] = o.pxv;
+        end else if (!c.error && c.table_id == TABLE_ORDER) begin
+          if (h < m_fresh && m_entry.exists(h)) begin
+            e = m_entry[h];
+            if (e.state == 0) x.table_rsp.rdata[233:224] = e.gen;
+            else begin
+              x.table_rsp.rdata[31:0] = e.p;
+              x.table_rsp.rdata[63:32] = e.q;
+              x.table_rsp.rdata[95:64] = e.f;
+              x.table_rsp.rdata[127:96] = e.np;
+              x.table_rsp.rdata[159:128] = e.nq;
+              x.table_rsp.rdata[172:160] = e.slot;
+              x.table_rsp.rdata[187:176] = e.symbol;
+              x.table_rsp.rdata[196:192] = e.account;
+              x.table_rsp.rdata[203:200] = e.port;
+              x.table_rsp.rdata[209:208] = e.session;
+              x.table_rsp.rdata[212] = e.side;
+              x.table_rsp.rdata[217:216] = e.state;
+              x.table_rsp.rdata[219:218] = e.request;
+              x.table_rsp.rdata[220] = e.cancel;
+              x.table_rsp.rdata[233:224] = e.gen;
+            end
+          end
+          // Nothing ever expires here, so every release is refused
+          if (c.write) x.table_rsp.error = 1;
+        end
+        expects.push_back(x);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  m_entry_t pending_new[longint unsigned];
+  bit consumed[48];
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  pl_msg_t queue_msgs[4][$];
+  logic [63:0] dc_beats[$];
+  logic dc_lasts[$];
+  logic [63:0] px_beats[$];
+  logic px_lasts[$];
+  pl_unwind_t unwinds[$];
+  pl_table_req_t table_reqs[$];
+  logic [47:0] issued_tokens[$];
+
+  // Exchange view of each order it has seen
+  typedef struct {
+    logic [47:0] token;
+    int session, side, symbol;
+    longint unsigned p, q, f, np, nq;
+    bit acked, done, replace_open, cancel_open;
+  } x_order_t;
+
+  x_order_t exch[int];
+  int unsigned px_seq;
+
+  function automatic void push_dc(pl_dc_rec_t r, bit short_record);
+    logic [63:0] b0, b1, b2, b3;
+    b0 = '0;
+    b0[3:0] = r.rtype;
+    b0[9:8] = r.session;
+    b0[12] = r.side;
+    b0[13] = r.solicited;
+    b0[59:48] = r.symbol;
+    b1 = {16'd0, r.token};
+    b2 = {r.quantity, r.price};
+    b3 = {32'd0, r.cum_quantity};
+    dc_beats.push_back(b0);
+    dc_lasts.push_back(0);
+    dc_beats.push_back(b1);
+    dc_lasts.push_back(0);
+    dc_beats.push_back(b2);
+    dc_lasts.push_back(short_record);
+    if (!short_record) begin
+      dc_beats.push_back(b3);
+      dc_lasts.push_back(1);
+    end
+  endfunction
+
+  function automatic void push_price(int symbol, longint unsigned price, int unsigned seq);
+    logic [63:0] b0;
+    b0 = '0;
+    b0[3:0] = 4'd1;
+    b0[27:16] = 12'(symbol);
+    b0[63:32] = seq;
+    px_beats.push_back(b0);
+    px_lasts.push_back(0);
+    px_beats.push_back({32'd0, 32'(price)});
+    px_lasts.push_back(1);
+  endfunction
+
+  function automatic void push_table(bit requester, pl_table_e id, bit write, int index,
+                                     logic [255:0] data);
+    pl_table_req_t t;
+    t.requester = requester;
+    t.table_id = id;
+    t.write = write;
+    t.index = 14'(index);
+    t.wdata = data;
+    table_reqs.push_back(t);
+  endfunction
+
+  // New strategy message on a random slot
+  function automatic void make_message();
+    pl_msg_t m;
+    int slot, choice, q;
+    m = '0;
+    m.port = 4'($urandom_range(0, 15));
+    m.session = 2'($urandom_range(0, 3));
+    m.seq = 16'($urandom);
+    choice = $urandom_range(0, 99);
+    slot = $urandom_range(0, N_SLOTS - 1);
+    m.slot = 13'(slot);
+    m.account = 5'(slot % N_ACCOUNTS);
+    m.symbol = 12'(slot % N_SYMBOLS);
+    if ($urandom_range(0, 99) < 3) m.account = 5'($urandom_range(0, N_ACCOUNTS - 1));
+    m.side = $urandom_range(0, 1);
+    m.price = 32'(1000 + $urandom_range(0, 300));
+    m.quantity = 32'($urandom_range(1, 60));
+    m.client_id = $urandom;
+    if (choice < 55 || issued_tokens.size() == 0) begin
+      m.mtype = MSG_NEW;
+    end else begin
+      pl_token_t t;
+      q = $urandom_range(0, issued_tokens.size() - 1);
+      t = issued_tokens[q];
+      m.token = t;
+      if ($urandom_range(0, 99) < 3) m.token[13:0] = 14'($urandom_range(0, 1023));
+      if (m_entry.exists(int'(t.handle))) begin
+        m_entry_t e;
+        e = m_entry[int'(t.handle)];
+        if ($urandom_range(0, 99) < 90) begin
+          m.port = 4'(e.port);
+          m.session = 2'(e.session);
+          m.slot = 13'(e.slot);
+          m.account = 5'(e.account);
+          m.symbol = 12'(e.symbol);
+          m.side = e.side;
+        end
+      end
+      m.mtype = (choice < 80) ? MSG_CANCEL : MSG_REPLACE;
+      if (m.mtype == MSG_CANCEL) begin
+        m.slot = '0;
+        m.account = '0;
+        m.symbol = '0;
+        m.side = 0;
+        m.price = 0;
+        m.quantity = 0;
+        m.client_id = 0;
+      end
+    end
+    queue_msgs[m.session].push_back(m);
+  endfunction
+
+  // Exchange behaviour for records
+  function automatic void exchange_step();
+    int keys[$];
+    int h;
+    pl_dc_rec_t r;
+    x_order_t o;
+    foreach (exch[k]) keys.push_back(k);
+    if (keys.size() == 0) return;
+    h = keys[$urandom_range(0, keys.size()-1)];
+    o = exch[h];
+    r = '0;
+    r.token = o.token;
+    r.session = 2'(o.session);
+    r.side = o.side;
+    r.symbol = 12'(o.symbol);
+    r.price = 32'(o.p);
+    r.quantity = 32'(o.q);
+    if (!o.acked && !o.done && $urandom_range(0, 99) < 15) begin
+      r.rtype = DC_FILL;
+      r.quantity = 32'(o.q - o.f);
+      o.f = o.q;
+      r.cum_quantity = 32'(o.f);
+      o.done = 1;
+      o.acked = 0;
+      if ($urandom_range(0, 1)) begin
+        exch[h] = o;
+        push_dc(r, 0);
+        return;
+      end
+      r.rtype = DC_ACK;
+      r.quantity = 32'(o.q);
+      r.cum_quantity = 0;
+      o.acked = 1;
+    end else if (!o.acked) begin
+      r.rtype = ($urandom_range(0, 99) < 8) ? DC_EXCH_REJECT : DC_ACK;
+      o.acked = 1;
+      if (r.rtype == DC_EXCH_REJECT) o.done = 1;
+    end else if (o.cancel_open) begin
+      r.rtype = o.done ? DC_CANCEL_REJECT : DC_CANCELLED;
+      r.solicited = 1;
+      o.cancel_open = 0;
+      o.done = 1;
+    end else if (o.replace_open) begin
+      if (!o.done && $urandom_range(0, 99) < 70 && o.f <= o.nq) begin
+        r.rtype = DC_REPLACED;
+        r.price = 32'(o.np);
+        r.quantity = 32'(o.nq);
+        o.p = o.np;
+        o.q = o.nq;
+        if (o.f >= o.q) o.done = 1;
+      end else begin
+        r.rtype = DC_REPLACE_REJECT;
+        if (o.f >= o.q) o.done = 1;
+      end
+      o.replace_open = 0;
+    end else if (!o.done) begin
+      longint unsigned rest, qty;
+      rest = o.q - o.f;
+      if ($urandom_range(0, 99) < 10) begin
+        r.rtype = DC_CANCELLED;
+        r.solicited = 0;
+        o.done = 1;
+      end else begin
+        qty = (rest <= 1 || $urandom_range(0, 1)) ? rest : $urandom_range(1, int'(rest));
+        r.rtype = DC_FILL;
+        if ($urandom_range(0, 99) == 0) qty = rest + 1;
+        r.quantity = 32'(qty);
+        o.f += qty;
+        r.cum_quantity = 32'(o.f);
+        if (o.f >= o.q) o.done = 1;
+      end
+    end else begin
+      exch.delete(h);
+      return;
+    end
+    // Occasional corruption
+    if ($urandom_range(0, 199) == 0) r.symbol = r.symbol + 1;
+    if ($urandom_range(0, 199) == 0) r.token[13:0] = 14'($urandom_range(0, 1023));
+    exch[h] = o;
+    push_dc(r, $urandom_range(0, 299) == 0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      arb_lane_valid[s] = queue_msgs[s].size() != 0;
+      arb_lane_msg[s]   = (queue_msgs[s].size() != 0) ? queue_msgs[s][0] : '0;
+    end
+  end
+
+  bit full_mode;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles_to_run)) cycles_to_run = 40000;
+    void'($urandom(seed));
+    $display("pl_lane_tb: seed %0d, %0d cycles", seed, cycles_to_run);
+    cfg = '0;
+    for (int s = 0; s < 4; s++) cfg.session_mode[s] = MODE_LIVE;
+    full_mode = $test$plusargs("full");
+    for (int p = 0; p < 16; p++) begin
+      cfg.port_rate[p]  = (p < 3) ? 17'(65536 / 60) : 17'(65536 / 6);
+      cfg.port_depth[p] = (p == 15) ? 16'd0 : 16'd4;
+      cfg.port_quota[p] = full_mode ? 15'd1000 : (p == 5) ? 15'd3 : 15'd40;
+    end
+    for (int a = 0; a < 32; a++) begin
+      cfg.account_buy_limit[a] = full_mode ? 64'd1 << 40 : 64'(600000 + 50000 * a);
+      cfg.account_sell_limit[a] = full_mode ? 64'd1 << 40 : 64'(500000 + 50000 * a);
+      cfg.account_max_notional[a] = 64'd70000;
+      cfg.account_max_qty[a] = 32'd55;
+      cfg.account_rate[a] = (a == 3 && !full_mode) ? 17'(65536 / 50) : 17'(65536 / 3);
+      cfg.account_depth[a] = 16'd6;
+    end
+    kill_state = '0;
+    egr_lane_unwind_valid = 0;
+    egr_lane_unwind = '0;
+    reg_lane_req_valid = 0;
+    reg_lane_req = '0;
+    dropcopy_tvalid = 0;
+    dropcopy_tdata = '0;
+    dropcopy_tlast = 0;
+    refprice_tvalid = 0;
+    refprice_tdata = '0;
+    refprice_tlast = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    // Slot and symbol set-up through table commands
+    for (int i = 0; i < N_SLOTS; i++) begin
+      logic [255:0] d;
+      d = '0;
+      d[31:0] = full_mode ? 32'hFFFF_FFFF : 32'($urandom_range(150, 400));
+      d[63:32] = full_mode ? 32'h9000_0000 : 32'($urandom_range(150, 400));
+      d[95:64] = 32'($urandom_range(0, 40)) - 32'd20;
+      d[164:160] = 5'(i % N_ACCOUNTS);
+      d[187:176] = 12'(i % N_SYMBOLS);
+      push_table(0, TABLE_SLOT, 1, i, d);
+    end
+    for (int i = 0; i < N_SYMBOLS; i++) begin
+      logic [255:0] d;
+      d = '0;
+      d[47:32] = 16'(6553 + 1000 * i);
+      d[48] = (i == 7);
+      push_table(0, TABLE_SYMBOL, 1, i, d);
+    end
+    px_seq = 100;
+    for (int i = 0; i < N_SYMBOLS; i++) begin
+      push_price(i, 1100 + 20 * i, px_seq);
+      px_seq++;
+    end
+  end
+
+  // Per-cycle stimulus
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      // Admission queue pops
+      for (int s = 0; s < 4; s++) begin
+        if (lane_arb_pop[s]) void'(queue_msgs[s].pop_front());
+      end
+      if ($urandom_range(0, 99) < 60 && cycle > 400) make_message();
+      if ($urandom_range(0, 99) < (full_mode ? 3 : 20) && dc_beats.size() < 8) exchange_step();
+      if ($urandom_range(0, 999) < 3 && dc_beats.size() < 8) begin
+        pl_dc_rec_t r;
+        r = '0;
+        r.rtype = pl_dc_type_e'($urandom_range(1, 7));
+        r.token = {$urandom, $urandom};
+        push_dc(r, 0);
+      end
+      if ($urandom_range(0, 999) < 5 && px_beats.size() < 4) begin
+        if ($urandom_range(0, 9) == 0) px_seq += 3;
+        push_price($urandom_range(0, N_SYMBOLS - 1), 1000 + $urandom_range(0, 300), px_seq);
+        px_seq++;
+      end
+      if ($urandom_range(0, 999) < 4 && table_reqs.size() < 2) begin
+        int which;
+        which = $urandom_range(0, 3);
+        if (which == 0)
+          push_table($urandom_range(0, 1), TABLE_SLOT, 0, $urandom_range(0, N_SLOTS - 1), '0);
+        else if (which == 1) push_table(0, TABLE_SYMBOL, 0, $urandom_range(0, N_SYMBOLS), '0);
+        else if (which == 2)
+          push_table($urandom_range(0, 1), TABLE_ORDER, 0, $urandom_range(0, 1100), '0);
+        else if (!full_mode) begin
+          logic [255:0] d;
+          int i;
+          i = $urandom_range(0, N_SLOTS - 1);
+          d = '0;
+          d[31:0] = 32'($urandom_range(150, 400));
+          d[63:32] = 32'($urandom_range(150, 400));
+          d[95:64] = 32'($urandom_range(0, 40)) - 32'd20;
+          d[164:160] = 5'(i % N_ACCOUNTS);
+          d[187:176] = 12'(i % N_SYMBOLS);
+          push_table(0, TABLE_SLOT, 1, i, d);
+        end
+      end
+      // Kill state changes now and then
+      if ($urandom_range(0, 1999) == 0) begin
+        kill_state.port_tripped[$urandom_range(0, 15)] <= 1'b1;
+      end
+      if ($urandom_range(0, 1999) == 0) begin
+        kill_state.account_cancel_only[$urandom_range(0, N_ACCOUNTS-1)] <= 1'b1;
+      end
+      if ($urandom_range(0, 2999) == 0) kill_state <= '0;
+      if ($urandom_range(0, 4999) == 0) kill_state.global_tripped <= 1'b1;
+      if ($urandom_range(0, 2999) == 0)
+        kill_state.session_cancel_only[$urandom_range(0, 3)] <= 1'b1;
+      if ($urandom_range(0, 2999) == 0)
+        cfg.session_mode[$urandom_range(0, 3)] <= pl_session_mode_e'($urandom_range(0, 3));
+      if ($urandom_range(0, 999) == 0) for (int k = 0; k < 4; k++) cfg.session_mode[k] <= MODE_LIVE;
+    end
+  end
+
+  // Stream drivers
+  always @(posedge clk) begin
+    if (dropcopy_tvalid && dropcopy_tready) begin
+      void'(dc_beats.pop_front());
+      void'(dc_lasts.pop_front());
+    end
+    if (refprice_tvalid && refprice_tready) begin
+      void'(px_beats.pop_front());
+      void'(px_lasts.pop_front());
+    end
+    if (egr_lane_unwind_valid && lane_egr_unwind_ready) void'(unwinds.pop_front());
+    if (reg_lane_req_valid && lane_reg_req_ready) void'(table_reqs.pop_front());
+  end
+
+  always_comb begin
+    dropcopy_tvalid = dc_beats.size() != 0;
+    dropcopy_tdata = dc_beats.size() != 0 ? dc_beats[0] : '0;
+    dropcopy_tlast = dc_lasts.size() != 0 ? dc_lasts[0] : 0;
+    refprice_tvalid = px_beats.size() != 0;
+    refprice_tdata = px_beats.size() != 0 ? px_beats[0] : '0;
+    refprice_tlast = px_lasts.size() != 0 ? px_lasts[0] : 0;
+    egr_lane_unwind_valid = unwinds.size() != 0;
+    egr_lane_unwind = unwinds.size() != 0 ? unwinds[0] : '0;
+    reg_lane_req_valid = table_reqs.size() != 0;
+    reg_lane_req = table_reqs.size() != 0 ? table_reqs[0] : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model timing and checks
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned due;
+    int symbol;
+    longint unsigned price;
+    int unsigned seq;
+  } px_write_t;
+
+  px_write_t px_writes[$];
+  logic [63:0] px_first;
+  int px_beat;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    tod   <= tod + 1;
+  end
+
+  initial begin
+    cycle = 0;
+    tod   = 64'h1234_5000;
+  end
+
+  always @(posedge clk) begin
+    m_op_t o;
+    if (!rst_n) begin
+      m_fresh = 0;
+      m_epoch_taken = 0;
+      m_seq_known = 0;
+      foreach (m_level[i]) m_level[i] = 0;
+    end else begin
+      if (!m_epoch_taken) begin
+        m_epoch = int'(tod[23:0]);
+        m_epoch_taken = 1;
+      end
+
+      // Take the lane order from select, with the symbol state its read sees. The
+      // order itself follows the source priority and round robin; every result is the model's.
+      if (dut.seq_lane_valid_s0) begin
+        int sym;
+        o.select_cycle = cycle;
+        o.op = dut.seq_lane_op_s0;
+        sym = (o.op.source == pl_lane_pkg::SRC_TABLE) ?
+            int'(o.op.payload.table_cmd.command.index) : int'(o.op.payload.msg.symbol);
+        o.px = m_px.exists(sym) ? m_px[sym] : 0;
+        o.pxv = m_pxv.exists(sym) ? m_pxv[sym] : 0;
+        o.band = m_band.exists(sym) ? m_band[sym] : 0;
+        o.restricted = m_restricted.exists(sym) ? m_restricted[sym] : 0;
+        if (o.op.source == pl_lane_pkg::SRC_TABLE &&
+            o.op.payload.table_cmd.command.table_id == TABLE_SYMBOL &&
+            o.op.payload.table_cmd.command.write && !o.op.payload.table_cmd.command.error) begin
+          m_band[sym] = o.op.payload.table_cmd.command.band;
+          m_restricted[sym] = o.op.payload.table_cmd.command.restricted;
+          o.band = m_band[sym];
+          o.restricted = m_restricted[sym];
+        end
+        lane_ops.push_back(o);
+      end
+
+      // Decide operations at their decision cycle
+      foreach (consumed[i]) consumed[i] = 0;
+      while (lane_ops.size() != 0 && lane_ops[0].select_cycle + 6 == cycle) begin
+        decide(lane_ops.pop_front());
+      end
+
+      // Outputs due this cycle
+      check_outputs();
+      for (int a = 0; a < N_ACCOUNTS; a++) begin
+        open_history[cycle][2*a]   = m_open[a][0];
+        open_history[cycle][2*a+1] = m_open[a][1];
+      end
+
+      // Price records: applied at the edge after the last beat
+      if (refprice_tvalid && refprice_tready) begin
+        if (!refprice_tlast) begin
+          px_first = refprice_tdata;
+          px_beat  = 1;
+        end else begin
+          if (px_beat == 1) begin
+            px_write_t w;
+            w.due = cycle + 1;
+            w.symbol = int'(px_first[27:16]);
+            w.price = refprice_tdata[31:0];
+            w.seq = px_first[63:32];
+            px_writes.push_back(w);
+          end
+          px_beat = 0;
+        end
+      end
+      while (px_writes.size() != 0 && px_writes[0].due == cycle) begin
+        px_write_t w;
+        w = px_writes.pop_front();
+        if (m_seq_known && w.seq != m_seq_expected) begin
+          foreach (m_pxv[k]) m_pxv[k] = 0;
+        end
+        m_seq_known = 1;
+        m_seq_expected = w.seq + 1;
+        if (w.symbol < SYMBOL_DEPTH) begin
+          m_px[w.symbol]  = w.price;
+          m_pxv[w.symbol] = 1;
+        end
+      end
+
+      // Rate buckets refill after the decision
+      for (int b = 0; b < 48; b++) begin
+        longint unsigned rate, cap, level;
+        rate = b < 16 ? cfg.port_rate[b] : cfg.account_rate[b-16];
+        cap = (b < 16 ? longint'(cfg.port_depth[b]) : longint'(cfg.account_depth[b-16])) << 16;
+        level = m_level[b] + (consumed[b] ? 65536 : 0);
+        level = min64(level + rate, cap);
+        m_level[b] = level - (consumed[b] ? 65536 : 0);
+      end
+    end
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors < 20) $display("pl_lane_tb: FAIL cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void check_outputs();
+    bit seen_egress, seen_rsp, seen_table, seen_trip;
+    seen_egress = 0;
+    seen_rsp = 0;
+    seen_table = 0;
+    seen_trip = 0;
+    while (expects.size() != 0 && expects[0].due <= cycle) begin
+      m_expect_t x;
+      x = expects.pop_front();
+      if (x.due < cycle) begin
+        fail($sformatf("expectation kind %0d due %0d never seen", x.kind, x.due));
+        continue;
+      end
+      case (x.kind)
+        0: begin
+          seen_egress = 1;
+          if (!lane_egr_valid)
+            fail($sformatf(
+                 "egress missing, type %0d, lane says %s; acct %0d side %0d model open %0d dut open %0d/%0d p %0d q %0d",
+                 x.egress.msg.mtype,
+                 lane_rsp_valid ? lane_rsp.rsp.reason.name() : "nothing",
+                 x.egress.msg.account,
+                 x.egress.msg.side,
+                 m_open[x.egress.msg.account][x.egress.msg.side],
+                 lane_reg_open_buy[x.egress.msg.account],
+                 lane_reg_open_sell[x.egress.msg.account],
+                 x.egress.msg.price,
+                 x.egress.msg.quantity
+                 ));
+          else if (x.new_order) begin
+            pl_token_t t;
+            int h;
+            t = lane_egr_entry.msg.token;
+            h = int'(t.handle);
+            if (t.epoch != m_epoch[23:0]) fail("new token epoch");
+            if (h == m_fresh) begin
+              if (t.generation != 0) fail("fresh handle generation");
+              m_fresh++;
+            end else if (freed_op.exists(h)) begin
+              if (int'(t.generation) != m_gen[h]) fail("reused handle generation");
+              freed_op.delete(h);
+            end else fail($sformatf("allocated handle %0d not free", h));
+            pending_alloc--;
+            begin
+              m_entry_t a;
+              a = pending_new[cycle];
+              a.gen = int'(t.generation);
+              m_entry[h] = a;
+              pending_new.delete(cycle);
+            end
+            x.egress.msg.token = t;
+            x.egress.handle = t.handle;
+            if (lane_egr_entry !== x.egress) fail("new order egress entry");
+            issued_tokens.push_back(t);
+            if (issued_tokens.size() > 64) void'(issued_tokens.pop_front());
+            // The exchange sees it, unless egress drops it
+            if ($urandom_range(0, 99) < 5) begin
+              pl_unwind_t u;
+              u.mtype = MSG_NEW;
+              u.handle = t.handle;
+              u.port = x.egress.msg.port;
+              u.session = x.egress.msg.session;
+              unwinds.push_back(u);
+            end else begin
+              x_order_t xo;
+              xo = '{default: 0};
+              xo.token = t;
+              xo.session = x.egress.msg.session;
+              xo.side = x.egress.msg.side;
+              xo.symbol = x.egress.msg.symbol;
+              xo.p = x.egress.msg.price;
+              xo.q = x.egress.msg.quantity;
+              exch[h] = xo;
+            end
+          end else begin
+            if (lane_egr_entry !== x.egress) fail("egress entry");
+            if (exch.exists(
+                    int'(x.egress.handle)
+                ) && exch[int'(x.egress.handle)].token == x.egress.msg.token) begin
+              if ($urandom_range(0, 99) < 5) begin
+                pl_unwind_t u;
+                u.mtype = x.egress.msg.mtype;
+                u.handle = x.egress.handle;
+                u.port = x.egress.msg.port;
+                u.session = x.egress.msg.session;
+                unwinds.push_back(u);
+              end else if (x.egress.msg.mtype == MSG_CANCEL) begin
+                exch[int'(x.egress.handle)].cancel_open = 1;
+              end else begin
+                exch[int'(x.egress.handle)].replace_open = 1;
+                exch[int'(x.egress.handle)].np = x.egress.msg.price;
+                exch[int'(x.egress.handle)].nq = x.egress.msg.quantity;
+              end
+            end
+          end
+        end
+        1: begin
+          seen_rsp = 1;
+          if (!lane_rsp_valid) fail("response missing");
+          else if (lane_rsp !== x.rsp) begin
+            fail($sformatf(
+                 "response: got reason %s type %0d, expected %s type %0d",
+                 lane_rsp.rsp.reason.name(),
+                 lane_rsp.rsp.mtype,
+                 x.rsp.rsp.reason.name(),
+                 x.rsp.rsp.mtype
+                 ));
+          end
+          if (!lane_arb_credit_valid || lane_arb_credit_session != x.credit_session) fail("credit");
+        end
+        2: begin
+          seen_table = 1;
+          if (!lane_reg_rsp_valid) fail("table response missing");
+          else if (lane_reg_rsp !== x.table_rsp) begin
+            fail($sformatf("table response: got %h exp %h", lane_reg_rsp, x.table_rsp));
+          end
+        end
+        default: begin
+          seen_trip = 1;
+          if (!lane_kill_trip_valid) fail("trip missing");
+          else if (lane_kill_trip !== x.trip)
+            fail($sformatf("trip: got %h exp %h", lane_kill_trip, x.trip));
+        end
+      endcase
+    end
+    if (lane_egr_valid && !seen_egress) fail("unexpected egress");
+    if (lane_rsp_valid && !seen_rsp) fail("unexpected response");
+    if (lane_reg_rsp_valid && !seen_table) fail("unexpected table response");
+    if (lane_kill_trip_valid && !seen_trip) fail("unexpected trip");
+  endfunction
+
+  // Open notional comparison: a decision in cycle d shows from cycle d + 2
+  longint unsigned open_history[longint unsigned][8];
+  string last_ops[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (open_history.exists(cycle - 2)) begin
+        for (int a = 0; a < N_ACCOUNTS; a++) begin
+          if (lane_reg_open_buy[a] != open_history[cycle-2][2*a] ||
+              lane_reg_open_sell[a] != open_history[cycle-2][2*a+1]) begin
+            fail($sformatf(
+                 "open notional account %0d: dut %0d/%0d model %0d/%0d",
+                 a,
+                 lane_reg_open_buy[a],
+                 lane_reg_open_sell[a],
+                 open_history[cycle-2][2*a],
+                 open_history[cycle-2][2*a+1]
+                 ));
+            foreach (last_ops[i]) $display("    %s", last_ops[i]);
+          end
+        end
+        open_history.delete(cycle - 2);
+      end
+    end
+  end
+
+  longint unsigned reset_edge;
+  bit init_seen;
+  always @(posedge clk) begin
+    if (!rst_n) reset_edge <= cycle + 1;
+    if (init_done && !init_seen) begin
+      init_seen <= 1;
+      $display(
+          "pl_lane_tb: init_done high in the cycle after edge %0d of the internal reset (SLOT_DEPTH %0d)",
+          cycle - reset_edge, SLOT_DEPTH);
+    end
+  end
+
+  bit trace;
+  initial trace = $test$plusargs("trace");
+  always @(posedge clk) begin
+    if (trace && dut.match_exp_valid_s3) begin
+      $display(
+          "dut   %0d: s3 h %0d src %0d before %0d/%0d after %0d/%0d fill %0d acct %0d side %0d",
+          cycle, dut.op_q[3].handle, dut.op_q[3].source, dut.match_exp_price_before_s3,
+          dut.match_exp_qty_before_s3, dut.match_exp_price_after_s3, dut.match_exp_qty_after_s3,
+          dut.match_exp_fill_s3, dut.match_exp_account_s3, dut.match_exp_side_s3);
+    end
+  end
+
+  // Progress
+  always @(posedge clk) begin
+    if (cycle != 0 && cycle % 25000 == 0) begin
+      $display("pl_lane_tb: cycle %0d, %0d admitted, %0d rejected, %0d records, %0d errors", cycle,
+               n_admit, n_reject, n_dc, errors);
+    end
+  end
+
+  // Finish
+  initial begin
+    errors = 0;
+    wait (rst_n);
+    repeat (cycles_to_run) @(posedge clk);
+    $display("pl_lane_tb: admitted %0d, rejected %0d, records %0d, trips %0d, table %0d", n_admit,
+             n_reject, n_dc, n_trip, n_table);
+    for (int r = 0; r < 256; r++) begin
+      if (reasons[r] != 0) $display("  reason %s: %0d", pl_reason_e'(r), reasons[r]);
+      if (causes[r] != 0) $display("  cause %s: %0d", pl_cause_e'(r), causes[r]);
+    end
+    if (errors != 0) $fatal(1, "pl_lane_tb: FAIL (%0d errors)", errors);
+    $display("pl_lane_tb: PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# Lane tests
+
+LANE_BUILD := build/lane-tests
+LANE_TB := dv/lane/pl_lane_tb.sv
+
+TESTS += test-lane-random test-lane-full
+.PHONY: test-lane-random test-lane-full build-test-lane-random build-test-lane-full
+
+build-test-lane-random build-test-lane-full: $(LANE_BUILD)/Vtb
+
+$(LANE_BUILD)/Vtb: rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f rtl/lane/checkers.f) \
+  rtl/common/checkers/pl_axis_checker.sv $(LANE_TB)
+	@mkdir -p $(@D)
+	@echo "build: pl_lane_tb in $(@D)"
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) rtl/pl_pkg.sv \
+	  -f rtl/common/files.f -f rtl/lane/files.f rtl/common/checkers/pl_axis_checker.sv \
+	  -f rtl/lane/checkers.f $(LANE_TB) --top-module pl_lane_tb -Mdir $(@D) -o Vtb \
+	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
+
+# Random traffic, two seeds
+test-lane-random: build-test-lane-random
+	$(LANE_BUILD)/Vtb +seed=1 +cycles=100000
+	$(LANE_BUILD)/Vtb +seed=2 +cycles=100000
+
+# Handle table filled: quota and limits opened, slow exchange
+test-lane-full: build-test-lane-full
+	$(LANE_BUILD)/Vtb +seed=3 +cycles=150000 +full
