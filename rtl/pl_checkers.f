@@ -1,5 +1,6 @@
 -f rtl/common/checkers.f
 -f rtl/ingress/checkers.f
+-f rtl/lane/checkers.f
 -f rtl/output/checkers.f
 -f rtl/control/checkers.f
 rtl/checkers/pl_top_checker.sv
