@@ -149,6 +149,8 @@ module pl_lane_tb;
   } m_op_t;
 
   m_op_t lane_ops[$];
+  m_op_t selected;
+  bit selected_valid;
 
   typedef struct {
     longint unsigned due;
@@ -994,28 +996,29 @@ module pl_lane_tb;
         m_epoch_taken = 1;
       end
 
-      // Take the lane order from select, with the symbol state its read sees. The
-      // order itself follows the source priority and round robin; every result is the model's.
-      if (dut.seq_lane_valid_s0) begin
+      // Take the lane order from select, with the symbol state its read a cycle later
+      // sees. The order itself follows the source priority and round robin; every
+      // result is the model's.
+      if (selected_valid) begin
         int sym;
-        o.select_cycle = cycle;
-        o.op = dut.seq_lane_op_s0;
+        o = selected;
         sym = (o.op.source == pl_lane_pkg::SRC_TABLE) ?
             int'(o.op.payload.table_cmd.command.index) : int'(o.op.payload.msg.symbol);
-        o.px = m_px.exists(sym) ? m_px[sym] : 0;
-        o.pxv = m_pxv.exists(sym) ? m_pxv[sym] : 0;
-        o.band = m_band.exists(sym) ? m_band[sym] : 0;
-        o.restricted = m_restricted.exists(sym) ? m_restricted[sym] : 0;
         if (o.op.source == pl_lane_pkg::SRC_TABLE &&
             o.op.payload.table_cmd.command.table_id == TABLE_SYMBOL &&
             o.op.payload.table_cmd.command.write && !o.op.payload.table_cmd.command.error) begin
           m_band[sym] = o.op.payload.table_cmd.command.band;
           m_restricted[sym] = o.op.payload.table_cmd.command.restricted;
-          o.band = m_band[sym];
-          o.restricted = m_restricted[sym];
         end
+        o.px = m_px.exists(sym) ? m_px[sym] : 0;
+        o.pxv = m_pxv.exists(sym) ? m_pxv[sym] : 0;
+        o.band = m_band.exists(sym) ? m_band[sym] : 0;
+        o.restricted = m_restricted.exists(sym) ? m_restricted[sym] : 0;
         lane_ops.push_back(o);
       end
+      selected_valid = dut.seq_lane_valid_s0;
+      selected.select_cycle = cycle;
+      selected.op = dut.seq_lane_op_s0;
 
       // Decide operations at their decision cycle
       foreach (consumed[i]) consumed[i] = 0;

@@ -255,20 +255,22 @@ module pl_lane
   // ---------------------------------------------------------------------------
 
   logic                         symbol_write_s0;
-  logic          [SYMBOL_W-1:0] symbol_s0;
+  logic          [SYMBOL_W-1:0] symbol_s1;
   pl_table_cmd_t                command_s0;
-  logic          [ PRICE_W-1:0] sym_lane_price_s1;
-  logic          [  BAND_W-1:0] sym_lane_band_s1;
-  logic                         sym_lane_restricted_s1;
-  logic                         sym_lane_price_valid_s1;
+  logic          [ PRICE_W-1:0] sym_lane_price_s2;
+  logic          [  BAND_W-1:0] sym_lane_band_s2;
+  logic                         sym_lane_restricted_s2;
+  logic                         sym_lane_price_valid_s2;
 
   assign command_s0 = seq_lane_op_s0.payload.table_cmd.command;
-  assign symbol_s0 = (seq_lane_op_s0.source == SRC_TABLE) ? command_s0.index[SYMBOL_W-1:0] :
-      seq_lane_op_s0.payload.msg.symbol;
 
-  // A symbol write takes effect at select, so every later operation reads it
+  // A symbol write takes effect at select, so its own read and every later one see it
   assign symbol_write_s0 = seq_lane_valid_s0 && seq_lane_op_s0.source == SRC_TABLE &&
       command_s0.table_id == TABLE_SYMBOL && command_s0.write && !command_s0.error;
+
+  // Read the symbol a cycle after select, price and valid bit in the same cycle
+  assign symbol_s1 = (op_q[1].source == SRC_TABLE) ?
+      op_q[1].payload.table_cmd.command.index[SYMBOL_W-1:0] : op_q[1].payload.msg.symbol;
 
   pl_symbol_table #(
       .SYMBOL_DEPTH(SYMBOL_DEPTH)
@@ -281,15 +283,16 @@ module pl_lane
       .refprice_tready            (refprice_tready),
       .refprice_tdata             (refprice_tdata),
       .refprice_tlast             (refprice_tlast),
-      .lane_sym_read_s0           (seq_lane_valid_s0),
-      .lane_sym_symbol_s0         (symbol_s0),
+      .lane_sym_read_s1           (valid_q[1]),
+      .lane_sym_symbol_s1         (symbol_s1),
       .lane_sym_write_s0          (symbol_write_s0),
+      .lane_sym_write_symbol_s0   (command_s0.index[SYMBOL_W-1:0]),
       .lane_sym_band_s0           (command_s0.band),
       .lane_sym_restricted_s0     (command_s0.restricted),
-      .sym_lane_price_s1          (sym_lane_price_s1),
-      .sym_lane_band_s1           (sym_lane_band_s1),
-      .sym_lane_restricted_s1     (sym_lane_restricted_s1),
-      .sym_lane_price_valid_s1    (sym_lane_price_valid_s1),
+      .sym_lane_price_s2          (sym_lane_price_s2),
+      .sym_lane_band_s2           (sym_lane_band_s2),
+      .sym_lane_restricted_s2     (sym_lane_restricted_s2),
+      .sym_lane_price_valid_s2    (sym_lane_price_valid_s2),
       .lane_wdog_refprice         (lane_wdog_refprice),
       .lane_stats_refprice_applied(lane_stats_refprice_applied),
       .lane_stats_refprice_gap    (lane_stats_refprice_gap)
@@ -349,14 +352,10 @@ module pl_lane
   // S1: newest entry, static checks
   // ---------------------------------------------------------------------------
 
-  pl_order_entry_t        entry_s1;
-  pl_order_entry_t        entry_s2_q;
-  logic                   s1_hit_s7;
-  logic                   s1_hit_s8;
-  logic            [63:0] symbol_view_s1;
-  logic            [63:0] symbol_view_q         [2:STAGES-1];
-  logic                   s1_is_order;
-  pl_reason_e             static_lane_reason_s5;
+  pl_order_entry_t entry_s1;
+  pl_order_entry_t entry_s2_q;
+  logic            s1_hit_s7;
+  logic            s1_hit_s8;
 
   // Take entries written in the read cycle (S8) or being written now (S7)
   assign s1_hit_s7 = entry_write_s7 && entry_handle_s7 == op_q[1].handle;
@@ -369,40 +368,47 @@ module pl_lane
     end
   end
 
-  assign s1_is_order = op_q[1].source == SRC_MESSAGE &&
-      (op_q[1].payload.msg.mtype == MSG_NEW || op_q[1].payload.msg.mtype == MSG_REPLACE);
+  // ---------------------------------------------------------------------------
+  // S2: symbol data, static checks
+  // ---------------------------------------------------------------------------
+
+  logic       [63:0] symbol_view_s2;
+  logic       [63:0] symbol_view_q         [3:STAGES-1];
+  logic              s2_is_order;
+  pl_reason_e        static_lane_reason_s6;
+
+  assign s2_is_order = op_q[2].source == SRC_MESSAGE &&
+      (op_q[2].payload.msg.mtype == MSG_NEW || op_q[2].payload.msg.mtype == MSG_REPLACE);
 
   pl_static_check u_static_check (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .cfg                      (cfg),
-      .lane_static_valid_s1     (valid_q[1]),
-      .lane_static_order_s1     (s1_is_order),
-      .lane_static_price_s1     (op_q[1].payload.msg.price),
-      .lane_static_qty_s1       (op_q[1].payload.msg.quantity),
-      .lane_static_account_s1   (op_q[1].payload.msg.account),
-      .sym_static_price_s1      (sym_lane_price_s1),
-      .sym_static_band_s1       (sym_lane_band_s1),
-      .sym_static_restricted_s1 (sym_lane_restricted_s1),
-      .sym_static_price_valid_s1(sym_lane_price_valid_s1),
-      .static_lane_reason_s5    (static_lane_reason_s5)
+      .lane_static_valid_s2     (valid_q[2]),
+      .lane_static_order_s2     (s2_is_order),
+      .lane_static_price_s2     (op_q[2].payload.msg.price),
+      .lane_static_qty_s2       (op_q[2].payload.msg.quantity),
+      .lane_static_account_s2   (op_q[2].payload.msg.account),
+      .sym_static_price_s2      (sym_lane_price_s2),
+      .sym_static_band_s2       (sym_lane_band_s2),
+      .sym_static_restricted_s2 (sym_lane_restricted_s2),
+      .sym_static_price_valid_s2(sym_lane_price_valid_s2),
+      .static_lane_reason_s6    (static_lane_reason_s6)
   );
 
-  // Symbol table readback; a write answers with what it wrote
+  // Symbol table readback
   always_comb begin
-    pl_table_cmd_t command;
-    command = op_q[1].payload.table_cmd.command;
-    symbol_view_s1 = '0;
-    symbol_view_s1[PRICE_W-1:0] = sym_lane_price_s1;
-    symbol_view_s1[32+:BAND_W] = command.write ? command.band : sym_lane_band_s1;
-    symbol_view_s1[48] = command.write ? command.restricted : sym_lane_restricted_s1;
-    symbol_view_s1[49] = sym_lane_price_valid_s1;
+    symbol_view_s2 = '0;
+    symbol_view_s2[PRICE_W-1:0] = sym_lane_price_s2;
+    symbol_view_s2[32+:BAND_W] = sym_lane_band_s2;
+    symbol_view_s2[48] = sym_lane_restricted_s2;
+    symbol_view_s2[49] = sym_lane_price_valid_s2;
   end
 
-  for (genvar s = 2; s < STAGES; s++) begin : g_symbol_view
+  for (genvar s = 3; s < STAGES; s++) begin : g_symbol_view
     always_ff @(posedge clk) begin
       if (valid_q[s-1] && op_q[s-1].source == SRC_TABLE) begin
-        symbol_view_q[s] <= (s == 2) ? symbol_view_s1 : symbol_view_q[s-1];
+        symbol_view_q[s] <= (s == 3) ? symbol_view_s2 : symbol_view_q[s-1];
       end
     end
   end
@@ -551,7 +557,6 @@ module pl_lane
   result_t         result_s5_q;
   result_t         result_s6_q;
   pl_order_entry_t final_s5_q;
-  pl_reason_e      static_reason_s6_q;
 
   assign result_s4 = '{
           known: known_s4_q,
@@ -571,8 +576,7 @@ module pl_lane
     end
     if (valid_q[5]) begin
       result_s6_q <= result_s5_q;
-      static_reason_s6_q <= static_lane_reason_s5;
-      final_s6_q <= final_s5_q;
+      final_s6_q  <= final_s5_q;
     end
   end
 
@@ -589,7 +593,7 @@ module pl_lane
       .lane_op_s6             (op_q[6]),
       .lane_before_s6         (result_s6_q.entry_before),
       .lane_known_s6          (result_s6_q.known),
-      .lane_static_reason_s6  (static_reason_s6_q),
+      .lane_static_reason_s6  (static_lane_reason_s6),
       .lane_order_reason_s6   (result_s6_q.order_reason),
       .lane_cause_s6          (result_s6_q.cause),
       .lane_release_ok_s6     (result_s6_q.release_ok),

@@ -7,16 +7,16 @@ module pl_static_check
     input  logic                       clk,
     input  logic                       rst_n,
     input  pl_cfg_t                    cfg,
-    input  logic                       lane_static_valid_s1,
-    input  logic                       lane_static_order_s1,
-    input  logic       [  PRICE_W-1:0] lane_static_price_s1,
-    input  logic       [    QTY_W-1:0] lane_static_qty_s1,
-    input  logic       [ACCOUNT_W-1:0] lane_static_account_s1,
-    input  logic       [  PRICE_W-1:0] sym_static_price_s1,
-    input  logic       [   BAND_W-1:0] sym_static_band_s1,
-    input  logic                       sym_static_restricted_s1,
-    input  logic                       sym_static_price_valid_s1,
-    output pl_reason_e                 static_lane_reason_s5
+    input  logic                       lane_static_valid_s2,
+    input  logic                       lane_static_order_s2,
+    input  logic       [  PRICE_W-1:0] lane_static_price_s2,
+    input  logic       [    QTY_W-1:0] lane_static_qty_s2,
+    input  logic       [ACCOUNT_W-1:0] lane_static_account_s2,
+    input  logic       [  PRICE_W-1:0] sym_static_price_s2,
+    input  logic       [   BAND_W-1:0] sym_static_band_s2,
+    input  logic                       sym_static_restricted_s2,
+    input  logic                       sym_static_price_valid_s2,
+    output pl_reason_e                 static_lane_reason_s6
 );
 
   localparam int unsigned BAND_PRODUCT_W = PRICE_W + BAND_W;
@@ -35,7 +35,7 @@ module pl_static_check
     logic [ACCOUNT_W-1:0] account;
   } carry_t;
 
-  logic   [4:2] valid_q;
+  logic   [5:3] valid_q;
   carry_t       carry_s2_q;
   carry_t       carry_s3_q;
   carry_t       carry_s4_q;
@@ -44,54 +44,54 @@ module pl_static_check
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[3:2], lane_static_valid_s1};
+      valid_q <= {valid_q[4:3], lane_static_valid_s2};
     end
   end
 
   // ---------------------------------------------------------------------------
-  // S1: notional partial products and the quantity check; symbol data registered
+  // S2: notional partial products and the quantity check; symbol data registered
   // ---------------------------------------------------------------------------
 
   partial_t [       3:0] notional_partial_s2_q;
   logic     [BAND_W-1:0] band_s2_q;
 
   always_ff @(posedge clk) begin
-    if (lane_static_valid_s1) begin
-      notional_partial_s2_q[0] <= lane_static_price_s1[HALF_W-1:0] * lane_static_qty_s1[HALF_W-1:0];
-      notional_partial_s2_q[1] <= lane_static_price_s1[HALF_W-1:0] *
-          lane_static_qty_s1[QTY_W-1:HALF_W];
-      notional_partial_s2_q[2] <= lane_static_price_s1[PRICE_W-1:HALF_W] *
-          lane_static_qty_s1[HALF_W-1:0];
-      notional_partial_s2_q[3] <= lane_static_price_s1[PRICE_W-1:HALF_W] *
-          lane_static_qty_s1[QTY_W-1:HALF_W];
-      band_s2_q <= sym_static_band_s1;
+    if (lane_static_valid_s2) begin
+      notional_partial_s2_q[0] <= lane_static_price_s2[HALF_W-1:0] * lane_static_qty_s2[HALF_W-1:0];
+      notional_partial_s2_q[1] <= lane_static_price_s2[HALF_W-1:0] *
+          lane_static_qty_s2[QTY_W-1:HALF_W];
+      notional_partial_s2_q[2] <= lane_static_price_s2[PRICE_W-1:HALF_W] *
+          lane_static_qty_s2[HALF_W-1:0];
+      notional_partial_s2_q[3] <= lane_static_price_s2[PRICE_W-1:HALF_W] *
+          lane_static_qty_s2[QTY_W-1:HALF_W];
+      band_s2_q <= sym_static_band_s2;
       carry_s2_q <= '{
-          order: lane_static_order_s1,
-          price: lane_static_price_s1,
-          ref_price: sym_static_price_s1,
-          restricted: sym_static_restricted_s1,
-          priced: sym_static_price_valid_s1,
-          over_qty: lane_static_qty_s1 > cfg.account_max_qty[lane_static_account_s1],
-          account: lane_static_account_s1
+          order: lane_static_order_s2,
+          price: lane_static_price_s2,
+          ref_price: sym_static_price_s2,
+          restricted: sym_static_restricted_s2,
+          priced: sym_static_price_valid_s2,
+          over_qty: lane_static_qty_s2 > cfg.account_max_qty[lane_static_account_s2],
+          account: lane_static_account_s2
       };
     end
   end
 
   // ---------------------------------------------------------------------------
-  // S2: notional sum, band partial products
+  // S3: notional sum, band partial products
   // ---------------------------------------------------------------------------
 
-  logic     [PRODUCT_W-1:0] notional_s2;
+  logic     [PRODUCT_W-1:0] notional_s3;
   logic     [PRODUCT_W-1:0] notional_s3_q;
   partial_t [          1:0] band_partial_s3_q;
 
-  assign notional_s2 = {notional_partial_s2_q[3], notional_partial_s2_q[0]} +
+  assign notional_s3 = {notional_partial_s2_q[3], notional_partial_s2_q[0]} +
       {{HALF_W{1'b0}}, notional_partial_s2_q[1], {HALF_W{1'b0}}} +
       {{HALF_W{1'b0}}, notional_partial_s2_q[2], {HALF_W{1'b0}}};
 
   always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      notional_s3_q <= notional_s2;
+    if (valid_q[3]) begin
+      notional_s3_q <= notional_s3;
       band_partial_s3_q[0] <= carry_s2_q.ref_price[HALF_W-1:0] * band_s2_q;
       band_partial_s3_q[1] <= carry_s2_q.ref_price[PRICE_W-1:HALF_W] * band_s2_q;
       carry_s3_q <= carry_s2_q;
@@ -99,59 +99,59 @@ module pl_static_check
   end
 
   // ---------------------------------------------------------------------------
-  // S3: collar band and the notional check
+  // S4: collar band and the notional check
   // ---------------------------------------------------------------------------
 
-  logic [BAND_PRODUCT_W-1:0] band_product_s3;
+  logic [BAND_PRODUCT_W-1:0] band_product_s4;
   logic [       PRICE_W-1:0] band_s4_q;
   logic                      over_notional_s4_q;
 
   // Band = ref_price * fraction / 65536
-  assign band_product_s3 = {band_partial_s3_q[1], {HALF_W{1'b0}}} +
+  assign band_product_s4 = {band_partial_s3_q[1], {HALF_W{1'b0}}} +
       BAND_PRODUCT_W'(band_partial_s3_q[0]);
 
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      band_s4_q <= band_product_s3[BAND_PRODUCT_W-1:BAND_W];
+    if (valid_q[4]) begin
+      band_s4_q <= band_product_s4[BAND_PRODUCT_W-1:BAND_W];
       over_notional_s4_q <= notional_s3_q > cfg.account_max_notional[carry_s3_q.account];
       carry_s4_q <= carry_s3_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // S4: collar and the first static reason
+  // S5: collar and the first static reason
   // ---------------------------------------------------------------------------
 
-  logic       [BOUND_W-1:0] upper_s4;
-  logic       [BOUND_W-1:0] lower_s4;
-  logic                     outside_collar_s4;
-  pl_reason_e               reason_s4;
+  logic       [BOUND_W-1:0] upper_s5;
+  logic       [BOUND_W-1:0] lower_s5;
+  logic                     outside_collar_s5;
+  pl_reason_e               reason_s5;
 
-  assign upper_s4 = BOUND_W'(carry_s4_q.ref_price) + BOUND_W'(band_s4_q);
-  assign lower_s4 = BOUND_W'(carry_s4_q.price) + BOUND_W'(band_s4_q);
-  assign outside_collar_s4 = BOUND_W'(carry_s4_q.price) > upper_s4 ||
-      lower_s4 < BOUND_W'(carry_s4_q.ref_price);
+  assign upper_s5 = BOUND_W'(carry_s4_q.ref_price) + BOUND_W'(band_s4_q);
+  assign lower_s5 = BOUND_W'(carry_s4_q.price) + BOUND_W'(band_s4_q);
+  assign outside_collar_s5 = BOUND_W'(carry_s4_q.price) > upper_s5 ||
+      lower_s5 < BOUND_W'(carry_s4_q.ref_price);
 
   always_comb begin
-    reason_s4 = RSN_NONE;
+    reason_s5 = RSN_NONE;
     if (carry_s4_q.order) begin
       if (carry_s4_q.restricted) begin
-        reason_s4 = RSN_RESTRICTED;
+        reason_s5 = RSN_RESTRICTED;
       end else if (!carry_s4_q.priced) begin
-        reason_s4 = RSN_NO_PRICE;
-      end else if (outside_collar_s4) begin
-        reason_s4 = RSN_COLLAR;
+        reason_s5 = RSN_NO_PRICE;
+      end else if (outside_collar_s5) begin
+        reason_s5 = RSN_COLLAR;
       end else if (carry_s4_q.over_qty) begin
-        reason_s4 = RSN_MAX_QTY;
+        reason_s5 = RSN_MAX_QTY;
       end else if (over_notional_s4_q) begin
-        reason_s4 = RSN_MAX_NOTIONAL;
+        reason_s5 = RSN_MAX_NOTIONAL;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      static_lane_reason_s5 <= reason_s4;
+    if (valid_q[5]) begin
+      static_lane_reason_s6 <= reason_s5;
     end
   end
 

@@ -14,15 +14,16 @@ module pl_symbol_table
     output logic                refprice_tready,
     input  logic [  BEAT_W-1:0] refprice_tdata,
     input  logic                refprice_tlast,
-    input  logic                lane_sym_read_s0,
-    input  logic [SYMBOL_W-1:0] lane_sym_symbol_s0,
+    input  logic                lane_sym_read_s1,
+    input  logic [SYMBOL_W-1:0] lane_sym_symbol_s1,
     input  logic                lane_sym_write_s0,
+    input  logic [SYMBOL_W-1:0] lane_sym_write_symbol_s0,
     input  logic [  BAND_W-1:0] lane_sym_band_s0,
     input  logic                lane_sym_restricted_s0,
-    output logic [ PRICE_W-1:0] sym_lane_price_s1,
-    output logic [  BAND_W-1:0] sym_lane_band_s1,
-    output logic                sym_lane_restricted_s1,
-    output logic                sym_lane_price_valid_s1,
+    output logic [ PRICE_W-1:0] sym_lane_price_s2,
+    output logic [  BAND_W-1:0] sym_lane_band_s2,
+    output logic                sym_lane_restricted_s2,
+    output logic                sym_lane_price_valid_s2,
     output logic                lane_wdog_refprice,
     output logic                lane_stats_refprice_applied,
     output logic                lane_stats_refprice_gap
@@ -161,7 +162,7 @@ module pl_symbol_table
   // ---------------------------------------------------------------------------
 
   logic [SYMBOL_DEPTH-1:0] price_valid_q;
-  logic                    price_valid_s1_q;
+  logic                    price_valid_s2_q;
 
   // A gap clears every bit, then the record's own bit is set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,13 +178,13 @@ module pl_symbol_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      price_valid_s1_q <= 1'b0;
-    end else if (lane_sym_read_s0) begin
-      price_valid_s1_q <= price_valid_q[lane_sym_symbol_s0[SYMBOL_ADDR_W-1:0]];
+      price_valid_s2_q <= 1'b0;
+    end else if (lane_sym_read_s1) begin
+      price_valid_s2_q <= price_valid_q[lane_sym_symbol_s1[SYMBOL_ADDR_W-1:0]];
     end
   end
 
-  assign sym_lane_price_valid_s1 = price_valid_s1_q;
+  assign sym_lane_price_valid_s2 = price_valid_s2_q;
 
   // ---------------------------------------------------------------------------
   // Price and attribute RAMs
@@ -218,7 +219,7 @@ module pl_symbol_table
       attr_write_data = '0;
     end else begin
       attr_write      = lane_sym_write_s0;
-      attr_write_addr = lane_sym_symbol_s0[SYMBOL_ADDR_W-1:0];
+      attr_write_addr = lane_sym_write_symbol_s0[SYMBOL_ADDR_W-1:0];
       attr_write_data = {lane_sym_restricted_s0, lane_sym_band_s0};
     end
   end
@@ -228,9 +229,9 @@ module pl_symbol_table
       .DEPTH(SYMBOL_DEPTH)
   ) u_price_ram (
       .clk         (clk),
-      .read_enable (lane_sym_read_s0),
-      .read_addr   (lane_sym_symbol_s0[SYMBOL_ADDR_W-1:0]),
-      .read_data   (sym_lane_price_s1),
+      .read_enable (lane_sym_read_s1),
+      .read_addr   (lane_sym_symbol_s1[SYMBOL_ADDR_W-1:0]),
+      .read_data   (sym_lane_price_s2),
       .write_enable(price_write),
       .write_addr  (price_write_addr),
       .write_data  (price_write_data)
@@ -241,15 +242,15 @@ module pl_symbol_table
       .DEPTH(SYMBOL_DEPTH)
   ) u_attr_ram (
       .clk         (clk),
-      .read_enable (lane_sym_read_s0),
-      .read_addr   (lane_sym_symbol_s0[SYMBOL_ADDR_W-1:0]),
+      .read_enable (lane_sym_read_s1),
+      .read_addr   (lane_sym_symbol_s1[SYMBOL_ADDR_W-1:0]),
       .read_data   (attr_read_data),
       .write_enable(attr_write),
       .write_addr  (attr_write_addr),
       .write_data  (attr_write_data)
   );
 
-  assign sym_lane_band_s1 = attr_read_data[BAND_W-1:0];
-  assign sym_lane_restricted_s1 = attr_read_data[BAND_W];
+  assign sym_lane_band_s2 = attr_read_data[BAND_W-1:0];
+  assign sym_lane_restricted_s2 = attr_read_data[BAND_W];
 
 endmodule
