@@ -1870,7 +1870,10 @@ Egress FIFO and first beat                      2       26
 =============================================== ======= =====
 
 A lane reject is written to the response path in cycle 24, and its first
-response beat is out by cycle 26. In the lane, an operation selected in cycle
+response beat is out by cycle 26. The top-level idle-latency test measures
+26 cycles to the first egress beat of a passing new order, 26 cycles to the
+first response beat of a lane reject, and 7 cycles to the first response beat
+of a framer reject. In the lane, an operation selected in cycle
 *x* is decided in cycle *x* + 6 (stamp, kill state and session mode sampled,
 rate buckets, quota and free handle checked) and its egress entry, response,
 returned credit or table response is written in cycle *x* + 8.
