@@ -1763,15 +1763,17 @@ Egress FIFO: a start and the      A message that has not started by the
 marking of its scope              marking cycle is marked dead
 Response FIFO: framer, lane and   All are taken in that cycle, in a free order
 up to four egress responses
-Order entry: any two lane         Applied in lane order. The later sees the
-operations on one handle          earlier's result
+Order entry: any two lane         Kept at least 5 cycles apart unless both are
+operations on one handle          drop-copy records, and applied in lane
+                                  order. The later sees the earlier's result
 Slot, account, port counters and  Applied in lane order with forwarding
 rate buckets
 Rate bucket: refill and a         The check needs 65,536 units at the start of
 passing decision                  the cycle. The new level is
                                   ``min(level + rate, depth * 65536) - 65536``
-Cancel bucket: refill, a debit    The new level is the refilled level less the
-and a refund                      debit plus the refund, capped at the depth
+Cancel bucket: carried tokens, a  All three apply at the same edge, each
+debit and a refund                timed as under `Request words`_, and the
+                                  count is capped at the depth
 Scope state: a trip and the       The trip wins and the reset is refused
 second key
 Scope state: a trip and an ARM    The trip wins
@@ -1793,6 +1795,10 @@ In-flight FIFO: an echo match and The match wins and the head is popped
 the head's age reaching timeout   without a trip
 Configuration write and a lane    Free, until the write response is sent
 decision
+Event ring: a register read and   The read takes the RAM first and the record
+a record write                    is written one cycle later
+ERROR_ADDR: a write and a read    The write's address is kept
+SLVERR
 Ack-deadline wheel: a start and   The wheel links every start within 8 cycles,
 the start's answer                before its answer can reach the lane. A
                                   report that finds its request answered is
