@@ -76,25 +76,23 @@ module pl_exposure
   // Stage registers
   // ---------------------------------------------------------------------------
 
-  logic                  valid_s4_q;
-  logic                  valid_s5_q;
-  logic                  valid_s6_q;
-  logic                  valid_s7_q;
-  logic                  valid_s8_q;
-  request_t              request_s3;
-  request_t              request_s4_q;
-  request_t              request_s5_q;
-  request_t              request_s6_q;
-  request_t              request_s7_q;
-  logic     [SLOT_W-1:0] slot_s8_q;
+  logic     valid_s4_q;
+  logic     valid_s5_q;
+  logic     valid_s6_q;
+  logic     valid_s7_q;
+  request_t request_s3;
+  request_t request_s4_q;
+  request_t request_s5_q;
+  request_t request_s6_q;
+  request_t request_s7_q;
 
-  logic                  touches_account_s3;
-  logic                  touches_account_s4_q;
-  logic                  touches_account_s5_q;
-  logic                  touches_account_s6_q;
-  logic                  touches_account_s7_q;
-  logic                  commit_s7;
-  logic                  account_commit_s7;
+  logic     touches_account_s3;
+  logic     touches_account_s4_q;
+  logic     touches_account_s5_q;
+  logic     touches_account_s6_q;
+  logic     touches_account_s7_q;
+  logic     commit_s7;
+  logic     account_commit_s7;
 
   assign request_s3 = '{
           op: lane_exp_op_s3,
@@ -121,7 +119,6 @@ module pl_exposure
       valid_s5_q           <= 1'b0;
       valid_s6_q           <= 1'b0;
       valid_s7_q           <= 1'b0;
-      valid_s8_q           <= 1'b0;
       touches_account_s4_q <= 1'b0;
       touches_account_s5_q <= 1'b0;
       touches_account_s6_q <= 1'b0;
@@ -131,7 +128,6 @@ module pl_exposure
       valid_s5_q           <= valid_s4_q;
       valid_s6_q           <= valid_s5_q;
       valid_s7_q           <= valid_s6_q;
-      valid_s8_q           <= commit_s7;
       touches_account_s4_q <= touches_account_s3;
       touches_account_s5_q <= touches_account_s4_q;
       touches_account_s6_q <= touches_account_s5_q;
@@ -153,9 +149,6 @@ module pl_exposure
     if (valid_s6_q) begin
       request_s7_q <= request_s6_q;
     end
-    if (commit_s7) begin
-      slot_s8_q <= request_s7_q.slot;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -173,17 +166,31 @@ module pl_exposure
   logic account_hit_s7_for_s5;
   logic account_hit_s6_for_s5;
 
-  assign slot_hit_s7_for_s4 = valid_s7_q && valid_s4_q && request_s7_q.slot == request_s4_q.slot;
-  assign slot_hit_s8_for_s4 = valid_s8_q && valid_s4_q && slot_s8_q == request_s4_q.slot;
-  assign slot_hit_s7_for_s5 = valid_s7_q && valid_s5_q && request_s7_q.slot == request_s5_q.slot;
+  // Compare a cycle early, when the two operations sit one stage further up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_hit_s7_for_s4 <= 1'b0;
+      slot_hit_s8_for_s4 <= 1'b0;
+      slot_hit_s7_for_s5 <= 1'b0;
+      account_hit_s7_for_s4 <= 1'b0;
+      account_hit_s7_for_s5 <= 1'b0;
+    end else begin
+      slot_hit_s7_for_s4 <= valid_s6_q && lane_exp_valid_s3 &&
+          request_s6_q.slot == lane_exp_slot_s3;
+      slot_hit_s8_for_s4 <= commit_s7 && lane_exp_valid_s3 && request_s7_q.slot == lane_exp_slot_s3;
+      slot_hit_s7_for_s5 <= valid_s6_q && valid_s4_q && request_s6_q.slot == request_s4_q.slot;
+      account_hit_s7_for_s4 <= touches_account_s6_q && touches_account_s3 &&
+          request_s6_q.account == request_s3.account && request_s6_q.side == request_s3.side;
+      account_hit_s7_for_s5 <= touches_account_s6_q && touches_account_s4_q &&
+          request_s6_q.account == request_s4_q.account &&
+          request_s6_q.side == request_s4_q.side;
+    end
+  end
+
   assign slot_hit_s6_for_s5 = valid_s6_q && valid_s5_q && request_s6_q.slot == request_s5_q.slot;
 
   assign account_hit_s7_for_s3 = touches_account_s7_q && touches_account_s3 &&
       request_s7_q.account == request_s3.account && request_s7_q.side == request_s3.side;
-  assign account_hit_s7_for_s4 = touches_account_s7_q && touches_account_s4_q &&
-      request_s7_q.account == request_s4_q.account && request_s7_q.side == request_s4_q.side;
-  assign account_hit_s7_for_s5 = touches_account_s7_q && touches_account_s5_q &&
-      request_s7_q.account == request_s5_q.account && request_s7_q.side == request_s5_q.side;
   assign account_hit_s6_for_s5 = touches_account_s6_q && touches_account_s5_q &&
       request_s6_q.account == request_s5_q.account && request_s6_q.side == request_s5_q.side;
 

@@ -37,20 +37,32 @@ module pl_rate_limiter
     end
   end
 
-  // Refill every cycle up to the depth; a passing decision takes one token after it
+  // Refill every cycle up to the depth; a passing decision takes one token after it.
+  // The sums with and without the token are formed side by side, so the late
+  // decision only steers a mux.
   for (genvar b = 0; b < BUCKETS; b++) begin : g_bucket
-    logic [ LEVEL_W-1:0] level_q;
-    logic [REFILL_W-1:0] refill;
-    logic [ LEVEL_W-1:0] cap;
-    logic                over;
-    logic [ LEVEL_W-1:0] kept;
-    logic [ LEVEL_W-1:0] taken;
+    logic        [ LEVEL_W-1:0] level_q;
+    logic        [REFILL_W-1:0] refill;
+    logic        [REFILL_W-1:0] refill_less_token;
+    logic signed [  REFILL_W:0] room;
+    logic        [ LEVEL_W-1:0] cap;
+    logic        [ LEVEL_W-1:0] cap_less_token;
+    logic        [ LEVEL_W-1:0] kept;
+    logic        [ LEVEL_W-1:0] taken;
 
-    assign refill = REFILL_W'(level_q) + REFILL_W'(rate[b]);
     assign cap = {depth[b], 16'h0000};
-    assign over = refill > REFILL_W'(cap);
-    assign kept = over ? cap : refill[LEVEL_W-1:0];
-    assign taken = over ? cap - ONE_TOKEN : refill[LEVEL_W-1:0] - ONE_TOKEN;
+    assign cap_less_token = {depth[b] - 1'b1, 16'h0000};
+    assign refill = REFILL_W'(level_q) + REFILL_W'(rate[b]);
+    assign refill_less_token = REFILL_W'(level_q) + REFILL_W'(rate[b]) - REFILL_W'(ONE_TOKEN);
+    assign room = $signed(
+        {2'b00, cap}
+    ) - $signed(
+        {2'b00, level_q}
+    ) - $signed(
+        {{(REFILL_W + 1 - RATE_W) {1'b0}}, rate[b]}
+    );
+    assign kept = room[REFILL_W] ? cap : refill[LEVEL_W-1:0];
+    assign taken = room[REFILL_W] ? cap_less_token : refill_less_token[LEVEL_W-1:0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
