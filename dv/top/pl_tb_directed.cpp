@@ -375,23 +375,34 @@ void scenario_dc_anomaly(Env& env) {
   start_traffic(env, port, 0.2);
   env.run(300);
   int scope = scope_of_account(slot_account(slot));
+  DcRecord r;
+  r.type = DC_FILL;
+  r.session = a.session;
+  r.side = a.side;
+  r.symbol = a.symbol;
+  r.token = ta;
+  r.price = a.price;
+  r.qty = 1;
+  r.cum = 1;
   if (fault == "overfill") {
-    dc(env, DC_FILL, a, ta, a.price, 11, 11);
+    r.qty = r.cum = 11;
   } else if (fault == "mismatch") {
-    dc(env, DC_FILL, a, ta, a.price, 5, 4);
+    r.qty = 5;
+    r.cum = 4;
   } else if (fault == "unknown-token") {
-    dc(env, DC_FILL, a, (ta & ~0x3FFFULL) | 0x3FF0, a.price, 1, 1);
+    r.token = (ta & ~0x3FFFULL) | 0x3FF0;
     scope = kScopeGlobal;
   } else if (fault == "stale-generation") {
-    dc(env, DC_FILL, a, ta ^ (1ULL << 14), a.price, 1, 1);
+    r.token = ta ^ (1ULL << 14);
     scope = kScopeGlobal;
   } else if (fault == "epoch") {
-    dc(env, DC_FILL, a, ta ^ (1ULL << 30), a.price, 1, 1);
+    r.token = ta ^ (1ULL << 30);
     scope = kScopeGlobal;
   } else {
     report.fail(env.cycle, "unknown --fault=%s for dc-anomaly", fault.c_str());
     return;
   }
+  env.send_dropcopy(r);
   env.run(300);
   stop_traffic(env);
   env.wait_quiet(20000);
@@ -497,6 +508,7 @@ void scenario_price_gap(Env& env) {
   expect(env, 1, new_order(1, 0, 5, 0, 10), RSN_NONE, "no gap after malformed records");
   expect(env, 2, new_order(2, 0, 5), RSN_NONE, "symbol priced after malformed records");
   uint32_t data[8];
+  env.model->settle(env.cycle);
   bool ok = env.table_read(DESK, TABLE_SYMBOL, slot_symbol(2), data);
   env.model->check_table_read(TABLE_SYMBOL, slot_symbol(2), data, !ok, env.cycle);
   ok = env.table_read(DESK, TABLE_SYMBOL, slot_symbol(1), data);
@@ -599,8 +611,6 @@ void scenario_kill_bound(Env& env) {
   if (!bring_up(env, s)) return;
   quiet_exchange(env);
   env.write(DESK, reg::ECHO_TIMEOUT, 200);
-  Msg victim = new_order(10, 0, 10);
-  uint64_t victim_token = place(env, 10, victim, "order of account 10");
   for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.05);
   env.run(1000);
 
@@ -614,6 +624,10 @@ void scenario_kill_bound(Env& env) {
   env.sessions[2].faults.push_back(ECHO_CORRUPT);
   env.run(500);
   report.info("drop-copy anomaly for account 10");
+  Msg victim = new_order(42, 0, 10);
+  const Sent& placed = transact(env, 10, victim);
+  uint64_t victim_token = placed.rsp.token;
+  env.run(40);
   DcRecord r;
   r.type = DC_FILL;
   r.session = victim.session;

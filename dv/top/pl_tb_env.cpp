@@ -208,8 +208,13 @@ Env::Env(const Options& options) : opt(options), rng(options.seed) {
   masters[DESK].name = "desk";
   masters[SAFETY].name = "safety";
   cycle_limit = options.watchdog ? options.watchdog : options.cycles * 20 + 200000;
+  // Start with reset released so that asserting it is an edge, as on a real power-up
   dut->clk = 0;
-  dut->rst_n = 0;
+  dut->rst_n = 1;
+  dut->eval();
+  dut->clk = 1;
+  dut->eval();
+  dut->clk = 0;
   dut->eval();
 }
 
@@ -460,6 +465,7 @@ void Env::reset(int cycles) {
 
 void Env::dut_reset_begin() {
   dut->rst_n = 0;
+  dut->eval();
   in_reset = true;
   first_ready_seen = false;
   for (auto& st : strategies) st.clear();

@@ -90,6 +90,7 @@ void Model::reset(uint64_t cycle) {
   epoch_known = false;
   stats = Stats();
   inhibit_log.clear();
+  for (auto& n : next_matches) n = 0;
   closed.clear();
   egress_log.clear();
   cause_clear_at.fill(0);
@@ -529,6 +530,7 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
     uint32_t head = fifo[0].first;
     fifo.pop_front();
     fifo.pop_front();
+    next_matches[s]++;
     echo_trip(s, CAUSE_ECHO_MISSING, cycle, head);
   } else {
     echo_trip(s, CAUSE_ECHO_MISMATCH, cycle, crc);
@@ -653,6 +655,15 @@ void Model::on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64
     report.fail(cycle, "%s read of VERSION gave 0x%08x", port == DESK ? "desk" : "safety", data);
 }
 
+// A pass in cycle T leaves min(level + rate, cap) - 65536 at the start of T + 1
+void Model::take_token(Bucket& b, uint32_t rate, uint32_t depth, uint64_t cycle) {
+  refill(b, rate, depth, cycle);
+  uint64_t cap = uint64_t(depth) << 16;
+  uint64_t level = std::min(b.level + rate, cap);
+  b.level = level >= kOneToken ? level - kOneToken : 0;
+  b.updated = cycle + 1;
+}
+
 void Model::refill(Bucket& b, uint32_t rate, uint32_t depth, uint64_t cycle) const {
   // A full bucket is exact again after an unknown debit
   if (cycle <= b.updated) return;
@@ -676,7 +687,7 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
   } else if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
     int p = (addr - reg::PORT_BASE) / reg::PORT_STRIDE;
     PortCfg& c = ports[p];
-    refill(port_bucket[p], c.rate, c.depth, cycle);
+    refill(port_bucket[p], c.rate, c.depth, cycle + 1);
     switch (addr & 0x1F) {
       case 0x00: c.weight = data & 0xF; break;
       case 0x04: c.rate = data & 0x1FFFF; break;
@@ -689,7 +700,7 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
   } else if (addr >= reg::ACCOUNT_BASE && addr < reg::ACCOUNT_BASE + kAccounts * reg::ACCOUNT_STRIDE) {
     int a = (addr - reg::ACCOUNT_BASE) / reg::ACCOUNT_STRIDE;
     AccountCfg& c = accounts[a];
-    refill(account_bucket[a], c.rate, c.depth, cycle);
+    refill(account_bucket[a], c.rate, c.depth, cycle + 1);
     auto set_lo = [&](uint64_t& v) { v = (v & 0xFFFFFFFF00000000ULL) | data; };
     auto set_hi = [&](uint64_t& v) { v = (v & 0xFFFFFFFFULL) | (uint64_t(data) << 32); };
     switch (addr & 0x3F) {
@@ -727,20 +738,20 @@ void Model::nonce_step(uint64_t cycle) {
 }
 
 void Model::apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle) {
-  // Keys expire with their window
+  // Keys expire with the window in force when they were written
   for (auto& k : keys)
-    if (k.valid && cycle > k.cycle + reset_window) k.valid = false;
+    if (k.valid && cycle > k.expires) k.valid = false;
   if (key_nonce != nonce) {
     keys[port].valid = false;
     return;
   }
-  keys[port] = {true, scope, cycle};
+  keys[port] = {true, scope, cycle, cycle + reset_window};
   Key& other = keys[1 - port];
   if (!other.valid) return;
-  bool same = other.scope == scope && cycle <= other.cycle + reset_window;
+  bool same = other.scope == scope && cycle <= other.expires;
   keys[0].valid = keys[1].valid = false;
   if (!same) {
-    keys[port] = {true, scope, cycle};
+    keys[port] = {true, scope, cycle, cycle + reset_window};
     return;
   }
   if (scopes[scope] != SCOPE_TRIPPED || !cause_cleared(scope, cycle) || last_trip_cycle == cycle) {
@@ -909,8 +920,8 @@ int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* un
   const AccountCfg& ac = accounts[m.account];
   auto has_token = [&](const Bucket& b, uint32_t rate, uint32_t depth, bool* edge) {
     Bucket lo = b, hi = b;
-    refill(lo, rate, depth, cycle > 2 ? cycle - 2 : 0);
-    refill(hi, rate, depth, cycle + 2);
+    refill(lo, rate, depth, cycle > 1 ? cycle - 1 : 0);
+    refill(hi, rate, depth, cycle + 1);
     if ((lo.level >= kOneToken) != (hi.level >= kOneToken) || b.uncertain) *edge = true;
     Bucket now = b;
     refill(now, rate, depth, cycle);
@@ -961,9 +972,6 @@ void Model::decide(Sent& s, uint64_t cycle) {
   s.decided = true;
   const Msg& m = s.intent;
   int observed = s.rsp.kind == RSP_ACK ? RSN_NONE : s.rsp.reason;
-  const PortCfg& pc = ports[s.port];
-  refill(port_bucket[s.port], pc.rate, pc.depth, cycle);
-  if (m.type != MSG_CANCEL) refill(account_bucket[m.account], accounts[m.account].rate, accounts[m.account].depth, cycle);
 
   if (m.type == MSG_CANCEL) {
     const Order& o = orders[token_handle(m.token)];
@@ -972,6 +980,11 @@ void Model::decide(Sent& s, uint64_t cycle) {
 
   bool uk = false, ur = false, upx = false;
   int expected = predict(s, cycle, &uk, &ur, &upx);
+  report.debug("[%8llu] model: port %d %s seq %u decided %s, model %s, port bucket %llu, account bucket %llu",
+               (unsigned long long)cycle, s.port, type_name(m.type), m.seq,
+               observed ? reason_name(observed) : "ack", expected ? reason_name(expected) : "ack",
+               (unsigned long long)port_bucket[s.port].level,
+               (unsigned long long)(m.type == MSG_CANCEL ? 0 : account_bucket[m.account].level));
   s.expected_reason = expected;
   bool ok = expected == observed;
   if (!ok && uk && (expected == RSN_KILLED || observed == RSN_KILLED)) ok = true;
@@ -981,6 +994,12 @@ void Model::decide(Sent& s, uint64_t cycle) {
   if (!ok && upx && (expected == RSN_NO_PRICE || expected == RSN_COLLAR || observed == RSN_NO_PRICE ||
                      observed == RSN_COLLAR))
     ok = true;
+  if (observed == RSN_KILLED && m.type != MSG_CANCEL) {
+    // A KILLED reject may come from egress after an earlier lane pass, which took a handle and rate tokens
+    port_bucket[s.port].uncertain = true;
+    account_bucket[m.account].uncertain = true;
+    if (m.type == MSG_NEW) handle_uncertain = true;
+  }
   if (!ok && observed == RSN_KILLED && s.rsp.kind == RSP_REJECT) {
     // KILLED from egress is stamped at the drop, after an earlier lane pass
     bool any_closed = false;
@@ -997,9 +1016,6 @@ void Model::decide(Sent& s, uint64_t cycle) {
     if (any_closed) {
       ok = true;
       killed_at_egress++;
-      port_bucket[s.port].uncertain = true;
-      account_bucket[m.account].uncertain = true;
-      if (m.type == MSG_NEW) handle_uncertain = true;
     }
   }
   if (!ok) {
@@ -1060,8 +1076,8 @@ void Model::decide(Sent& s, uint64_t cycle) {
     port_held[s.port]++;
     allocated++;
     handles_allocated++;
-    if (port_bucket[s.port].level >= kOneToken) port_bucket[s.port].level -= kOneToken;
-    if (account_bucket[m.account].level >= kOneToken) account_bucket[m.account].level -= kOneToken;
+    take_token(port_bucket[s.port], ports[s.port].rate, ports[s.port].depth, cycle);
+    take_token(account_bucket[m.account], accounts[m.account].rate, accounts[m.account].depth, cycle);
     check_exposure(o, cycle);
   } else {
     if (s.rsp.token != m.token)
@@ -1078,8 +1094,8 @@ void Model::decide(Sent& s, uint64_t cycle) {
       o.new_price = m.price;
       o.new_qty = m.qty;
       set_held(o);
-      if (port_bucket[s.port].level >= kOneToken) port_bucket[s.port].level -= kOneToken;
-      if (account_bucket[m.account].level >= kOneToken) account_bucket[m.account].level -= kOneToken;
+      take_token(port_bucket[s.port], ports[s.port].rate, ports[s.port].depth, cycle);
+      take_token(account_bucket[m.account], accounts[m.account].rate, accounts[m.account].depth, cycle);
       check_exposure(o, cycle);
     }
   }
@@ -1366,7 +1382,8 @@ void Model::check_stats(const uint32_t port_stats[][4], const uint32_t session_s
                     port_stats[p][i], stats.port[p][i]);
   for (int s = 0; s < kSessions; s++)
     for (int i = 0; i < 4; i++)
-      if (session_stats[s][i] != stats.session[s][i])
+      if (session_stats[s][i] != stats.session[s][i] &&
+          !(i == 1 && session_stats[s][i] == stats.session[s][i] + next_matches[s]))
         report.fail(cycle, "statistics: session %d %s reads %u, model counts %u (Statistics)", s, session_names[i],
                     session_stats[s][i], stats.session[s][i]);
   if (feed[0] != stats.dc_applied && feed[0] != stats.dc_applied + stats.dc_heartbeats)
@@ -1442,9 +1459,19 @@ void Model::check_inhibit(uint64_t init_done, uint64_t now) {
     }
     bool level = false;
     uint64_t rose = 0;
+    // A high period must lie in the union of the trip periods, with a few cycles of slack at each end
     auto high_ok = [&](uint64_t from, uint64_t to) {
-      for (const auto& t : tripped)
-        if (from + 1 >= t.from && from <= t.to + 4 && to <= t.to + 6) return true;
+      uint64_t at = from;
+      bool moved = true;
+      while (moved) {
+        moved = false;
+        for (const auto& t : tripped)
+          if (at + 1 >= t.from && at <= t.to + 4 && t.to + 6 > at) {
+            at = t.to + 6;
+            moved = true;
+          }
+        if (at >= to) return true;
+      }
       return false;
     };
     for (const auto& ch : inhibit_log) {

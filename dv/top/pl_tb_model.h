@@ -232,6 +232,7 @@ class Model {
   uint64_t dropcopy_applied = 0;
   uint64_t echoes = 0;
   uint64_t echoes_matched[kSessions] = {};
+  uint32_t next_matches[kSessions] = {};
   uint64_t handles_freed = 0;
   uint64_t handles_allocated = 0;
   uint64_t killed_at_egress = 0;
@@ -300,6 +301,7 @@ class Model {
     bool valid = false;
     int scope = 0;
     uint64_t cycle = 0;
+    uint64_t expires = 0;
   } keys[2];
   uint32_t reset_window = 0;
   uint32_t echo_timeout = 0;
@@ -333,6 +335,7 @@ class Model {
   int predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* uncertain_rate, bool* uncertain_price);
   int scope_state_at(int scope, uint64_t cycle, bool* uncertain) const;
   void refill(Bucket& b, uint32_t rate, uint32_t depth, uint64_t cycle) const;
+  void take_token(Bucket& b, uint32_t rate, uint32_t depth, uint64_t cycle);
   void compute_held(Order& o) const;
   void hold(Order& o, int sign);
   void set_held(Order& o);

@@ -200,6 +200,20 @@ void scenario_reset(Env& env) {
   check_ring(env);
 }
 
+void scenario_reset_idle(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  expect_reason(env, transact(env, 0, new_order(0, 0, 1)), RSN_NONE, "order before the reset");
+  env.wait_quiet(2000);
+  report.info("[%8llu] reset with nothing in flight", (unsigned long long)env.cycle);
+  env.reset(8);
+  if (!bring_up(env, s)) return;
+  expect_reason(env, transact(env, 0, new_order(0, 0, 1)), RSN_NONE, "order after the reset");
+  env.wait_quiet(2000);
+}
+
 void scenario_flood(Env& env) {
   env.reset(8);
   Setup s;
@@ -319,6 +333,7 @@ const ScenarioEntry kScenarios[] = {
     {"one-port", scenario_one_port},
     {"random", scenario_random},
     {"reset", scenario_reset},
+    {"reset-idle", scenario_reset_idle},
     {"flood", scenario_flood},
     {"kill", scenario_kill},
 };
