@@ -702,120 +702,30 @@ module pl_lane
   // S8: output
   // ---------------------------------------------------------------------------
 
-  pl_msg_t                             msg_s7;
-  pl_table_cmd_t                       command_s7;
-  logic             [TABLE_DATA_W-1:0] table_data_s7;
-  pl_order_entry_t                     order_view_s7;
-  pl_token_t                           token_s7;
-
-  logic                                egress_q;
-  pl_egress_entry_t                    egress_entry_q;
-  logic                                response_q;
-  pl_rsp_req_t                         response_entry_q;
-  logic                                table_response_q;
-  pl_table_rsp_t                       table_response_entry_q;
-  logic             [   SESSION_W-1:0] credit_session_q;
-
-  assign msg_s7 = op_q[7].payload.msg;
-  assign command_s7 = op_q[7].payload.table_cmd.command;
-
-  // A new order gets its token here; the others carry the strategy's
-  assign token_s7 = allocate_s7_q ?
-      '{epoch: epoch_q, generation: allocated_s7_q.generation, handle: allocated_s7_q.handle}
-      : msg_s7.token;
-
-  // Order readback: a free handle shows its generation only
-  always_comb begin
-    order_view_s7 = before_s7_q;
-    if (!allocated_s7_flag_q) begin
-      order_view_s7 = '0;
-    end else if (before_s7_q.state == ORDER_FREE) begin
-      order_view_s7 = '0;
-      order_view_s7.generation = before_s7_q.generation;
-    end
-  end
-
-  // Table layouts as the registers show them
-  always_comb begin
-    table_data_s7 = '0;
-    case (command_s7.table_id)
-      TABLE_SLOT: begin
-        table_data_s7[31:0] = exp_lane_slot_s7.long_limit;
-        table_data_s7[63:32] = exp_lane_slot_s7.short_limit;
-        table_data_s7[95:64] = exp_lane_slot_s7.position;
-        table_data_s7[127:96] = exp_lane_slot_s7.open_buy;
-        table_data_s7[159:128] = exp_lane_slot_s7.open_sell;
-        table_data_s7[160+:ACCOUNT_W] = exp_lane_slot_s7.account;
-        table_data_s7[176+:SYMBOL_W] = exp_lane_slot_s7.symbol;
-      end
-      TABLE_SYMBOL: begin
-        table_data_s7[63:0] = symbol_view_q[7];
-      end
-      TABLE_ORDER: begin
-        table_data_s7[31:0] = order_view_s7.price;
-        table_data_s7[63:32] = order_view_s7.quantity;
-        table_data_s7[95:64] = order_view_s7.filled;
-        table_data_s7[127:96] = order_view_s7.new_price;
-        table_data_s7[159:128] = order_view_s7.new_qty;
-        table_data_s7[160+:SLOT_W] = order_view_s7.slot;
-        table_data_s7[176+:SYMBOL_W] = order_view_s7.symbol;
-        table_data_s7[192+:ACCOUNT_W] = order_view_s7.account;
-        table_data_s7[200+:PORT_W] = order_view_s7.port;
-        table_data_s7[208+:SESSION_W] = order_view_s7.session;
-        table_data_s7[212] = order_view_s7.side;
-        table_data_s7[217:216] = order_view_s7.state;
-        table_data_s7[219:218] = order_view_s7.request;
-        table_data_s7[220] = order_view_s7.cancel;
-        table_data_s7[221] = order_view_s7.request_expired;
-        table_data_s7[222] = order_view_s7.cancel_expired;
-        table_data_s7[224+:GEN_W] = order_view_s7.generation;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egress_q         <= 1'b0;
-      response_q       <= 1'b0;
-      table_response_q <= 1'b0;
-    end else begin
-      egress_q         <= valid_q[7] && op_q[7].source == SRC_MESSAGE && commit_s7_q;
-      response_q       <= valid_q[7] && reject_s7_q;
-      table_response_q <= valid_q[7] && op_q[7].source == SRC_TABLE;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[7]) begin
-      egress_entry_q.msg <= msg_s7;
-      egress_entry_q.msg.token <= token_s7;
-      egress_entry_q.handle <= token_s7[HANDLE_W-1:0];
-      egress_entry_q.stamp <= stamp_s7_q;
-      egress_entry_q.gate <= 1'b0;
-      credit_session_q <= msg_s7.session;
-      response_entry_q.port <= msg_s7.port;
-      response_entry_q.rsp.kind <= RSP_REJECT;
-      response_entry_q.rsp.mtype <= msg_s7.mtype;
-      response_entry_q.rsp.reason <= reason_s7_q;
-      response_entry_q.rsp.seq <= msg_s7.seq;
-      response_entry_q.rsp.stamp <= stamp_s7_q;
-      response_entry_q.rsp.token <= (msg_s7.mtype == MSG_NEW) ? '0 : msg_s7.token;
-      table_response_entry_q.requester <= command_s7.requester;
-      table_response_entry_q.error <= command_s7.error ||
-          (command_s7.write && command_s7.table_id == TABLE_ORDER && !commit_s7_q);
-      table_response_entry_q.rdata <= table_data_s7;
-    end
-  end
-
-  assign lane_egr_valid = egress_q;
-  assign lane_egr_entry = egress_entry_q;
-  assign lane_rsp_valid = response_q;
-  assign lane_rsp = response_entry_q;
-  assign lane_arb_credit_valid = response_q;
-  assign lane_arb_credit_session = credit_session_q;
-  assign lane_reg_rsp_valid = table_response_q;
-  assign lane_reg_rsp = table_response_entry_q;
+  pl_lane_output u_output (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .epoch                  (epoch_q),
+      .lane_valid_s7          (valid_q[7]),
+      .lane_op_s7             (op_q[7]),
+      .lane_commit_s7         (commit_s7_q),
+      .lane_reject_s7         (reject_s7_q),
+      .lane_reason_s7         (reason_s7_q),
+      .lane_stamp_s7          (stamp_s7_q),
+      .lane_allocate_s7       (allocate_s7_q),
+      .lane_allocated_s7      (allocated_s7_q),
+      .lane_entry_s7          (before_s7_q),
+      .lane_entry_used_s7     (allocated_s7_flag_q),
+      .exp_lane_slot_s7       (exp_lane_slot_s7),
+      .lane_symbol_view_s7    (symbol_view_q[7]),
+      .lane_egr_valid         (lane_egr_valid),
+      .lane_egr_entry         (lane_egr_entry),
+      .lane_rsp_valid         (lane_rsp_valid),
+      .lane_rsp               (lane_rsp),
+      .lane_arb_credit_valid  (lane_arb_credit_valid),
+      .lane_arb_credit_session(lane_arb_credit_session),
+      .lane_reg_rsp_valid     (lane_reg_rsp_valid),
+      .lane_reg_rsp           (lane_reg_rsp)
+  );
 
 endmodule
