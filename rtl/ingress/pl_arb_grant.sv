@@ -28,22 +28,25 @@ module pl_arb_grant
 
   // Classify words and look up each word's queue head
   for (genvar position = 0; position < MERGE_WORDS; position++) begin : g_word
-    logic         source_queue;
-    pl_arb_head_t head;
+    pl_arb_word_t                 word;
+    pl_arb_head_t                 head;
+    logic         [SESSION_W-1:0] word_session;
 
-    assign source_queue = merge_grant_words[position].source_queue;
-    assign head = (source_queue == QUEUE_CANCEL) ? head_grant_cancel[merge_grant_words[position].key.port] :
-        head_grant_order[merge_grant_words[position].key.port];
-    assign word_request[position] = !merge_grant_words[position].key.inactive && merge_grant_words[position].key.control;
-    assign word_priority[position] = word_request[position] && merge_grant_words[position].key.message_class == CLASS_PRIORITY;
+    assign word = merge_grant_words[position];
+    assign word_session = word.key.session;
+    assign head = (word.source_queue == QUEUE_CANCEL) ? head_grant_cancel[word.key.port] :
+        head_grant_order[word.key.port];
+    assign word_request[position] = !word.key.inactive && word.key.control;
+    assign word_priority[position] = word_request[position] &&
+        word.key.message_class == CLASS_PRIORITY;
 
     // A stale copy whose port no longer queues a message of its session is skipped
     assign word_match[position] = word_request[position] && head.valid &&
-        head.session == merge_grant_words[position].key.session;
+        head.session == word_session;
 
     for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
-      assign inserter_at[session][position] = !merge_grant_words[position].key.inactive && !merge_grant_words[position].key.control &&
-          merge_grant_words[position].key.session == SESSION_W'(session);
+      assign inserter_at[session][position] = !word.key.inactive && !word.key.control &&
+          word_session == SESSION_W'(session);
     end
   end
 

@@ -77,9 +77,9 @@ module pl_arb_tags
     end
   end
 
-  // Clamp finish tags that fall far behind, a quarter of the ports per cycle. The
-  // virtual time moves at most 2^18 per grant, so a pair is clamped well before it
-  // could wrap to look ahead.
+  // Clamp finish tags that fall 2^22 behind, a quarter of the ports per cycle. The
+  // virtual time moves less than 2^22 in the four cycles between visits (at most about
+  // eleven charges of 2^18), so no pair reaches 2^23 behind and wraps to look ahead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_phase_q <= '0;

@@ -140,7 +140,8 @@ module pl_framer
       end
       IndexW'(1): begin
         if (type_order) begin
-          beat_errors.slot = beat_data[B1_SLOT_LSB+:B1_SLOT_FIELD_W] >= B1_SLOT_FIELD_W'(SLOT_DEPTH);
+          beat_errors.slot = beat_data[B1_SLOT_LSB+:B1_SLOT_FIELD_W] >=
+              B1_SLOT_FIELD_W'(SLOT_DEPTH);
           beat_errors.symbol = beat_data[B1_SYMBOL_LSB+:B1_SYMBOL_FIELD_W] >=
               B1_SYMBOL_FIELD_W'(SYMBOL_DEPTH);
         end else if (type_cancel) begin

@@ -152,7 +152,8 @@ module pl_arbiter_checker
     assert property (@(posedge clk) disable iff (!rst_n) bucket_refund[port] |-> priority_at_grant)
     else $error("pl_arbiter_checker: port %0d refunded without a priority word", port);
 
-    assert property (@(posedge clk) disable iff (!rst_n) bucket_debit[port] |-> bucket_available[port])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bucket_debit[port] |-> bucket_available[port])
     else $error("pl_arbiter_checker: port %0d debited an empty bucket", port);
 
     assert property (@(posedge clk) disable iff (!rst_n) $stable(
