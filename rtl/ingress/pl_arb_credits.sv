@@ -29,7 +29,7 @@ module pl_arb_credits
 
     // Count takes and returns, the sum stays below 2^CREDIT_W
     assign lane_return = lane_arb_credit_valid && lane_arb_credit_session == SESSION_W'(session);
-    assign free_next = CREDIT_W'(free_q[session]) + CREDIT_W'(lane_return) +
+    assign free_next = free_q[session] + CREDIT_W'(lane_return) +
         CREDIT_W'(egr_arb_credit_count[session]) - CREDIT_W'(grant_credit_take[session]) -
         CREDIT_W'(arb_lane_gate_grant[session]);
 

@@ -44,7 +44,7 @@ module pl_arb_grant
     assign word_match[position] = word_request[position] && head.valid &&
         head.session == word_session;
 
-    for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
+    for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_inserter
       assign inserter_at[session][position] = !word.key.inactive && !word.key.control &&
           word_session == SESSION_W'(session);
     end

@@ -110,7 +110,7 @@ module pl_arbiter_checker
     logic [NUM_SESSIONS-1:0] port_granted;
     logic                    priority_at_grant;
 
-    for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
+    for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_grant
       assign port_granted[session] = grant_land[session].valid &&
           grant_land[session].port == PORT_W'(port);
     end
