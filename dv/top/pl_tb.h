@@ -163,6 +163,7 @@ struct Options {
 // Error accounting shared by all checkers
 struct Report {
   int errors = 0;
+  std::map<const char*, int> kinds;
   int max_print = 40;
   bool verbose = false;
   void fail(uint64_t cycle, const char* fmt, ...) __attribute__((format(printf, 3, 4)));

@@ -105,6 +105,11 @@ int main(int argc, char** argv) {
               (unsigned long long)env.cycle, (unsigned long long)m.responses, (unsigned long long)m.decisions,
               (unsigned long long)m.egress_messages, (unsigned long long)m.dropcopy_applied,
               (unsigned long long)m.echoes);
+  if (!m.reason_count.empty()) {
+    std::printf("rejects by reason:");
+    for (const auto& kv : m.reason_count) std::printf(" %s %llu", reason_name(kv.first), (unsigned long long)kv.second);
+    std::printf("\n");
+  }
   if (report.errors || env.hung) {
     std::printf("FAIL: scenario %s seed %llu, %d error%s\n", opt.scenario.c_str(), (unsigned long long)opt.seed,
                 report.errors, report.errors == 1 ? "" : "s");

@@ -1025,6 +1025,13 @@ void Model::decide(Sent& s, uint64_t cycle) {
                 s.port, type_name(m.type), m.seq, m.session, m.account, m.slot, m.price, m.qty,
                 observed == RSN_NONE ? "ack" : reason_name(observed),
                 expected == RSN_NONE ? "ack" : reason_name(expected));
+    if (m.type != MSG_CANCEL) {
+      const SlotState& sl = slots[m.slot];
+      report.info("  side %d; slot %d: position %d open buy %lld open sell %lld limits %u/%u; account %d open "
+                  "notional buy %llu sell %llu", m.side, m.slot, sl.position, (long long)sl.open_buy,
+                  (long long)sl.open_sell, sl.long_limit, sl.short_limit, m.account,
+                  (unsigned long long)account_open_buy[m.account], (unsigned long long)account_open_sell[m.account]);
+    }
   }
 
   // Check the response token
@@ -1151,6 +1158,9 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     apply_trip(kScopeGlobal, CAUSE_DC_UNKNOWN_TOKEN, cycle, detail);
     return;
   }
+  report.debug("[%8llu] model: drop copy %d handle %u price %u qty %u cum %u; entry state %d request %d cancel %d "
+               "p %u q %u f %u p' %u q' %u side %d/%d", (unsigned long long)cycle, r.type, h, r.price, r.qty, r.cum, o.state,
+               o.request, o.cancel_pending, o.price, o.qty, o.filled, o.new_price, o.new_qty, r.side, o.side);
   bool pending_replace = o.request == REQ_REPLACE;
   bool fields = r.session == o.session && r.side == o.side && r.symbol == o.symbol;
   bool ok = fields;

@@ -214,6 +214,7 @@ void check_ring(Env& env) {
   env.model->settle(env.cycle);
   uint32_t count = 0;
   std::vector<TripRecord> records = read_ring(env, DESK, &count);
+  print_ring(records, count);
   env.model->check_ring(records, count, env.cycle);
 }
 

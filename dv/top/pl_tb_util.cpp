@@ -13,14 +13,17 @@ Report report;
 
 void Report::fail(uint64_t cycle, const char* fmt, ...) {
   errors++;
-  if (errors > max_print) return;
+  // Print the first errors, and the first few of every kind so one flood does not hide the rest
+  int& seen = kinds[fmt];
+  seen++;
+  if (errors > max_print && seen > 3) return;
   va_list args;
   va_start(args, fmt);
   std::printf("[%8llu] ERROR: ", (unsigned long long)cycle);
   std::vprintf(fmt, args);
   std::printf("\n");
   va_end(args);
-  if (errors == max_print) std::printf("  (further errors counted, not printed)\n");
+  if (errors == max_print) std::printf("  (from here on, only the first 3 errors of each kind are printed)\n");
   std::fflush(stdout);
 }
 
