@@ -65,6 +65,7 @@ random           Random traffic on every port and session, with malformed
                  every stream
 reset            Reset in mid-traffic, with a transfer presented on every
                  input and control port in the first cycle after release
+reset-idle       Reset with nothing in flight, then trade again
 flood            One port floods orders and cancels at line rate. Prints
                  each port's egress share and 99th-percentile gate latency
                  and every event ring record, and checks the others keep

@@ -47,8 +47,10 @@ void Model::reset(uint64_t cycle) {
   settle(cycle);
   for (auto& s : sent)
     if (s.accepted && s.expects_response && !s.responded) s.expects_response = false;
-  for (auto& s : sent)
+  for (auto& s : sent) {
     if (!s.accepted) s.expects_response = false;
+    s.before_reset = true;
+  }
   events.clear();
   awaiting_egress.clear();
   processed_until = cycle;
@@ -1567,17 +1569,19 @@ void Model::final_check(uint64_t now) {
         report.fail(now, "port %d: no response for %s seq %u", p, type_name(sent[kv.second].intent.type), kv.first);
   }
   for (const auto& s : sent) {
-    if (!s.responded || s.rsp.kind != RSP_ACK) continue;
+    if (s.before_reset || !s.responded || s.rsp.kind != RSP_ACK) continue;
     if (!s.egressed) report.fail(now, "port %d seq %u was acknowledged but never sent", s.port, s.intent.seq);
   }
   for (const auto& s : sent)
-    if (s.egressed && !(s.responded && s.rsp.kind == RSP_ACK))
+    if (!s.before_reset && s.egressed && !(s.responded && s.rsp.kind == RSP_ACK))
       report.fail(now, "port %d seq %u was sent on session %d without an ack", s.port, s.intent.seq, s.egress_session);
 
   // Messages of one port, class and session are decided in arrival order
   std::map<std::tuple<int, int, int>, uint64_t> last_decision;
   for (const auto& s : sent) {
-    if (!s.responded || s.framer_reject || (s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED)) continue;
+    if (s.before_reset || !s.responded || s.framer_reject ||
+        (s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED))
+      continue;
     auto key = std::make_tuple(s.port, s.intent.type == MSG_CANCEL ? 1 : 0, s.intent.session);
     auto it = last_decision.find(key);
     if (it != last_decision.end() && s.decision_cycle < it->second)

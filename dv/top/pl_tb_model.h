@@ -35,6 +35,7 @@ struct Sent {
   uint64_t framer_token = 0;
   uint64_t decision_cycle = 0;
   int cancel_account = -1;
+  bool before_reset = false;
 };
 
 struct SlotState {
