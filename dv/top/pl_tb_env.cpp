@@ -100,7 +100,13 @@ void StreamSink::clear() {
 
 // AXI4-Lite master
 
-void AxilMaster::drive(Rng& rng, uint64_t cycle) {
+void AxilMaster::drive(Rng& rng, uint64_t cycle, bool resetting) {
+  // AXI masters keep their valids low in reset and start at the first edge after it
+  if (resetting) {
+    awvalid = wvalid = arvalid = false;
+    bready = rready = false;
+    return;
+  }
   if (!current && !queue.empty()) {
     current = queue.front();
     queue.pop_front();
@@ -264,7 +270,7 @@ void Env::drive_inputs() {
   dut->refprice_tdata = exchange.refprice.tdata;
   dut->refprice_tlast = exchange.refprice.tlast;
 
-  for (int m = 0; m < 2; m++) masters[m].drive(rng, cycle);
+  for (int m = 0; m < 2; m++) masters[m].drive(rng, cycle, in_reset);
   dut->desk_awvalid = masters[DESK].awvalid;
   dut->desk_awaddr = masters[DESK].awaddr;
   dut->desk_awprot = 0;
@@ -299,14 +305,22 @@ void Env::sample_outputs() {
     if (dut->echo_tvalid & dut->echo_tready) report.fail(cycle, "echo beat accepted during reset");
     if (dut->dropcopy_tvalid && dut->dropcopy_tready) report.fail(cycle, "drop-copy beat accepted during reset");
     if (dut->refprice_tvalid && dut->refprice_tready) report.fail(cycle, "price beat accepted during reset");
-    if ((dut->desk_awvalid && dut->desk_awready) || (dut->desk_wvalid && dut->desk_wready) ||
-        (dut->desk_arvalid && dut->desk_arready))
-      report.fail(cycle, "desk access accepted during reset");
-    if ((dut->safety_awvalid && dut->safety_awready) || (dut->safety_wvalid && dut->safety_wready) ||
-        (dut->safety_arvalid && dut->safety_arready))
-      report.fail(cycle, "safety access accepted during reset");
     if (dut->egress_tvalid) report.fail(cycle, "egress tvalid during reset");
     if (dut->session_inhibit != 0xF) report.fail(cycle, "session_inhibit 0x%x during reset", dut->session_inhibit);
+
+    // The reset tests also check every ready, whether or not a transfer is offered
+    if (strict_reset) {
+      if (dut->desk_awready || dut->desk_wready || dut->desk_arready || dut->desk_bvalid || dut->desk_rvalid)
+        report.fail(cycle, "desk port: a ready or response valid is high during reset (aw %d w %d ar %d b %d r %d)",
+                    dut->desk_awready, dut->desk_wready, dut->desk_arready, dut->desk_bvalid, dut->desk_rvalid);
+      if (dut->safety_awready || dut->safety_wready || dut->safety_arready || dut->safety_bvalid ||
+          dut->safety_rvalid)
+        report.fail(cycle, "safety port: a ready or response valid is high during reset (aw %d w %d ar %d b %d r %d)",
+                    dut->safety_awready, dut->safety_wready, dut->safety_arready, dut->safety_bvalid,
+                    dut->safety_rvalid);
+      if (dut->ingress_tready || dut->echo_tready || dut->dropcopy_tready || dut->refprice_tready)
+        report.fail(cycle, "a stream tready is high during reset");
+    }
     if (dut->response_tvalid) report.fail(cycle, "response tvalid during reset");
     return;
   }

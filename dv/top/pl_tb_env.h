@@ -85,7 +85,7 @@ struct AxilMaster {
   uint32_t awaddr = 0, wdata = 0, araddr = 0;
   uint8_t wstrb = 0xF;
 
-  void drive(Rng& rng, uint64_t cycle);
+  void drive(Rng& rng, uint64_t cycle, bool resetting);
   void sample(Env& env, int port, bool awready, bool wready, bool bvalid, int bresp, bool arready, bool rvalid,
               uint32_t rdata, int rresp, uint64_t cycle);
   void clear();
@@ -182,6 +182,7 @@ class Env {
   uint64_t reset_release_cycle = 0;
   uint64_t init_done_cycle = 0;
   bool in_reset = true;
+  bool strict_reset = false;
   bool first_ready_seen = false;
   std::vector<Strategy> strategies;
   std::vector<Session> sessions;

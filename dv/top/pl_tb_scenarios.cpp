@@ -150,6 +150,7 @@ void scenario_random(Env& env) {
 }
 
 void scenario_reset(Env& env) {
+  env.strict_reset = true;
   env.reset(8);
   Setup s;
   if (!bring_up(env, s)) return;
@@ -201,6 +202,7 @@ void scenario_reset(Env& env) {
 }
 
 void scenario_reset_idle(Env& env) {
+  env.strict_reset = true;
   env.reset(8);
   Setup s;
   if (!bring_up(env, s)) return;
