@@ -63,6 +63,8 @@ one-port         One order through ack, partial fill, replace and cancel,
 random           Random traffic on every port and session, with malformed
                  messages, exchange fills and cancels, and backpressure on
                  every stream
+faults           Random traffic with echo faults, exchange overfills and
+                 manual trips, each round followed by two-key resets
 reset            Reset in mid-traffic, with a transfer presented on every
                  input and control port in the first cycle after release
 reset-idle       Reset with nothing in flight, then trade again

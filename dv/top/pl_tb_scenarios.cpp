@@ -149,6 +149,53 @@ void scenario_random(Env& env) {
   check_stats(env);
 }
 
+// Random traffic with faults: echo errors, exchange overfills and manual trips, each followed by a reset
+void scenario_faults(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  set_backpressure(env, env.opt.backpressure);
+  env.write(DESK, reg::ECHO_TIMEOUT, 300);
+  uint64_t end = env.cycle + env.opt.cycles;
+  int round = 0;
+  while (env.cycle < end && !env.hung) {
+    for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.04);
+    env.run(1000);
+    int pick = std::uniform_int_distribution<int>(0, 3)(env.rng);
+    int session = std::uniform_int_distribution<int>(0, kSessions - 1)(env.rng);
+    static const EchoFault faults[] = {ECHO_CORRUPT, ECHO_LOST, ECHO_DUPLICATE, ECHO_EXTRA};
+    if (pick == 0) {
+      env.sessions[session].faults.push_back(faults[std::uniform_int_distribution<int>(0, 3)(env.rng)]);
+    } else if (pick == 1) {
+      env.exchange.policy.overfill_prob = 0.02;
+    } else {
+      int scope = std::uniform_int_distribution<int>(0, kScopeGlobal)(env.rng);
+      env.write(pick == 2 ? DESK : SAFETY, reg::TRIP, scope);
+    }
+    env.run(2000);
+    env.exchange.policy.overfill_prob = 0;
+    stop_traffic(env);
+    env.wait_quiet(40000);
+    env.run(400);
+    env.model->settle(env.cycle);
+    int reset = 0;
+    for (int scope = 0; scope < kScopes; scope++) {
+      if (env.model->scope_state(scope) == SCOPE_ARMED) continue;
+      if (env.model->scope_state(scope) == SCOPE_TRIPPED) two_key_reset(env, scope);
+      arm(env, scope);
+      reset++;
+    }
+    report.info("[%8llu] round %d: fault %d, %d scopes reset, %llu responses, %d errors",
+                (unsigned long long)env.cycle, ++round, pick, reset, (unsigned long long)env.model->responses,
+                report.errors);
+  }
+  set_backpressure(env, false);
+  env.masters[DESK].ready_prob = 1.0;
+  readback_slots(env, s.slots);
+  check_ring(env);
+  check_stats(env);
+}
+
 void scenario_reset(Env& env) {
   env.strict_reset = true;
   env.reset(8);
@@ -336,6 +383,7 @@ const ScenarioEntry kScenarios[] = {
     {"random", scenario_random},
     {"reset", scenario_reset},
     {"reset-idle", scenario_reset_idle},
+    {"faults", scenario_faults},
     {"flood", scenario_flood},
     {"kill", scenario_kill},
 };
