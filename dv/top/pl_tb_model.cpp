@@ -1590,6 +1590,21 @@ void Model::final_check(uint64_t now) {
     last_decision[key] = s.decision_cycle;
   }
 
+  // Sent in arrival order per port, class and session, and acknowledged no earlier than the start
+  std::map<std::tuple<int, int, int>, uint64_t> last_start;
+  for (const auto& s : sent) {
+    if (s.before_reset || !s.egressed) continue;
+    if (s.responded && s.rsp.kind == RSP_ACK && s.rsp_cycle < s.egress_start)
+      report.fail(s.rsp_cycle, "port %d seq %u: ack arrived before the message started on egress", s.port,
+                  s.intent.seq);
+    auto key = std::make_tuple(s.port, s.intent.type == MSG_CANCEL ? 1 : 0, s.egress_session);
+    auto it = last_start.find(key);
+    if (it != last_start.end() && s.egress_start < it->second)
+      report.fail(s.egress_start, "port %d: %s seq %u started before an earlier message of its class and session "
+                  "(Message order)", s.port, type_name(s.intent.type), s.intent.seq);
+    last_start[key] = s.egress_start;
+  }
+
   // Egress order per session follows the lane decisions
   uint64_t last[kSessions] = {};
   for (const auto& rec : egress_log) {
