@@ -148,7 +148,14 @@ module pl_lane_tb;
     bit restricted;
   } m_op_t;
 
+  longint unsigned reset_edge;
+  longint unsigned open_history[longint unsigned][8];
+  bit init_seen;
+  bit trace;
+  m_entry_t pending_new[longint unsigned];
+  bit consumed[48];
   m_op_t lane_ops[$];
+  string last_ops[$];
   m_op_t selected;
   bit selected_valid;
 
@@ -541,7 +548,8 @@ module pl_lane_tb;
         c.error = x.table_rsp.error;
         if (!c.error && c.table_id == TABLE_SLOT) begin
           m_slot_t s;
-          s = m_slot.exists(int'(c.index)) ? m_slot[int'(c.index)] : '{default: 0};
+          s = '{default: 0};
+          if (m_slot.exists(int'(c.index))) s = m_slot[int'(c.index)];
           if (c.write) begin
             s.long_limit = c.long_limit;
             s.short_limit = c.short_limit;
@@ -593,8 +601,6 @@ module pl_lane_tb;
     endcase
   endfunction
 
-  m_entry_t pending_new[longint unsigned];
-  bit consumed[48];
 
   // ---------------------------------------------------------------------------
   // Stimulus
@@ -804,7 +810,8 @@ module pl_lane_tb;
   // Drivers
   // ---------------------------------------------------------------------------
 
-  always_comb begin
+  // Inputs change at the falling edge, from the queues as every rising-edge process left them
+  always @(negedge clk) begin
     for (int s = 0; s < 4; s++) begin
       arb_lane_valid[s] = queue_msgs[s].size() != 0;
       arb_lane_msg[s]   = (queue_msgs[s].size() != 0) ? queue_msgs[s][0] : '0;
@@ -835,16 +842,6 @@ module pl_lane_tb;
       cfg.account_depth[a] = 16'd6;
     end
     kill_state = '0;
-    egr_lane_unwind_valid = 0;
-    egr_lane_unwind = '0;
-    reg_lane_req_valid = 0;
-    reg_lane_req = '0;
-    dropcopy_tvalid = 0;
-    dropcopy_tdata = '0;
-    dropcopy_tlast = 0;
-    refprice_tvalid = 0;
-    refprice_tdata = '0;
-    refprice_tlast = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1;
     // Slot and symbol set-up through table commands
@@ -945,7 +942,7 @@ module pl_lane_tb;
     if (reg_lane_req_valid && lane_reg_req_ready) void'(table_reqs.pop_front());
   end
 
-  always_comb begin
+  always @(negedge clk) begin
     dropcopy_tvalid = dc_beats.size() != 0;
     dropcopy_tdata = dc_beats.size() != 0 ? dc_beats[0] : '0;
     dropcopy_tlast = dc_lasts.size() != 0 ? dc_lasts[0] : 0;
@@ -978,9 +975,46 @@ module pl_lane_tb;
     tod   <= tod + 1;
   end
 
+  // Model and stimulus state starts known, whatever the simulator's initial values
   initial begin
     cycle = 0;
-    tod   = 64'h1234_5000;
+    tod = 64'h1234_5000;
+    px_beat = 0;
+    px_first = '0;
+    selected_valid = 0;
+    pending_alloc = 0;
+    op_index = 0;
+    table_full_either = 0;
+    m_fresh = 0;
+    m_epoch = 0;
+    m_epoch_taken = 0;
+    m_seq_known = 0;
+    m_seq_expected = 0;
+    n_admit = 0;
+    n_reject = 0;
+    n_trip = 0;
+    n_table = 0;
+    n_dc = 0;
+    init_seen = 0;
+    reset_edge = 0;
+    foreach (reasons[i]) reasons[i] = 0;
+    foreach (causes[i]) causes[i] = 0;
+    foreach (m_held[i]) m_held[i] = 0;
+    foreach (m_level[i]) m_level[i] = 0;
+    foreach (consumed[i]) consumed[i] = 0;
+    foreach (m_open[a, s]) m_open[a][s] = 0;
+    arb_lane_valid = '0;
+    arb_lane_msg = '0;
+    dropcopy_tvalid = 0;
+    dropcopy_tdata = '0;
+    dropcopy_tlast = 0;
+    refprice_tvalid = 0;
+    refprice_tdata = '0;
+    refprice_tlast = 0;
+    egr_lane_unwind_valid = 0;
+    egr_lane_unwind = '0;
+    reg_lane_req_valid = 0;
+    reg_lane_req = '0;
   end
 
   always @(posedge clk) begin
@@ -1179,7 +1213,13 @@ module pl_lane_tb;
         end
         1: begin
           seen_rsp = 1;
-          if (!lane_rsp_valid) fail("response missing");
+          if (!lane_rsp_valid)
+            fail($sformatf(
+                 "response missing: expected %s type %0d port %0d",
+                 x.rsp.rsp.reason.name(),
+                 x.rsp.rsp.mtype,
+                 x.rsp.port
+                 ));
           else if (lane_rsp !== x.rsp) begin
             fail($sformatf(
                  "response: got reason %s type %0d, expected %s type %0d",
@@ -1213,8 +1253,6 @@ module pl_lane_tb;
   endfunction
 
   // Open notional comparison: a decision in cycle d shows from cycle d + 2
-  longint unsigned open_history[longint unsigned][8];
-  string last_ops[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1238,8 +1276,6 @@ module pl_lane_tb;
     end
   end
 
-  longint unsigned reset_edge;
-  bit init_seen;
   always @(posedge clk) begin
     if (!rst_n) reset_edge <= cycle + 1;
     if (init_done && !init_seen) begin
@@ -1250,7 +1286,6 @@ module pl_lane_tb;
     end
   end
 
-  bit trace;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
     if (trace && dut.match_exp_valid_s3) begin

@@ -19,9 +19,9 @@ $(LANE_BUILD)/Vtb: rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f
 
 # Random traffic, two seeds
 test-lane-random: build-test-lane-random
-	$(LANE_BUILD)/Vtb +seed=1 +cycles=100000
-	$(LANE_BUILD)/Vtb +seed=2 +cycles=100000
+	$(LANE_BUILD)/Vtb +seed=1 +cycles=100000 +verilator+rand+reset+2 +verilator+seed+1
+	$(LANE_BUILD)/Vtb +seed=2 +cycles=100000 +verilator+rand+reset+2 +verilator+seed+2
 
 # Handle table filled: quota and limits opened, slow exchange
 test-lane-full: build-test-lane-full
-	$(LANE_BUILD)/Vtb +seed=3 +cycles=150000 +full
+	$(LANE_BUILD)/Vtb +seed=3 +cycles=150000 +full +verilator+rand+reset+2 +verilator+seed+3

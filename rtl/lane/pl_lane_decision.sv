@@ -97,20 +97,22 @@ module pl_lane_decision
   end
 
   // Commit by source
+  logic source_commit;
+
   always_comb begin
     case (lane_op_s6.source)
-      SRC_MESSAGE: decide_commit_s6 = reason == RSN_NONE;
-      SRC_DROPCOPY: decide_commit_s6 = lane_cause_s6 == CAUSE_NONE;
-      SRC_UNWIND: decide_commit_s6 = 1'b1;
+      SRC_MESSAGE: source_commit = reason == RSN_NONE;
+      SRC_DROPCOPY: source_commit = lane_cause_s6 == CAUSE_NONE;
+      SRC_UNWIND: source_commit = 1'b1;
       SRC_TABLE: begin
-        decide_commit_s6 = !command.error && command.write &&
+        source_commit = !command.error && command.write &&
             (command.table_id == TABLE_SLOT || lane_release_ok_s6);
       end
-      default: decide_commit_s6 = 1'b0;
+      default: source_commit = 1'b0;
     endcase
-    decide_commit_s6 &= lane_valid_s6;
   end
 
+  assign decide_commit_s6 = lane_valid_s6 && source_commit;
   assign decide_reason_s6 = reason;
   assign decide_allocate_s6 = decide_commit_s6 && is_message && is_new;
   assign decide_consume_s6 = decide_commit_s6 && is_message && is_order;

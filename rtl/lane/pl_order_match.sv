@@ -260,7 +260,8 @@ module pl_order_match
     endcase
 
     // Free the handle once the order is finished with nothing outstanding
-    frees = after.state == ORDER_FINISHED && after.request == REQUEST_NONE && !after.cancel;
+    frees = lane_match_op_s2.uses_handle && after.state == ORDER_FINISHED &&
+        after.request == REQUEST_NONE && !after.cancel;
     if (frees) begin
       after.state = ORDER_FREE;
       after.generation = entry.generation + 1'b1;
@@ -292,8 +293,9 @@ module pl_order_match
       valid_s3_q     <= 1'b0;
       exp_valid_s3_q <= 1'b0;
     end else begin
-      valid_s3_q     <= lane_match_valid_s2;
-      exp_valid_s3_q <= lane_match_valid_s2 && exp_valid;
+      valid_s3_q <= lane_match_valid_s2;
+      exp_valid_s3_q <= lane_match_valid_s2 && exp_valid &&
+          (known || lane_match_op_s2.source != SRC_DROPCOPY);
     end
   end
 
@@ -315,7 +317,8 @@ module pl_order_match
     end
   end
 
-  // Exposure request; a new order or replace names its own slot and account
+  // Exposure request; a new order or replace names its own slot and account. A record
+  // whose token is unknown sends none, so a stale entry never reaches the slot table.
   pl_msg_t       msg_s3;
   pl_dc_rec_t    record_s3;
   pl_table_cmd_t command_s3;
