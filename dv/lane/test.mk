@@ -25,3 +25,19 @@ test-lane-random: build-test-lane-random
 # Handle table filled: quota and limits opened, slow exchange
 test-lane-full: build-test-lane-full
 	$(LANE_BUILD)/Vtb +seed=3 +cycles=150000 +full +verilator+rand+reset+2 +verilator+seed+3
+
+# The same test in four states, where values the lane never wrote stay unknown
+TESTS += test-lane-random-4state
+.PHONY: test-lane-random-4state build-test-lane-random-4state
+
+$(LANE_BUILD)/4state/files.f: rtl/pl_pkg.sv rtl/common/files.f rtl/lane/files.f rtl/lane/checkers.f
+	@mkdir -p $(@D)
+	@{ echo rtl/pl_pkg.sv; cat rtl/common/files.f rtl/lane/files.f; \
+	  echo rtl/common/checkers/pl_axis_checker.sv; cat rtl/lane/checkers.f; \
+	  echo $(LANE_TB); } >$@
+
+build-test-lane-random-4state: $(LANE_BUILD)/4state/files.f
+	$(call SIM4_ELAB_CMD,$<,pl_lane_tb)
+
+test-lane-random-4state: build-test-lane-random-4state
+	$(call SIM4_RUN_CMD,$(LANE_BUILD)/4state/files.f,pl_lane_tb,1) +seed=4 +cycles=60000
