@@ -795,7 +795,10 @@ void scenario_backpressure(Env& env) {
     st.response.ready_prob = 0.3;
     st.ingress.gap_prob = 0.5;
   }
-  for (auto& se : env.sessions) se.egress.ready_prob = 0.3;
+  for (auto& se : env.sessions) {
+    se.egress.ready_prob = 0.3;
+    se.mac_stall_prob = 0.001;
+  }
   env.exchange.dropcopy.gap_prob = 0.6;
   env.masters[DESK].ready_prob = 0.3;
   for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.03);

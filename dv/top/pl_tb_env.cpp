@@ -250,6 +250,8 @@ void Env::drive_inputs() {
   uint8_t evalid = 0, elast = 0, eready = 0;
   for (int s = 0; s < kSessions; s++) {
     Session& se = sessions[s];
+    if (se.mac_stall_prob > 0 && cycle >= se.egress.stall_until && uniform(rng) < se.mac_stall_prob)
+      se.egress.stall_until = cycle + pick(rng, 50, 400);
     se.egress.drive(rng, cycle);
     se.echo.drive(rng, cycle);
     if (se.egress.tready) eready |= 1u << s;
@@ -654,6 +656,13 @@ bool Env::wait_quiet(uint64_t timeout) {
 // Random strategy traffic
 
 void Env::traffic_step() {
+  // Reference prices move by a tick now and then
+  if (strategies[0].traffic.enabled && strategies[0].traffic.price_prob > 0 &&
+      uniform(rng) < strategies[0].traffic.price_prob && exchange.refprice.depth() < 2) {
+    int symbol = 100 + int(pick(rng, 0, 63));
+    uint32_t base = 10000 + 10 * symbol;
+    send_price(symbol, base + uint32_t(pick(rng, 0, 4)) - 2);
+  }
   for (auto& st : strategies) {
     Traffic& t = st.traffic;
     if (!t.enabled || int(st.ingress.depth()) >= t.max_queue || uniform(rng) >= t.rate) continue;

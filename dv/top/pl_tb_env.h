@@ -95,6 +95,7 @@ struct AxilMaster {
 // Strategy engine traffic profile
 struct Traffic {
   bool enabled = false;
+  double price_prob = 0.0;
   double rate = 0.05;
   double cancel_frac = 0.2;
   double replace_frac = 0.1;
@@ -127,7 +128,7 @@ struct Session {
   int echo_delay_max = 12;
   std::deque<EchoFault> faults;
   uint64_t last_echo_due = 0;
-  bool mac_stalls = false;
+  double mac_stall_prob = 0.0;
   void clear();
 };
 

@@ -125,10 +125,13 @@ void scenario_random(Env& env) {
   s.short_limit = 400;
   if (!bring_up(env, s)) return;
   set_backpressure(env, env.opt.backpressure);
+  env.exchange.policy.lost_ack_prob = 0.01;
+  for (auto& se : env.sessions) se.mac_stall_prob = env.opt.backpressure ? 0.0005 : 0.0;
   for (int p = 0; p < kPorts; p++) {
     start_traffic(env, p, 0.04);
     env.strategies[p].traffic.malformed_frac = 0.03;
   }
+  env.strategies[0].traffic.price_prob = 0.002;
   uint64_t end = env.cycle + env.opt.cycles;
   uint64_t next = env.cycle + 5000;
   while (env.cycle < end && !env.hung) {
@@ -161,19 +164,27 @@ void scenario_faults(Env& env) {
   while (env.cycle < end && !env.hung) {
     for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.04);
     env.run(1000);
-    int pick = std::uniform_int_distribution<int>(0, 3)(env.rng);
+    int pick = std::uniform_int_distribution<int>(0, 5)(env.rng);
     int session = std::uniform_int_distribution<int>(0, kSessions - 1)(env.rng);
     static const EchoFault faults[] = {ECHO_CORRUPT, ECHO_LOST, ECHO_DUPLICATE, ECHO_EXTRA};
     if (pick == 0) {
       env.sessions[session].faults.push_back(faults[std::uniform_int_distribution<int>(0, 3)(env.rng)]);
     } else if (pick == 1) {
       env.exchange.policy.overfill_prob = 0.02;
+    } else if (pick == 4) {
+      env.exchange.policy.unknown_token_prob = 0.01;
+    } else if (pick == 5) {
+      // A gap in the price feed, then every symbol priced again
+      env.send_price(slot_symbol(0), symbol_price(slot_symbol(0)), true);
+      env.run(500);
+      for (int i = 0; i < s.slots; i++) env.send_price(slot_symbol(i), symbol_price(slot_symbol(i)));
     } else {
       int scope = std::uniform_int_distribution<int>(0, kScopeGlobal)(env.rng);
       env.write(pick == 2 ? DESK : SAFETY, reg::TRIP, scope);
     }
     env.run(2000);
     env.exchange.policy.overfill_prob = 0;
+    env.exchange.policy.unknown_token_prob = 0;
     stop_traffic(env);
     env.wait_quiet(40000);
     env.run(400);
