@@ -23,3 +23,9 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 ASAP7_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeram7_256x32
 ASAP7_MACRO_LIBS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 ASAP7_MACRO_LEFS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LEF_DIR)/$(macro).lef)
+
+# Table sizes for the layout of the full design, which is far over 40,000 cells at
+# full size. The register-file macros leave router violations at their pin edge, so
+# these sizes keep every two-port table at 4,096 bits or fewer, in flops. The event
+# ring keeps its one-port macros.
+PNR_PARAMS := SLOT_DEPTH=16 SYMBOL_DEPTH=64 HANDLE_DEPTH=16

@@ -1,0 +1,36 @@
+# Layout settings for the OpenROAD flow on ASAP7
+#
+# The flow starts from the synthesized netlist. PL_TOP names the block (pl_top, or a
+# unit laid out on its own), PL_NETLIST its netlist and PL_ROOT the repository.
+
+PL_TOP ?= pl_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PL_TOP)
+export DESIGN_NICKNAME = $(PL_TOP)
+export SYNTH_NETLIST_FILES = $(PL_NETLIST)
+ifeq ($(PL_TOP),pl_top)
+export SDC_FILE = $(PL_ROOT)/syn/pl_top.sdc
+else
+export SDC_FILE = $(PL_ROOT)/syn/pl_unit.sdc
+endif
+
+# RAM macros of the wrappers
+PL_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(PL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export NUM_CORES ?= $(shell nproc)
