@@ -3,7 +3,7 @@
 include syn/asap7.mk
 
 SYN_BUILD := build/syn
-SYN_THREADS ?= 2
+SYN_THREADS ?= $(shell nproc)
 SYN_PARAMS ?=
 SYN_AREAS := common ingress lane output control
 
@@ -12,11 +12,12 @@ SYN_ENV = SYN_LIBS="$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)" \
   SYN_LEFS="$(ASAP7_LEFS) $(ASAP7_MACRO_LEFS)" \
   SYN_DONT_USE="$(ASAP7_DONT_USE)" \
   SYN_DEFINES="PL_RAM_MACROS" \
-  SYN_PARAMS="$(SYN_PARAMS)" \
   SYN_THREADS="$(SYN_THREADS)"
 
-# Run the synthesis script. Arguments: top, file list, constraints, output folder.
+# Run the synthesis script. Arguments: top, file list, constraints, output folder and
+# top-level parameters (SYN_PARAMS when not given).
 SYN_RUN = SYN_TOP=$(1) SYN_FILELIST=$(2) SYN_SDC=$(3) SYN_OUT=$(4) $(SYN_ENV) \
+  SYN_PARAMS="$(or $(5),$(SYN_PARAMS))" \
   gatesyn tools/synth.tcl 2>&1 | tee $(4)/synth.log; exit $${PIPESTATUS[0]}
 
 .PHONY: synth synth-unit

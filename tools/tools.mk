@@ -14,3 +14,4 @@ SIM4_ELAB_CMD = poppy elab -f $(1) --top $(2) --timescale 1ns/1ps
 # Arguments: file list, top, seed.
 SIM4_RUN_CMD = poppy sim -f $(1) --top $(2) --seed $(3) --timescale 1ns/1ps
 include tools/synth.mk
+include tools/pnr.mk
