@@ -124,3 +124,52 @@ pl_stats          370.9     311.7       31     Counter increment                
 The lane holds 960 ``fakeregfile_128x64`` macros at full size (512 for order entries,
 128 for the free list, 256 for the slot table and 64 for the symbol table), and the
 kill controller 4 ``fakeram7_256x32`` macros for the event ring.
+
+Layout
+------
+
+``make pnr`` lays out the full design with the OpenROAD flow from the synthesized
+netlist, under ``syn/config.mk`` and ``syn/pl_top.sdc``, and checks the result with
+``syn/check_layout.py``. A layout passes with every net routed, no router DRC violation,
+a GDS file, and no negative setup or hold slack over the slow (WC) and fast (BC)
+corners. It is a release step and does not run in CI.
+
+The full design is far over 40,000 cells, so it is laid out at the reduced table sizes
+of ``PNR_PARAMS`` in ``syn/asap7.mk`` (``SLOT_DEPTH=16``, ``SYMBOL_DEPTH=64``,
+``HANDLE_DEPTH=16``). At these sizes every two-port table holds 4,096 bits or fewer and
+is built from flops, and the event ring keeps its four ``fakeram7_256x32`` macros.
+``PNR_TOP=<module>`` lays out a single module under ``syn/pl_unit.sdc`` instead, but most
+units have more ports (the configuration bus alone is about 10,000 bits) than a die of
+their size can place.
+
+The two macro kinds were each laid out once in a wrapper of 512 words of 64 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Macros
+     - Router DRC
+     - Setup / hold slack (ps)
+   * - ``make pnr PNR_TOP=pl_ram_1rw SYN_PARAMS="WIDTH=64 DEPTH=512"``
+     - 4 ``fakeram7_256x32``
+     - 0
+     - 830.9 / 23.9
+   * - ``make pnr PNR_TOP=pl_ram_1r1w SYN_PARAMS="WIDTH=64 DEPTH=512"``
+     - 4 ``fakeregfile_128x64``
+     - 293
+     - not reached
+
+The ``fakeregfile`` macros place their pins on M4 at one edge, 24 nm from the ends of
+their own M4 supply rails, and leave that strip free of obstruction. The router shorts
+and crowds signal wires against those rails there, and the parasitic extraction then
+refuses the layout. This is why the layout keeps the two-port tables in flops.
+
+Known issues
+------------
+
+* A layout with ``fakeregfile`` macros does not close: the router leaves violations at
+  the macros' pin edge (see above). The two-port tables are laid out in flops at reduced
+  sizes until a routable two-port macro view exists. Synthesis and timing still use the
+  macros at full size.
+* Narrow two-port tables (the free list) use a quarter of each macro word.
