@@ -420,7 +420,8 @@ Response credits
 Each port has 8 response credits. Every message except a well-formed
 heartbeat, malformed heartbeats included, holds one credit from when its last
 beat is accepted until the last beat of its response is accepted on the
-response stream. The framer decides each message at its last beat and holds
+response stream. The framer can use the credit again from the second cycle
+after that. The framer decides each message at its last beat and holds
 that beat (``ingress_tready`` low) while the port has no free credit, while
 an earlier framer reject is still waiting for the response mux, or while the
 queue for the message's class is full. The credit affects only the port's own ingress. It
@@ -523,6 +524,10 @@ remaining word of that session above its inserter, in the same cycle. The
 grant binds to that effective head, not to the message whose copy won, so a
 landing grant always finds its message and no grant is ever dropped. A
 skipped priority word gets its cancel token back like a losing one.
+
+Ten ports with one order each for an idle session are therefore granted in
+ten consecutive cycles while credits last, and one every 4 cycles after that
+as egress returns credits.
 
 A grant lands one cycle after the grant stage. The port's queue is then
 popped, the message is written into its session's admission queue (8 deep),
@@ -1018,8 +1023,9 @@ discarded without any effect, and it does not feed the watchdog.
 
 A price record is applied (price written, valid bit set, or the vector
 cleared by a gap) at the end of the cycle after its last beat is accepted.
-A lane operation selected 2 or more cycles after that last beat sees it, and
-one selected earlier does not. ``refprice_tready`` is high whenever
+Because the lane reads the symbol one cycle after select, every operation
+selected in the cycle after that last beat or later sees the record, and none
+selected earlier does. ``refprice_tready`` is high whenever
 initialization is done.
 
 
@@ -1042,7 +1048,11 @@ gets no response. When the last beat of any message leaves, its session
 credit returns and its CRC-32 is pushed into the session's in-flight FIFO.
 
 A session holds back its next start while the echo comparator holds it (see
-`Echo comparison`_). No other condition delays a start.
+`Echo comparison`_), and while its queue of 4 acks waiting for the response
+mux is full, which happens only when a response port is congested. No other
+condition delays a start. A kill state that changes in cycle *K* blocks every
+first beat not yet presented and marks entries dead in *K*, so no new message
+of the scope starts from *K* + 1.
 
 Killed messages
 ---------------
@@ -1081,9 +1091,13 @@ response, which is one of:
 * a KILLED reject from the egress mux.
 
 Responses from one source to one port keep the order of the events that
-produce them (framer checks, lane decisions, or starts and kills on one
-session). Between sources the order is free, so a lane reject can overtake
-an earlier message's ack. Match responses to messages by type and sequence
+produce them. The framer's rejects follow the framer's decisions, and the
+lane's rejects follow its decisions. A session's egress mux writes acks in
+start order and KILLED rejects in marking order, but a KILLED reject can
+overtake an ack of an earlier message. Between sources the order is free, so
+a lane reject can overtake an earlier message's ack. The response mux takes
+a lane reject at once and serves the other sources round robin, and the first
+beat of a response is out 2 cycles after it is written. Match responses to messages by type and sequence
 number.
 
 A port whose response stream stalls holds back only its own ingress, once its
@@ -1115,15 +1129,19 @@ Arrives with the FIFO empty     Nothing popped              ECHO_EXTRA
 =============================== =========================== ================
 
 An entry's age counts from the cycle it was pushed. An ``echo_timeout`` of 0
-turns ageing off. The scope of every echo cause is the session, and the cause
-cycle is the cycle in which the echo's last beat is accepted (for ageing, the
-cycle the head's age reaches the timeout).
+turns ageing off. A change of the timeout applies to every entry 2 cycles
+later. The scope of every echo cause is the session, and the cause cycle is
+the cycle in which the echo's last beat is accepted, where the echo is also
+compared. For ageing it is the cycle in which the head's age reaches the
+timeout, unless an echo finishes in that cycle.
 
-After an echo trip the comparator holds starts on the session, waits one
-``echo_timeout`` for late echoes, and then empties its FIFO. Echoes that
-arrive meanwhile are dropped without comparison. When the FIFO is empty the
-hold is lifted and the session's echo cause has cleared, so the session can be
-reset. A full in-flight FIFO also holds starts, until an entry is popped.
+After an echo trip in cycle *c* with timeout *T*, the comparator holds starts
+on the session and drains for late echoes: echoes whose last beat is accepted
+up to cycle *c* + *T* + 2 are dropped without comparison (they still feed the
+echo watchdog). It empties its FIFO at the end of cycle *c* + *T* + 2, lifts
+the hold, and its echo cause is clear from cycle *c* + *T* + 3, so the
+session can be reset. The comparator also holds starts while 62 or more entries are in flight, so
+that a message still finishing and one more start always fit.
 
 ``echo_tready`` is high whenever initialization is done.
 
@@ -1622,8 +1640,8 @@ Address             Counter
 +0x08               Port *p*: rejects sent, KILLED included
 +0x0C               Port *p*: KILLED rejects sent
 0x1200 + 0x20 *s*   Session *s*: messages sent, gate cancels included
-+0x04               Session *s*: echoes matched
-+0x08               Session *s*: echo faults
++0x04               Session *s*: echoes that matched the head
++0x08               Session *s*: echo trips
 +0x0C               Session *s*: gate cancels sent
 0x1280              Drop-copy records that entered the lane, anomalies
                     included
@@ -1761,8 +1779,8 @@ Egress FIFO: a lane write of a    The message is dropped at the write
 closed scope's message
 Egress FIFO: a start and the      A message that has not started by the
 marking of its scope              marking cycle is marked dead
-Response FIFO: framer, lane and   All are taken in that cycle, in a free order
-up to four egress responses
+Response FIFO: framer, lane and   The lane's reject is written at once. The
+up to four egress responses       others wait and are served round robin
 Order entry: any two lane         Kept at least 5 cycles apart unless both are
 operations on one handle          drop-copy records, and applied in lane
                                   order. The later sees the earlier's result
@@ -1785,14 +1803,14 @@ gap's own record                  bit is set
 Symbol entry: a price record and  Both take effect. They write different
 a table write                     fields
 Symbol entry: a price record and  The message sees the price when it is
-a strategy message                selected 2 or more cycles after the
-                                  record's last beat
+a strategy message                selected in the cycle after the record's
+                                  last beat or later
 Table commands from both ports    The desk's enters the lane first
 Watchdog: a heartbeat and expiry  The heartbeat wins
 In-flight FIFO: a push and an     An echo is compared with every entry whose
 echo                              last beat left in the same cycle or earlier
-In-flight FIFO: an echo match and The match wins and the head is popped
-the head's age reaching timeout   without a trip
+In-flight FIFO: an echo and the   The echo is compared as usual and the
+head's age reaching timeout       ageing raises no trip
 Configuration write and a lane    Free, until the write response is sent
 decision
 Event ring: a register read and   The read takes the RAM first and the record
@@ -2068,7 +2086,7 @@ The operations are:
 A commit of CHECK or APPLY adds ``dq`` to the side's open quantity, moves the
 position by the fill (up for a buy, down for a sell) and adds ``dn`` to the
 account's open notional of the side. The account limits are sampled from the
-configuration in cycle *t* + 1. The open notional outputs are registered, so a
+configuration in cycle *t*. The open notional outputs are registered, so a
 commit in cycle *t* + 4 shows from cycle *t* + 5.
 
 The driver presents at most one request per cycle, leaves the cycle after a
