@@ -173,7 +173,7 @@ foreach line [read_lines $out/estimate.rpt] {
     continue
   } elseif {[regexp {^\s+-?[0-9.]+\s+[0-9.]+\s+[0-9.]+\s+\d+\s+\S+ \(.*\)$} $line]} {
     incr depth
-  } elseif {[regexp {^(Module |Figures |Times count |Operators that were built whole|Ends without)} $line]} {
+  } elseif {[regexp {^(Module |Figures |Times count |Operators that were built whole|Ends without|Cells have no names here)} $line]} {
     close_path
   } elseif {[regexp {^\s*$} $line]} {
     close_path
