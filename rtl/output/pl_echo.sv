@@ -40,12 +40,12 @@ module pl_echo
     end
   end
 
-  // Register the oldest push cycle that has not yet reached the timeout
+  // Register the push cycle of an entry that reaches the timeout in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_limit_q <= '0;
     end else begin
-      age_limit_q <= cycle_q + 1'b1 - TIME_W'(cfg.echo_timeout);
+      age_limit_q <= cycle_q + TIME_W'(2) - TIME_W'(cfg.echo_timeout);
     end
   end
 

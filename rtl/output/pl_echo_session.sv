@@ -43,58 +43,58 @@ module pl_echo_session
   } state_e;
 
   // In-flight storage
-  logic      [    CRC_W-1:0] crc_store_q     [DEPTH];
-  logic      [   TIME_W-1:0] stamp_store_q   [DEPTH];
-  logic      [  INDEX_W-1:0] write_index_q;
-  logic      [  INDEX_W-1:0] read_index_q;
-  logic      [  COUNT_W-1:0] count_q;
+  logic      [  CRC_W-1:0] crc_store_q     [DEPTH];
+  logic      [ TIME_W-1:0] stamp_store_q   [DEPTH];
+  logic      [INDEX_W-1:0] write_index_q;
+  logic      [INDEX_W-1:0] read_index_q;
+  logic      [COUNT_W-1:0] count_q;
 
   // Egress side
-  logic      [    CRC_W-1:0] egress_crc_q;
-  logic      [    CRC_W-1:0] egress_crc_next;
-  logic                      egress_fire;
-  logic                      push;
+  logic      [  CRC_W-1:0] egress_crc_q;
+  logic      [  CRC_W-1:0] egress_crc_next;
+  logic                    egress_fire;
+  logic                    push;
 
   // Echo side
-  logic                      echo_valid_q;
-  logic      [   BEAT_W-1:0] echo_data_q;
-  logic                      echo_last_q;
-  logic      [    CRC_W-1:0] echo_crc_q;
-  logic      [    CRC_W-1:0] echo_crc_next;
-  logic                      echo_done;
-  logic      [    CRC_W-1:0] echo_value;
+  logic                    echo_fire;
+  logic      [  CRC_W-1:0] echo_crc_q;
+  logic      [  CRC_W-1:0] echo_crc_next;
+  logic                    echo_done;
+  logic      [  CRC_W-1:0] echo_value;
 
   // Compare
-  logic      [  INDEX_W-1:0] next_index;
-  logic      [    CRC_W-1:0] head_crc;
-  logic      [    CRC_W-1:0] next_crc;
-  logic                      head_present;
-  logic                      next_present;
-  logic                      head_match;
-  logic                      next_match;
-  logic      [   TIME_W-1:0] age_diff_q;
-  logic                      age_check_q;
-  logic                      head_expired;
-  logic                      pop_one;
-  logic                      pop_two;
-  logic                      flush;
-  logic      [  INDEX_W-1:0] read_index_next;
-  logic      [  COUNT_W-1:0] count_next;
-  logic                      queue_enable;
+  logic      [INDEX_W-1:0] next_index;
+  logic      [  CRC_W-1:0] head_crc;
+  logic      [  CRC_W-1:0] next_crc;
+  logic      [  CRC_W-1:0] push_crc;
+  logic                    stored_present;
+  logic                    head_present;
+  logic                    next_present;
+  logic                    head_match;
+  logic                    next_match;
+  logic      [ TIME_W-1:0] age_diff_q;
+  logic                    age_check_q;
+  logic                    head_expired;
+  logic                    pop_one;
+  logic                    pop_two;
+  logic                    flush;
+  logic      [INDEX_W-1:0] read_index_next;
+  logic      [COUNT_W-1:0] count_next;
+  logic                    queue_enable;
 
   // Trip and drain state
-  state_e                    state_q;
-  state_e                    state_next;
-  logic      [TIMEOUT_W-1:0] wait_q;
-  logic                      trip_now;
-  pl_cause_e                 trip_cause;
-  logic      [         31:0] trip_detail;
-  logic                      trip_valid_q;
-  pl_trip_t                  trip_q;
-  logic                      hold_q;
-  logic                      message_q;
-  logic                      match_q;
-  logic                      fault_q;
+  state_e                  state_q;
+  state_e                  state_next;
+  logic      [ TIME_W-1:0] wait_q;
+  logic                    trip_now;
+  pl_cause_e               trip_cause;
+  logic      [       31:0] trip_detail;
+  logic                    trip_valid_q;
+  pl_trip_t                trip_q;
+  logic                    hold_q;
+  logic                    message_q;
+  logic                    match_q;
+  logic                    fault_q;
 
   // Run the CRC of the egress message. The tap is taken straight from the egress
   // output register so that an echo looped back in the same cycle still finds its
@@ -123,68 +123,50 @@ module pl_echo_session
     end
   end
 
-  // Register the echo beat
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      echo_valid_q <= 1'b0;
-    end else begin
-      echo_valid_q <= echo_tvalid && init_done;
-    end
-  end
+  // Run the CRC of the echo message on the input beat, so that the compare is made
+  // in the cycle the last beat is accepted
+  assign echo_fire = echo_tvalid && init_done;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      echo_last_q <= 1'b0;
-    end else if (echo_tvalid) begin
-      echo_last_q <= echo_tlast;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (echo_tvalid) begin
-      echo_data_q <= echo_tdata;
-    end
-  end
-
-  // Run the CRC of the echo message
   pl_crc32_64 u_echo_crc (
       .crc_in (echo_crc_q),
-      .data   (echo_data_q),
+      .data   (echo_tdata),
       .crc_out(echo_crc_next)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       echo_crc_q <= CRC_INIT;
-    end else if (echo_valid_q) begin
-      echo_crc_q <= echo_last_q ? CRC_INIT : echo_crc_next;
+    end else if (echo_fire) begin
+      echo_crc_q <= echo_tlast ? CRC_INIT : echo_crc_next;
     end
   end
 
-  assign echo_done = echo_valid_q && echo_last_q;
+  assign echo_done = echo_fire && echo_tlast;
   assign echo_value = ~echo_crc_next;
 
-  // Compare the finished echo with the head and the next entry
+  // Compare the finished echo with the head and the next entry. A CRC pushed in the
+  // same cycle is bypassed into whichever of the two it becomes.
+  assign push_crc = ~egress_crc_next;
   assign next_index = read_index_q + 1'b1;
-  assign head_crc = crc_store_q[read_index_q];
-  assign next_crc = crc_store_q[next_index];
-  assign head_present = count_q != '0;
-  assign next_present = count_q > COUNT_W'(1);
+  assign stored_present = count_q != '0;
+  assign head_crc = stored_present ? crc_store_q[read_index_q] : push_crc;
+  assign next_crc = (count_q > COUNT_W'(1)) ? crc_store_q[next_index] : push_crc;
+  assign head_present = stored_present || push;
+  assign next_present = (count_q > COUNT_W'(1)) || (stored_present && push);
   assign head_match = head_present && (echo_value == head_crc);
   assign next_match = next_present && (echo_value == next_crc);
 
-  // Age the head against the limit (cycle minus timeout). The difference is registered
-  // and used only when the head has not moved since, so a new head is first checked in
-  // its second cycle at the head. The check runs one cycle late, in step with the
-  // registered echo beat, so that an echo accepted in the cycle the age reaches the
-  // timeout is compared first.
+  // Age the head against the limit, one cycle ahead of the cycle it is checked in.
+  // The difference is used only when the head has not moved since, so a new head is
+  // first checked in its second cycle at the head. An echo finishing in the cycle the
+  // age reaches the timeout is compared first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_diff_q  <= '0;
       age_check_q <= 1'b0;
     end else begin
       age_diff_q  <= age_limit - stamp_store_q[read_index_q];
-      age_check_q <= head_present && !pop_one && !pop_two && !flush;
+      age_check_q <= stored_present && !pop_one && !pop_two && !flush;
     end
   end
 
@@ -205,6 +187,7 @@ module pl_echo_session
           pop_two = 1'b1;
           trip_now = 1'b1;
           trip_cause = CAUSE_ECHO_MISSING;
+          trip_detail = head_crc;
         end else if (!head_present) begin
           trip_now   = 1'b1;
           trip_cause = CAUSE_ECHO_EXTRA;
@@ -221,7 +204,7 @@ module pl_echo_session
     end
   end
 
-  // Wait one echo timeout after a trip, then empty the queue
+  // Wait one echo timeout and one more cycle after a trip, then empty the queue
   assign flush = (state_q == STATE_DRAIN) && (wait_q == '0);
 
   always_comb begin
@@ -245,7 +228,7 @@ module pl_echo_session
     if (!rst_n) begin
       wait_q <= '0;
     end else if (trip_now) begin
-      wait_q <= echo_timeout;
+      wait_q <= TIME_W'(echo_timeout) + 1'b1;
     end else if (state_q == STATE_DRAIN && wait_q != '0) begin
       wait_q <= wait_q - 1'b1;
     end
@@ -320,7 +303,7 @@ module pl_echo_session
       fault_q   <= 1'b0;
     end else begin
       message_q <= echo_done;
-      match_q   <= echo_done && (head_match || next_match) && (state_q == STATE_COMPARE);
+      match_q   <= echo_done && head_match && (state_q == STATE_COMPARE);
       fault_q   <= trip_now;
     end
   end

@@ -49,10 +49,10 @@ module pl_echo_checker
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
   else $error("pl_echo_checker: in-flight count above depth");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pop_one |-> count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) pop_one |-> count != '0 || push)
   else $error("pl_echo_checker: pop of an empty in-flight FIFO");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pop_two |-> count > COUNT_W'(1))
+  assert property (@(posedge clk) disable iff (!rst_n) pop_two |-> count > COUNT_W'(1) || (count != '0 && push))
   else $error("pl_echo_checker: double pop without two entries");
 
   assert property (@(posedge clk) disable iff (!rst_n) push == (egress_tvalid && egress_tready && egress_tlast))
