@@ -202,6 +202,8 @@ module pl_regfile
   for (genvar p = 0; p < NUM_CONTROL_PORTS; p++) begin : g_write
     pl_reg_select_e select;
     logic [AXIL_DATA_W-1:0] data;
+    logic writable;
+    logic desk_only;
     logic rights_error;
     logic value_error;
     logic table_locked;
@@ -211,11 +213,9 @@ module pl_regfile
     assign data = write_data[p];
 
     // Only whole-word writes are taken
-    assign rights_error = !pl_reg_writable(
-        write_decode[p]
-    ) || (p == CONTROL_SAFETY && pl_reg_desk_only(
-        select
-    )) || write_strb[p] != '1;
+    assign writable = pl_reg_writable(write_decode[p]);
+    assign desk_only = pl_reg_desk_only(select);
+    assign rights_error = !writable || (p == CONTROL_SAFETY && desk_only) || write_strb[p] != '1;
 
     // Scopes past the last one are refused
     assign value_error = ((select == SEL_TRIP || select == SEL_ARM)

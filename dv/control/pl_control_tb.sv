@@ -1,0 +1,1187 @@
+// Control unit testbench
+
+`timescale 1ns / 1ps
+
+module pl_control_tb;
+  import pl_pkg::*;
+
+  localparam int DESK = 0;
+  localparam int SAFETY = 1;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // Kill path, cycles from the cause cycle to the kill state
+  localparam int MANUAL_TO_STATE = 3;
+  localparam int INPUT_TO_STATE = 2;
+  localparam int EXPIRE_TO_STATE = 2;
+
+  // Record kinds and table depths
+  localparam int KIND_TRIP = 1;
+  localparam int KIND_RESET = 2;
+  localparam int KIND_ARM = 3;
+  localparam int SLOT_DEPTH = 8192;
+  localparam int SYMBOL_DEPTH = 4096;
+  localparam int ORDER_DEPTH = 16384;
+
+  // Clock, reset and time
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  logic init_done = 1'b0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Control ports
+  logic [1:0] awvalid = '0;
+  logic [1:0] awready;
+  logic [1:0][15:0] awaddr = '0;
+  logic [1:0] wvalid = '0;
+  logic [1:0] wready;
+  logic [1:0][31:0] wdata = '0;
+  logic [1:0][3:0] wstrb = '0;
+  logic [1:0] bvalid;
+  logic [1:0] bready = '1;
+  logic [1:0][1:0] bresp;
+  logic [1:0] arvalid = '0;
+  logic [1:0] arready;
+  logic [1:0][15:0] araddr = '0;
+  logic [1:0] rvalid;
+  logic [1:0] rready = '1;
+  logic [1:0][31:0] rdata;
+  logic [1:0][1:0] rresp;
+
+  // Unit connections
+  pl_cfg_t cfg;
+  logic [1:0] reg_kill_trip_valid;
+  logic [1:0][SCOPE_W-1:0] reg_kill_trip_scope;
+  logic [1:0] reg_kill_key_valid;
+  logic [1:0][31:0] reg_kill_key;
+  logic reg_kill_arm_valid;
+  logic [SCOPE_W-1:0] reg_kill_arm_scope;
+  logic [NUM_SCOPES-1:0][1:0] kill_reg_scope_state;
+  logic [NONCE_W-1:0] kill_reg_nonce;
+  logic reg_kill_ring_read;
+  logic [7:0] reg_kill_ring_select;
+  pl_event_t kill_reg_ring_record;
+  logic [31:0] kill_reg_ring_count;
+  logic reg_lane_req_valid;
+  pl_table_req_t reg_lane_req;
+  logic lane_reg_req_ready = 1'b0;
+  logic lane_reg_rsp_valid = 1'b0;
+  pl_table_rsp_t lane_reg_rsp = '0;
+  logic [NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_buy = '0;
+  logic [NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_sell = '0;
+  logic [15:0] reg_stats_addr;
+  logic [31:0] stats_reg_rdata;
+  logic [1:0] reg_wdog_heartbeat;
+  logic [NUM_WATCHDOGS-1:0] reg_wdog_timeout_write;
+  logic [NUM_WATCHDOGS-1:0] wdog_heartbeat;
+  logic [NUM_WATCHDOGS-1:0] wdog_qualify;
+  logic [NUM_WATCHDOGS-1:0] wdog_kill_expire;
+  logic [NUM_WATCHDOGS-1:0] wdog_kill_clear;
+  pl_kill_state_t kill_state;
+  logic [NUM_SESSIONS-1:0] session_inhibit;
+
+  // Driven sources
+  logic [NUM_PORTS-1:0] port_heartbeat = '0;
+  logic dropcopy_heartbeat = 1'b0;
+  logic refprice_heartbeat = 1'b0;
+  logic [NUM_SESSIONS-1:0] echo_heartbeat = '0;
+  logic [NUM_SESSIONS-1:0] echo_inflight = '0;
+  logic [NUM_SESSIONS-1:0] echo_kill_trip_valid = '0;
+  pl_trip_t [NUM_SESSIONS-1:0] echo_kill_trip = '0;
+  logic [NUM_SESSIONS-1:0] echo_kill_clear = '1;
+  logic lane_kill_trip_valid = 1'b0;
+  pl_trip_t lane_kill_trip = '0;
+  logic [NUM_PORTS-1:0] frm_stats_accepted = '0;
+  logic [NUM_PORTS-1:0] response_tvalid = '0;
+  logic [NUM_PORTS-1:0] response_tready = '0;
+  logic [NUM_PORTS-1:0][63:0] response_tdata = '0;
+  logic [NUM_PORTS-1:0] response_tlast = '0;
+  logic [NUM_SESSIONS-1:0] egress_tvalid = '0;
+  logic [NUM_SESSIONS-1:0] egress_tready = '0;
+  logic [NUM_SESSIONS-1:0] egress_tlast = '0;
+  logic [NUM_SESSIONS-1:0] egr_stats_gate_cancel = '0;
+  logic [NUM_SESSIONS-1:0] echo_stats_match = '0;
+  logic [NUM_SESSIONS-1:0] echo_stats_fault = '0;
+  logic [3:0] feed_pulse = '0;
+
+  assign wdog_heartbeat = {
+    refprice_heartbeat, echo_heartbeat, dropcopy_heartbeat, reg_wdog_heartbeat, port_heartbeat
+  };
+  assign wdog_qualify = {1'b1, echo_inflight, 19'h7FFFF};
+
+  pl_regfile u_regfile (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done),
+      .desk_awvalid          (awvalid[DESK]),
+      .desk_awready          (awready[DESK]),
+      .desk_awaddr           (awaddr[DESK]),
+      .desk_awprot           (3'b000),
+      .desk_wvalid           (wvalid[DESK]),
+      .desk_wready           (wready[DESK]),
+      .desk_wdata            (wdata[DESK]),
+      .desk_wstrb            (wstrb[DESK]),
+      .desk_bvalid           (bvalid[DESK]),
+      .desk_bready           (bready[DESK]),
+      .desk_bresp            (bresp[DESK]),
+      .desk_arvalid          (arvalid[DESK]),
+      .desk_arready          (arready[DESK]),
+      .desk_araddr           (araddr[DESK]),
+      .desk_arprot           (3'b000),
+      .desk_rvalid           (rvalid[DESK]),
+      .desk_rready           (rready[DESK]),
+      .desk_rdata            (rdata[DESK]),
+      .desk_rresp            (rresp[DESK]),
+      .safety_awvalid        (awvalid[SAFETY]),
+      .safety_awready        (awready[SAFETY]),
+      .safety_awaddr         (awaddr[SAFETY]),
+      .safety_awprot         (3'b000),
+      .safety_wvalid         (wvalid[SAFETY]),
+      .safety_wready         (wready[SAFETY]),
+      .safety_wdata          (wdata[SAFETY]),
+      .safety_wstrb          (wstrb[SAFETY]),
+      .safety_bvalid         (bvalid[SAFETY]),
+      .safety_bready         (bready[SAFETY]),
+      .safety_bresp          (bresp[SAFETY]),
+      .safety_arvalid        (arvalid[SAFETY]),
+      .safety_arready        (arready[SAFETY]),
+      .safety_araddr         (araddr[SAFETY]),
+      .safety_arprot         (3'b000),
+      .safety_rvalid         (rvalid[SAFETY]),
+      .safety_rready         (rready[SAFETY]),
+      .safety_rdata          (rdata[SAFETY]),
+      .safety_rresp          (rresp[SAFETY]),
+      .cfg                   (cfg),
+      .reg_kill_trip_valid   (reg_kill_trip_valid),
+      .reg_kill_trip_scope   (reg_kill_trip_scope),
+      .reg_kill_key_valid    (reg_kill_key_valid),
+      .reg_kill_key          (reg_kill_key),
+      .reg_kill_arm_valid    (reg_kill_arm_valid),
+      .reg_kill_arm_scope    (reg_kill_arm_scope),
+      .kill_reg_scope_state  (kill_reg_scope_state),
+      .kill_reg_nonce        (kill_reg_nonce),
+      .reg_kill_ring_read    (reg_kill_ring_read),
+      .reg_kill_ring_select  (reg_kill_ring_select),
+      .kill_reg_ring_record  (kill_reg_ring_record),
+      .kill_reg_ring_count   (kill_reg_ring_count),
+      .reg_lane_req_valid    (reg_lane_req_valid),
+      .reg_lane_req          (reg_lane_req),
+      .lane_reg_req_ready    (lane_reg_req_ready),
+      .lane_reg_rsp_valid    (lane_reg_rsp_valid),
+      .lane_reg_rsp          (lane_reg_rsp),
+      .lane_reg_open_buy     (lane_reg_open_buy),
+      .lane_reg_open_sell    (lane_reg_open_sell),
+      .reg_stats_addr        (reg_stats_addr),
+      .stats_reg_rdata       (stats_reg_rdata),
+      .reg_wdog_heartbeat    (reg_wdog_heartbeat),
+      .reg_wdog_timeout_write(reg_wdog_timeout_write)
+  );
+
+  pl_kill u_kill (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tod                 (64'(cycle)),
+      .init_done           (init_done),
+      .cfg                 (cfg),
+      .reg_kill_trip_valid (reg_kill_trip_valid),
+      .reg_kill_trip_scope (reg_kill_trip_scope),
+      .reg_kill_key_valid  (reg_kill_key_valid),
+      .reg_kill_key        (reg_kill_key),
+      .reg_kill_arm_valid  (reg_kill_arm_valid),
+      .reg_kill_arm_scope  (reg_kill_arm_scope),
+      .echo_kill_trip_valid(echo_kill_trip_valid),
+      .echo_kill_trip      (echo_kill_trip),
+      .echo_kill_clear     (echo_kill_clear),
+      .lane_kill_trip_valid(lane_kill_trip_valid),
+      .lane_kill_trip      (lane_kill_trip),
+      .wdog_kill_expire    (wdog_kill_expire),
+      .wdog_kill_clear     (wdog_kill_clear),
+      .kill_state          (kill_state),
+      .kill_reg_scope_state(kill_reg_scope_state),
+      .kill_reg_nonce      (kill_reg_nonce),
+      .reg_kill_ring_read  (reg_kill_ring_read),
+      .reg_kill_ring_select(reg_kill_ring_select),
+      .kill_reg_ring_record(kill_reg_ring_record),
+      .kill_reg_ring_count (kill_reg_ring_count),
+      .session_inhibit     (session_inhibit)
+  );
+
+  pl_watchdog u_watchdog (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .wdog_heartbeat        (wdog_heartbeat),
+      .wdog_qualify          (wdog_qualify),
+      .reg_wdog_timeout_write(reg_wdog_timeout_write),
+      .wdog_kill_expire      (wdog_kill_expire),
+      .wdog_kill_clear       (wdog_kill_clear)
+  );
+
+  pl_stats u_stats (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .frm_stats_accepted     (frm_stats_accepted),
+      .response_tvalid        (response_tvalid),
+      .response_tready        (response_tready),
+      .response_tdata         (response_tdata),
+      .response_tlast         (response_tlast),
+      .egress_tvalid          (egress_tvalid),
+      .egress_tready          (egress_tready),
+      .egress_tlast           (egress_tlast),
+      .egr_stats_gate_cancel  (egr_stats_gate_cancel),
+      .echo_stats_match       (echo_stats_match),
+      .echo_stats_fault       (echo_stats_fault),
+      .lane_stats_dc_applied  (feed_pulse[0]),
+      .lane_stats_dc_discarded(feed_pulse[1]),
+      .lane_stats_px_applied  (feed_pulse[2]),
+      .lane_stats_px_gap      (feed_pulse[3]),
+      .reg_stats_addr         (reg_stats_addr),
+      .stats_reg_rdata        (stats_reg_rdata)
+  );
+
+  // Reference model of the kill controller state
+  typedef struct {
+    int kind;
+    int cause;
+    int scope;
+    longint unsigned detail;
+    longint unsigned tod;
+  } record_t;
+
+  int model_state[NUM_SCOPES];
+  int unsigned model_nonce;
+  record_t model_records[$];
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("[%0d] FAIL: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic void model_trip(int scope, int cause, longint unsigned detail,
+                                     longint unsigned tod);
+    record_t record;
+    model_state[scope] = 1;
+    record.kind = KIND_TRIP;
+    record.cause = cause;
+    record.scope = scope;
+    record.detail = detail;
+    record.tod = tod;
+    model_records.push_back(record);
+  endfunction
+
+  function automatic void model_record(int kind, int scope, longint unsigned detail,
+                                       longint unsigned tod);
+    record_t record;
+    record.kind = kind;
+    record.cause = 0;
+    record.scope = scope;
+    record.detail = detail;
+    record.tod = tod;
+    model_records.push_back(record);
+  endfunction
+
+  // Cycle helpers; the bench drives and samples at the falling edge
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // AXI4-Lite write; accept is the cycle the later of AW and W is taken
+  task automatic axi_write(input int port, input logic [15:0] addr, input logic [31:0] data,
+                           output logic [1:0] resp, output longint unsigned accept,
+                           input logic [3:0] strb = 4'hF, input int data_delay = 0);
+    bit aw_done = 0;
+    bit w_done = 0;
+    int waited = 0;
+    @(negedge clk);
+    awvalid[port] = 1'b1;
+    awaddr[port]  = addr;
+    while (!(aw_done && w_done)) begin
+      bit aw_fire;
+      bit w_fire;
+      if (!w_done && waited >= data_delay) begin
+        wvalid[port] = 1'b1;
+        wdata[port]  = data;
+        wstrb[port]  = strb;
+      end
+      aw_fire = awvalid[port] && awready[port];
+      w_fire  = wvalid[port] && wready[port];
+      if (aw_fire) aw_done = 1;
+      if (w_fire) w_done = 1;
+      if (aw_done && w_done) accept = cycle;
+      @(negedge clk);
+      waited++;
+      if (aw_fire) awvalid[port] = 1'b0;
+      if (w_fire) wvalid[port] = 1'b0;
+    end
+    while (!bvalid[port]) @(negedge clk);
+    resp = bresp[port];
+  endtask
+
+  task automatic axi_read(input int port, input logic [15:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    @(negedge clk);
+    arvalid[port] = 1'b1;
+    araddr[port]  = addr;
+    while (!arready[port]) @(negedge clk);
+    @(negedge clk);
+    arvalid[port] = 1'b0;
+    while (!rvalid[port]) @(negedge clk);
+    data = rdata[port];
+    resp = rresp[port];
+  endtask
+
+  task automatic write_ok(input int port, input logic [15:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    longint unsigned accept;
+    axi_write(port, addr, data, resp, accept);
+    check(resp == OKAY, $sformatf("write 0x%04h from port %0d got %0d", addr, port, resp));
+  endtask
+
+  task automatic write_expect(input int port, input logic [15:0] addr, input logic [31:0] data,
+                              input logic [1:0] expected);
+    logic [1:0] resp;
+    longint unsigned accept;
+    axi_write(port, addr, data, resp, accept);
+    check(resp == expected, $sformatf(
+          "write 0x%04h from port %0d: resp %0d, expected %0d", addr, port, resp, expected));
+  endtask
+
+  task automatic read_expect(input int port, input logic [15:0] addr, input logic [31:0] expected,
+                             input logic [1:0] expected_resp = OKAY);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(port, addr, data, resp);
+    check(data == expected && resp == expected_resp, $sformatf(
+          "read 0x%04h port %0d: 0x%08h/%0d, expected 0x%08h/%0d",
+          addr,
+          port,
+          data,
+          resp,
+          expected,
+          expected_resp
+          ));
+  endtask
+
+  task automatic read_word(input int port, input logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(port, addr, data, resp);
+    check(resp == OKAY, $sformatf("read 0x%04h port %0d got resp %0d", addr, port, resp));
+  endtask
+
+  // Wait for a kill state bit to rise and return the cycle it is first seen
+  task automatic watch_scope(input int scope, input longint unsigned limit,
+                             output longint unsigned seen);
+    logic [NUM_SCOPES-1:0] tripped;
+    seen = 0;
+    for (longint unsigned i = 0; i < limit; i++) begin
+      tripped = {
+        kill_state.global_tripped,
+        kill_state.session_tripped,
+        kill_state.account_tripped,
+        kill_state.port_tripped
+      };
+      if (tripped[scope]) begin
+        seen = cycle;
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // Compare every scope state and the nonce with the model
+  task automatic check_states(string where);
+    logic [31:0] word;
+    read_expect(SAFETY, REG_NONCE, model_nonce);
+    for (int k = 0; k < 4; k++) begin
+      logic [31:0] expected = '0;
+      for (int i = 0; i < 16; i++) begin
+        if (16 * k + i < NUM_SCOPES) expected[2*i+:2] = 2'(model_state[16*k+i]);
+      end
+      read_word(DESK, REG_SCOPE_STATE + 16'(4 * k), word);
+      check(word == expected, $sformatf(
+            "%s: scope state word %0d 0x%08h, expected 0x%08h", where, k, word, expected));
+    end
+  endtask
+
+  // Read ring record n and compare with the model
+  task automatic check_record(int port, int n);
+    logic [31:0] words[4];
+    record_t expected;
+    expected = model_records[n];
+    write_ok(port, REG_RING_BASE + 16'h4, 32'(n % 256));
+    for (int w = 0; w < 4; w++) read_word(port, REG_RING_BASE + 16'h10 + 16'(4 * w), words[w]);
+    check(
+        words[0][7:0] == 8'(n) && words[0][13:8] == 6'(expected.scope)
+          && words[0][23:16] == 8'(expected.cause) && words[0][31:24] == 8'(expected.kind)
+          && words[1] == 32'(expected.detail) && {words[3], words[2]} == expected.tod,
+        $sformatf(
+        "record %0d: kind %0d cause %0d scope %0d detail 0x%0h time %0d serial %0d; expected kind %0d cause %0d scope %0d detail 0x%0h time %0d",
+        n,
+        words[0][31:24],
+        words[0][23:16],
+        words[0][13:8],
+        words[1],
+        {
+          words[3], words[2]
+        },
+        words[0][7:0],
+        expected.kind,
+        expected.cause,
+        expected.scope,
+        expected.detail,
+        expected.tod
+        ));
+  endtask
+
+  task automatic check_ring(string where);
+    logic [31:0] count;
+    read_word(DESK, REG_RING_BASE, count);
+    check(count == 32'(model_records.size()), $sformatf(
+          "%s: ring count %0d, expected %0d", where, count, model_records.size()));
+  endtask
+
+  // Two-key reset helper: both keys, one after the other
+  task automatic send_keys(int scope, int unsigned nonce, int gap);
+    write_ok(DESK, REG_RESET_KEY, {8'(scope), 24'(nonce)});
+    wait_cycles(gap);
+    write_ok(SAFETY, REG_RESET_KEY, {8'(scope), 24'(nonce)});
+    wait_cycles(4);
+  endtask
+
+  // Keys whose accept cycles are exactly gap cycles apart
+  task automatic keys_apart(int scope, int gap);
+    logic [1:0] resp_desk;
+    logic [1:0] resp_safety;
+    longint unsigned accept_desk;
+    longint unsigned accept_safety;
+    fork
+      axi_write(DESK, REG_RESET_KEY, {8'(scope), 24'(model_nonce)}, resp_desk, accept_desk);
+      begin
+        wait_cycles(gap);
+        axi_write(SAFETY, REG_RESET_KEY, {8'(scope), 24'(model_nonce)}, resp_safety, accept_safety);
+      end
+    join
+    check(accept_safety == accept_desk + longint'(gap), $sformatf(
+          "keys accepted %0d cycles apart, wanted %0d", accept_safety - accept_desk, gap));
+    wait_cycles(4);
+  endtask
+
+  // Lane model for table commands
+  typedef struct {
+    longint unsigned due;
+    pl_table_req_t   request;
+  } lane_job_t;
+
+  lane_job_t lane_jobs[$];
+  pl_table_req_t lane_seen[$];
+  bit lane_random_ready = 1'b1;
+  int lane_delay = 3;
+
+  function automatic logic [TABLE_DATA_W-1:0] table_pattern(int table_id, int index);
+    logic [TABLE_DATA_W-1:0] data;
+    for (int w = 0; w < 8; w++) data[32*w+:32] = 32'(index * 8 + w) ^ (32'(table_id) << 28);
+    return data;
+  endfunction
+
+  function automatic int table_depth(int table_id);
+    case (table_id)
+      0: return SLOT_DEPTH;
+      1: return SYMBOL_DEPTH;
+      default: return ORDER_DEPTH;
+    endcase
+  endfunction
+
+  // Ready for this cycle is chosen first, so the take below matches the unit's handshake
+  always @(negedge clk) begin
+    lane_reg_rsp_valid = 1'b0;
+    if (rst_n) begin
+      lane_reg_req_ready = lane_random_ready ? 1'($urandom_range(0, 1)) : 1'b1;
+      if (reg_lane_req_valid && lane_reg_req_ready) begin
+        lane_job_t job;
+        job.due = cycle + longint'(lane_delay) + longint'($urandom_range(0, 12));
+        job.request = reg_lane_req;
+        lane_jobs.push_back(job);
+        lane_seen.push_back(reg_lane_req);
+      end
+      if (lane_jobs.size() != 0 && lane_jobs[0].due <= cycle) begin
+        lane_job_t job;
+        job = lane_jobs.pop_front();
+        lane_reg_rsp_valid = 1'b1;
+        lane_reg_rsp.requester = job.request.requester;
+        lane_reg_rsp.error = 32'(job.request.index) >= table_depth(job.request.table_id);
+        lane_reg_rsp.rdata = job.request.write ? '0 :
+            table_pattern(job.request.table_id, job.request.index);
+      end
+    end
+  end
+
+  // Tests
+
+  task automatic test_reset_values();
+    $display("[%0d] test: reset values", cycle);
+    check(session_inhibit == '1, "session_inhibit low before init done");
+    read_expect(DESK, REG_ID, BLOCK_ID);
+    read_expect(SAFETY, REG_VERSION, BLOCK_VERSION);
+    read_expect(DESK, REG_STATUS, 32'h0);
+    for (int s = 0; s < NUM_SESSIONS; s++) read_expect(DESK, REG_SESSION_MODE + 16'(4 * s), 2);
+    read_expect(SAFETY, REG_KILL_ACTION, 0);
+    read_expect(SAFETY, REG_KILL_ACTION + 16'h4, 0);
+    read_expect(DESK, REG_RESET_WINDOW, 0);
+    read_expect(DESK, REG_WATCHDOG_BASE + 16'h5c, 0);
+    read_expect(DESK, REG_PORT_BASE + 16'h20 * 7 + 16'h14, 0);
+    read_expect(DESK, REG_ACCOUNT_BASE + 16'h40 * 31 + 16'h24, 0);
+    read_expect(DESK, REG_TABLE_CMD, 0);
+    read_expect(SAFETY, REG_ERROR_ADDR, 0);
+    read_expect(DESK, REG_RING_BASE, 0);
+    for (int w = 0; w < 4; w++) read_expect(SAFETY, REG_RING_BASE + 16'h10 + 16'(4 * w), 0);
+    read_expect(DESK, REG_PORT_STATS_BASE + 16'h20 * 15 + 16'hC, 0);
+    check(cfg.session_mode == {NUM_SESSIONS{MODE_INHIBITED}}, "cfg session modes not inhibited");
+    check_states("reset");
+    init_done = 1'b1;
+    wait_cycles(2);
+    read_expect(SAFETY, REG_STATUS, 32'h1);
+    check(session_inhibit == '0, "session_inhibit high after init with no trip");
+  endtask
+
+  task automatic test_config();
+    logic [31:0] value;
+    $display("[%0d] test: configuration registers", cycle);
+    // Port block words and their widths
+    for (int p = 0; p < NUM_PORTS; p += 5) begin
+      int widths[6] = '{4, 17, 16, 17, 16, 15};
+      for (int w = 0; w < 6; w++) begin
+        value = $urandom();
+        write_ok(DESK, REG_PORT_BASE + 16'(32 * p + 4 * w), value);
+        read_expect(SAFETY, REG_PORT_BASE + 16'(32 * p + 4 * w),
+                    value & ((32'h1 << widths[w]) - 1));
+        if (w == 1) check(cfg.port_rate[p] == value[16:0], "cfg.port_rate");
+        if (w == 5) check(cfg.port_quota[p] == value[14:0], "cfg.port_quota");
+      end
+    end
+    // Account block, 64-bit halves
+    value = $urandom();
+    write_ok(DESK, REG_ACCOUNT_BASE + 16'h40 * 9 + 16'h04, value);
+    write_ok(DESK, REG_ACCOUNT_BASE + 16'h40 * 9 + 16'h00, 32'h1234_5678);
+    check(cfg.account_buy_limit[9] == {value, 32'h1234_5678}, "cfg.account_buy_limit");
+    write_ok(DESK, REG_ACCOUNT_BASE + 16'h40 * 9 + 16'h18, 32'hCAFE_0001);
+    check(cfg.account_max_qty[9] == 32'hCAFE_0001, "cfg.account_max_qty");
+    read_expect(DESK, REG_ACCOUNT_BASE + 16'h40 * 9 + 16'h04, value);
+    // Timeouts, modes, actions
+    write_ok(DESK, REG_ECHO_TIMEOUT, 32'd777);
+    check(cfg.echo_timeout == 777, "cfg.echo_timeout");
+    write_ok(DESK, REG_SESSION_MODE + 16'h8, 32'd0);
+    check(cfg.session_mode[2] == MODE_LIVE, "cfg.session_mode[2]");
+    write_ok(DESK, REG_SESSION_MODE + 16'hC, 32'd3);
+    read_expect(SAFETY, REG_SESSION_MODE + 16'hC, 3);
+    write_ok(DESK, REG_KILL_ACTION + 16'h4, 32'hFFFF_FFFF);
+    read_expect(DESK, REG_KILL_ACTION + 16'h4, 32'h001F_FFFF);
+    check(cfg.kill_action == {21'h1F_FFFF, 32'h0}, "cfg.kill_action");
+    write_ok(DESK, REG_KILL_ACTION + 16'h4, 32'h0);
+    // Access errors and the error address
+    write_expect(SAFETY, REG_PORT_BASE + 16'h4, 32'h1, SLVERR);
+    read_expect(SAFETY, REG_ERROR_ADDR, 32'(REG_PORT_BASE + 16'h4));
+    read_expect(DESK, REG_ERROR_ADDR, 0);
+    write_expect(SAFETY, REG_ARM, 32'd3, SLVERR);
+    write_expect(DESK, REG_ID, 32'h1, SLVERR);
+    write_expect(DESK, REG_NONCE, 32'h1, SLVERR);
+    write_expect(DESK, REG_ACCOUNT_BASE + 16'h28, 32'h1, SLVERR);
+    write_expect(DESK, REG_PORT_STATS_BASE, 32'h1, SLVERR);
+    write_expect(DESK, 16'h2000, 32'h1, SLVERR);
+    read_expect(DESK, REG_ERROR_ADDR, 32'h2000);
+    read_expect(DESK, 16'h3FFC, 0, SLVERR);
+    read_expect(DESK, REG_ERROR_ADDR, 32'h3FFC);
+    read_expect(DESK, REG_PORT_BASE + 16'h18, 0, SLVERR);
+    read_expect(DESK, REG_ACCOUNT_BASE + 16'h38, 0, SLVERR);
+    read_expect(DESK, REG_WATCHDOG_BASE + 16'h60, 0, SLVERR);
+    begin
+      logic [1:0] resp;
+      longint unsigned accept;
+      logic [31:0] old;
+      read_word(SAFETY, REG_PORT_BASE + 16'h4, old);
+      axi_write(DESK, REG_PORT_BASE + 16'h4, 32'h1FFFF, resp, accept, 4'h3);
+      check(resp == SLVERR, "partial strobe accepted");
+      read_expect(DESK, REG_PORT_BASE + 16'h4, old);
+      // Data ahead of address, and data late
+      axi_write(DESK, REG_PORT_BASE + 16'h8, 32'h0000_BEEF, resp, accept, 4'hF, 3);
+      check(resp == OKAY && cfg.port_depth[0] == 16'hBEEF, "late write data");
+    end
+    write_expect(DESK, REG_TRIP, 32'd53, SLVERR);
+    write_expect(SAFETY, REG_RESET_KEY, {8'd60, 24'd0}, SLVERR);
+    write_expect(DESK, REG_ARM, 32'd200, SLVERR);
+    // Write-only registers read as zero
+    read_expect(SAFETY, REG_TRIP, 0);
+    read_expect(DESK, REG_HEARTBEAT, 0);
+  endtask
+
+  task automatic test_tenant();
+    $display("[%0d] test: tenant windows and open notional", cycle);
+    write_ok(DESK, REG_ACCOUNT_BASE + 16'h40 * 3 + 16'h24, 32'd5);
+    write_ok(DESK, REG_ACCOUNT_BASE + 16'h40 * 3 + 16'h18, 32'd4321);
+    read_expect(SAFETY, REG_TENANT_BASE + 16'h800 * 5 + 16'h40 * 3 + 16'h18, 32'd4321);
+    read_expect(SAFETY, REG_TENANT_BASE + 16'h800 * 4 + 16'h40 * 3 + 16'h18, 0, SLVERR);
+    read_expect(DESK, REG_TENANT_BASE + 16'h800 * 0 + 16'h40 * 4 + 16'h24, 0);
+    write_expect(DESK, REG_TENANT_BASE + 16'h800 * 5 + 16'h40 * 3 + 16'h18, 32'd1, SLVERR);
+    // The low word captures the high word for the same port only
+    lane_reg_open_buy[3]  = 64'h0000_0011_0000_0022;
+    lane_reg_open_sell[3] = 64'h0000_0033_0000_0044;
+    read_expect(DESK, REG_ACCOUNT_BASE + 16'h40 * 3 + 16'h28, 32'h22);
+    lane_reg_open_buy[3] = 64'h0000_0099_0000_0088;
+    read_expect(DESK, REG_ACCOUNT_BASE + 16'h40 * 3 + 16'h2C, 32'h11);
+    read_expect(SAFETY, REG_ACCOUNT_BASE + 16'h40 * 3 + 16'h2C, 32'h0);
+    read_expect(SAFETY, REG_TENANT_BASE + 16'h800 * 5 + 16'h40 * 3 + 16'h30, 32'h44);
+    read_expect(SAFETY, REG_TENANT_BASE + 16'h800 * 5 + 16'h40 * 3 + 16'h34, 32'h33);
+  endtask
+
+  task automatic test_manual_trip();
+    logic [1:0] resp;
+    longint unsigned accept;
+    longint unsigned seen;
+    $display("[%0d] test: manual trip timing and record", cycle);
+    fork
+      axi_write(DESK, REG_TRIP, 32'd5, resp, accept);
+      watch_scope(5, 40, seen);
+    join
+    check(resp == OKAY, "trip write refused");
+    check(seen == accept + MANUAL_TO_STATE, $sformatf(
+          "port scope 5 closed at cycle %0d, write accepted at %0d", seen, accept));
+    model_trip(5, CAUSE_MANUAL_DESK, 0, accept + 2);
+    model_nonce++;
+    read_expect(SAFETY, REG_STATUS, 32'h3);
+    check_states("manual trip");
+    check_ring("manual trip");
+    check_record(SAFETY, 0);
+    // The next entry has not been written since reset and reads as zero
+    write_ok(DESK, REG_RING_BASE + 16'h4, 32'd1);
+    for (int w = 0; w < 4; w++) read_expect(DESK, REG_RING_BASE + 16'h10 + 16'(4 * w), 0);
+    // A trip from the safety port, of an account scope
+    fork
+      axi_write(SAFETY, REG_TRIP, 32'(SCOPE_ACCOUNT_BASE + 7), resp, accept);
+      watch_scope(SCOPE_ACCOUNT_BASE + 7, 40, seen);
+    join
+    check(seen == accept + MANUAL_TO_STATE, "account scope closed late");
+    model_trip(SCOPE_ACCOUNT_BASE + 7, CAUSE_MANUAL_SAFETY, 0, accept + 2);
+    model_nonce++;
+    check_states("safety trip");
+    check_record(DESK, 1);
+    // Both ports in the same cycle: both applied, one nonce step, desk record first
+    begin
+      logic [1:0] resp_desk;
+      logic [1:0] resp_safety;
+      longint unsigned accept_desk;
+      longint unsigned accept_safety;
+      fork
+        axi_write(DESK, REG_TRIP, 32'(SCOPE_GLOBAL), resp_desk, accept_desk);
+        axi_write(SAFETY, REG_TRIP, 32'd9, resp_safety, accept_safety);
+      join
+      check(accept_desk == accept_safety, "same-cycle trips not accepted together");
+      model_trip(SCOPE_GLOBAL, CAUSE_MANUAL_DESK, 0, accept_desk + 2);
+      model_trip(9, CAUSE_MANUAL_SAFETY, 0, accept_desk + 2);
+      model_nonce++;
+    end
+    wait_cycles(4);
+    check(session_inhibit == '1, "global trip did not raise every session inhibit");
+    check_states("same-cycle trips");
+    check_ring("same-cycle trips");
+    check_record(DESK, 2);
+    check_record(SAFETY, 3);
+  endtask
+
+  task automatic full_reset(int scope, int gap);
+    send_keys(scope, model_nonce, gap);
+    model_state[scope] = 2;
+    model_record(KIND_RESET, scope, model_nonce, 0);
+    model_nonce++;
+  endtask
+
+  task automatic test_two_key();
+    $display("[%0d] test: two-key reset and arm", cycle);
+    write_ok(DESK, REG_RESET_WINDOW, 32'd12);
+    // A desk key with a wrong nonce is discarded and the safety key stays held
+    write_ok(SAFETY, REG_RESET_KEY, {8'd5, 24'(model_nonce)});
+    write_ok(DESK, REG_RESET_KEY, {8'd5, 24'(model_nonce + 1)});
+    check(kill_state.port_tripped[5], "reset with a wrong desk nonce");
+    write_ok(DESK, REG_RESET_KEY, {8'd5, 24'(model_nonce)});
+    wait_cycles(4);
+    model_state[5] = 2;
+    model_record(KIND_RESET, 5, model_nonce, 0);
+    model_nonce++;
+    check_states("after reset");
+    check(kill_state.port_cancel_only[5] && !kill_state.port_tripped[5],
+          "kill state of port 5 not cancel-only");
+    // Arm from the desk
+    write_ok(DESK, REG_ARM, 32'd5);
+    wait_cycles(3);
+    model_state[5] = 0;
+    model_record(KIND_ARM, 5, 0, 0);
+    check_states("after arm");
+    // Arm of a tripped scope does nothing and writes no record
+    write_ok(DESK, REG_ARM, 32'd9);
+    check_states("arm of tripped");
+    check_ring("arm of tripped");
+    // Keys outside the window
+    write_ok(DESK, REG_RESET_KEY, {8'd9, 24'(model_nonce)});
+    wait_cycles(20);
+    write_ok(SAFETY, REG_RESET_KEY, {8'd9, 24'(model_nonce)});
+    wait_cycles(3);
+    check_states("keys outside window");
+    // Keys for different scopes
+    write_ok(DESK, REG_RESET_KEY, {8'd9, 24'(model_nonce)});
+    write_ok(SAFETY, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)});
+    wait_cycles(3);
+    check_states("keys for different scopes");
+    // Window 0: same cycle only
+    write_ok(DESK, REG_RESET_WINDOW, 32'd0);
+    send_keys(9, model_nonce, 0);
+    check_states("window 0, keys apart");
+    begin
+      logic [1:0] resp_desk;
+      logic [1:0] resp_safety;
+      longint unsigned accept_desk;
+      longint unsigned accept_safety;
+      fork
+        axi_write(DESK, REG_RESET_KEY, {8'd9, 24'(model_nonce)}, resp_desk, accept_desk);
+        axi_write(SAFETY, REG_RESET_KEY, {8'd9, 24'(model_nonce)}, resp_safety, accept_safety);
+      join
+      check(accept_desk == accept_safety, "same-cycle keys not accepted together");
+      model_state[9] = 2;
+      model_record(KIND_RESET, 9, model_nonce, 0);
+      model_nonce++;
+    end
+    wait_cycles(3);
+    check_states("window 0, same cycle");
+    // Window edge: one cycle late is refused, exactly reset_window cycles apart is accepted
+    write_ok(DESK, REG_RESET_WINDOW, 32'd12);
+    keys_apart(SCOPE_ACCOUNT_BASE + 7, 13);
+    check_states("keys one cycle outside the window");
+    keys_apart(SCOPE_ACCOUNT_BASE + 7, 12);
+    model_state[SCOPE_ACCOUNT_BASE+7] = 2;
+    model_record(KIND_RESET, SCOPE_ACCOUNT_BASE + 7, model_nonce, 0);
+    model_nonce++;
+    check_states("keys at the window edge");
+  endtask
+
+  task automatic test_trip_wins();
+    logic [1:0] resp_desk;
+    logic [1:0] resp_safety;
+    longint unsigned accept_desk;
+    longint unsigned accept_safety;
+    $display("[%0d] test: a trip in the cycle of the second key", cycle);
+    write_ok(SAFETY, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)});
+    fork
+      axi_write(DESK, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)}, resp_desk, accept_desk);
+      axi_write(SAFETY, REG_TRIP, 32'd20, resp_safety, accept_safety);
+    join
+    check(accept_desk == accept_safety, "key and trip not accepted together");
+    model_trip(20, CAUSE_MANUAL_SAFETY, 0, accept_desk + 2);
+    model_nonce++;
+    wait_cycles(3);
+    check_states("trip wins");
+    check_ring("trip wins");
+    // Keys were cleared: one new key alone does nothing
+    write_ok(DESK, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)});
+    wait_cycles(3);
+    check_states("keys cleared by the trip");
+    // A trip of another scope between the keys also drops the held key
+    write_ok(SAFETY, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)});
+    lane_trip_at(0, CAUSE_DC_UNKNOWN_TOKEN, 32'h55);
+    write_ok(DESK, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)});
+    wait_cycles(3);
+    check_states("held key dropped by a trip");
+    // Then a clean pair works
+    full_reset(SCOPE_GLOBAL, 2);
+    check_states("global reset");
+    check(session_inhibit == '0, "session_inhibit still high after the global reset");
+  endtask
+
+  // Drive one lane trip and update the model
+  task automatic lane_trip_at(int scope, pl_cause_e cause, logic [31:0] detail);
+    @(negedge clk);
+    lane_kill_trip_valid  = 1'b1;
+    lane_kill_trip.scope  = SCOPE_W'(scope);
+    lane_kill_trip.cause  = cause;
+    lane_kill_trip.detail = detail;
+    model_trip(scope, cause, detail, cycle + 1);
+    model_nonce++;
+    @(negedge clk);
+    lane_kill_trip_valid = 1'b0;
+  endtask
+
+  task automatic test_causes();
+    longint unsigned start;
+    longint unsigned seen;
+    int timeout;
+    $display("[%0d] test: watchdog and echo causes", cycle);
+    // Port watchdog: heartbeat in the expiry cycle prevents it
+    timeout = 10;
+    write_ok(DESK, REG_WATCHDOG_BASE + 16'(4 * 2), 32'(timeout));
+    @(negedge clk);
+    port_heartbeat[2] = 1'b1;
+    start = cycle;
+    @(negedge clk);
+    port_heartbeat[2] = 1'b0;
+    wait_cycles(timeout);
+    check(cycle == start + timeout + 1, "bench timing");
+    port_heartbeat[2] = 1'b1;
+    @(negedge clk);
+    port_heartbeat[2] = 1'b0;
+    start = cycle - 1;
+    watch_scope(2, 40, seen);
+    check(seen == start + timeout + 1 + 1 + EXPIRE_TO_STATE, $sformatf(
+          "port watchdog closed scope at %0d, heartbeat at %0d", seen, start));
+    model_trip(2, CAUSE_WDOG_PORT, 2, start + timeout + 1 + 2);
+    model_nonce++;
+    wait_cycles(3);
+    check_states("port watchdog");
+    // Cause holds until the heartbeat
+    send_keys(2, model_nonce, 1);
+    check_states("port watchdog cause held");
+    @(negedge clk);
+    port_heartbeat[2] = 1'b1;
+    @(negedge clk);
+    port_heartbeat[2] = 1'b0;
+    write_ok(DESK, REG_WATCHDOG_BASE + 16'(4 * 2), 32'd0);
+    full_reset(2, 1);
+    check_states("port watchdog reset");
+    // Safety watchdog closes the global scope, the heartbeat register clears it
+    write_ok(DESK, REG_WATCHDOG_BASE + 16'(4 * 17), 32'd30);
+    begin
+      logic [1:0] resp;
+      longint unsigned accept;
+      axi_write(SAFETY, REG_HEARTBEAT, 32'd0, resp, accept);
+      watch_scope(SCOPE_GLOBAL, 100, seen);
+      check(seen == accept + 1 + 30 + 1 + 1 + EXPIRE_TO_STATE, $sformatf(
+            "safety watchdog closed global at %0d, heartbeat write accepted at %0d", seen, accept));
+      model_trip(SCOPE_GLOBAL, CAUSE_WDOG_SAFETY, 17, accept + 1 + 30 + 1 + 2);
+      model_nonce++;
+    end
+    wait_cycles(3);
+    send_keys(SCOPE_GLOBAL, model_nonce, 1);
+    check_states("safety watchdog cause held");
+    write_ok(SAFETY, REG_HEARTBEAT, 32'd0);
+    write_ok(DESK, REG_WATCHDOG_BASE + 16'(4 * 17), 32'd0);
+    full_reset(SCOPE_GLOBAL, 1);
+    check_states("safety watchdog reset");
+    // Echo watchdog counts only while messages are in flight
+    write_ok(DESK, REG_WATCHDOG_BASE + 16'(4 * 20), 32'd5);
+    wait_cycles(30);
+    check(!kill_state.session_tripped[1], "echo watchdog expired with nothing in flight");
+    echo_inflight[1] = 1'b1;
+    start = cycle;
+    watch_scope(SCOPE_SESSION_BASE + 1, 40, seen);
+    check(seen == start + 5 + 1 + EXPIRE_TO_STATE, $sformatf(
+          "echo watchdog closed session 1 at %0d, in flight from %0d", seen, start));
+    model_trip(SCOPE_SESSION_BASE + 1, CAUSE_WDOG_ECHO, 20, start + 5 + 2);
+    model_nonce++;
+    echo_inflight[1] = 1'b0;
+    // Echo comparator cause on the same session, cleared later
+    @(negedge clk);
+    echo_kill_trip_valid[1] = 1'b1;
+    echo_kill_trip[1].scope = SCOPE_W'(SCOPE_SESSION_BASE + 1);
+    echo_kill_trip[1].cause = CAUSE_ECHO_MISMATCH;
+    echo_kill_trip[1].detail = 32'hABCD_1234;
+    echo_kill_clear[1] = 1'b0;
+    model_trip(SCOPE_SESSION_BASE + 1, CAUSE_ECHO_MISMATCH, 32'hABCD_1234, cycle + 1);
+    model_nonce++;
+    @(negedge clk);
+    echo_kill_trip_valid[1] = 1'b0;
+    echo_heartbeat[1] = 1'b1;
+    @(negedge clk);
+    echo_heartbeat[1] = 1'b0;
+    wait_cycles(3);
+    send_keys(SCOPE_SESSION_BASE + 1, model_nonce, 1);
+    check_states("echo cause held");
+    echo_kill_clear[1] = 1'b1;
+    full_reset(SCOPE_SESSION_BASE + 1, 1);
+    write_ok(DESK, REG_WATCHDOG_BASE + 16'(4 * 20), 32'd0);
+    check_states("echo reset");
+    check_ring("causes");
+  endtask
+
+  task automatic test_burst();
+    int first;
+    logic [1:0] resp_desk;
+    logic [1:0] resp_safety;
+    longint unsigned accept_desk;
+    longint unsigned accept_safety;
+    $display("[%0d] test: many records in one cycle", cycle);
+    first = model_records.size();
+    // Both manual trips, every echo and the lane in one cycle, then four more busy cycles
+    fork
+      axi_write(DESK, REG_TRIP, 32'd30, resp_desk, accept_desk);
+      axi_write(SAFETY, REG_TRIP, 32'd31, resp_safety, accept_safety);
+      begin
+        while (reg_kill_trip_valid != 2'b11) @(negedge clk);
+        for (int c = 0; c < 5; c++) begin
+          for (int s = 0; s < NUM_SESSIONS; s++) begin
+            echo_kill_trip_valid[s] = 1'b1;
+            echo_kill_trip[s].scope = SCOPE_W'(SCOPE_SESSION_BASE + s);
+            echo_kill_trip[s].cause = pl_cause_e'(CAUSE_ECHO_MISMATCH + (c + s) % 3);
+            echo_kill_trip[s].detail = 32'(c * 16 + s);
+            echo_kill_clear[s] = 1'b0;
+          end
+          lane_kill_trip_valid  = 1'b1;
+          lane_kill_trip.scope  = SCOPE_W'(SCOPE_ACCOUNT_BASE + c);
+          lane_kill_trip.cause  = CAUSE_DC_OVERFILL;
+          lane_kill_trip.detail = 32'(1000 + c);
+          if (c == 0) begin
+            model_trip(30, CAUSE_MANUAL_DESK, 0, cycle + 1);
+            model_trip(31, CAUSE_MANUAL_SAFETY, 0, cycle + 1);
+          end
+          for (int s = 0; s < NUM_SESSIONS; s++) begin
+            model_trip(SCOPE_SESSION_BASE + s, CAUSE_ECHO_MISMATCH + (c + s) % 3, c * 16 + s,
+                       cycle + 1);
+          end
+          model_trip(SCOPE_ACCOUNT_BASE + c, CAUSE_DC_OVERFILL, 1000 + c, cycle + 1);
+          model_nonce++;
+          @(negedge clk);
+        end
+        echo_kill_trip_valid = '0;
+        lane_kill_trip_valid = 1'b0;
+      end
+    join
+    wait_cycles(60);
+    check_ring("burst");
+    check_states("burst");
+    for (int n = first; n < model_records.size(); n++) check_record(n % 2, n);
+    echo_kill_clear = '1;
+  endtask
+
+  task automatic test_ring_wrap();
+    int first;
+    $display("[%0d] test: ring wrap with back-to-back lane trips", cycle);
+    first = model_records.size();
+    for (int i = 0; i < 300; i++) begin
+      @(negedge clk);
+      lane_kill_trip_valid  = 1'b1;
+      lane_kill_trip.scope  = SCOPE_W'(SCOPE_ACCOUNT_BASE + i % NUM_ACCOUNTS);
+      lane_kill_trip.cause  = CAUSE_DC_FIELD_MISMATCH;
+      lane_kill_trip.detail = 32'(i);
+      model_trip(SCOPE_ACCOUNT_BASE + i % NUM_ACCOUNTS, CAUSE_DC_FIELD_MISMATCH, i, cycle + 1);
+      model_nonce++;
+    end
+    @(negedge clk);
+    lane_kill_trip_valid = 1'b0;
+    wait_cycles(20);
+    check_ring("wrap");
+    check_states("wrap");
+    // The newest 256 records are readable, each at its own index
+    for (int n = model_records.size() - 256; n < model_records.size(); n += 37) begin
+      check_record(n % 2, n);
+    end
+    check_record(DESK, model_records.size() - 1);
+    check_record(SAFETY, model_records.size() - 256);
+  endtask
+
+  task automatic test_tables();
+    logic [31:0] word;
+    pl_table_req_t request;
+    $display("[%0d] test: table commands", cycle);
+    lane_seen.delete();
+    // Desk read of a symbol entry
+    write_ok(DESK, REG_TABLE_INDEX, 32'd77);
+    write_ok(DESK, REG_TABLE_CMD, 32'h101);
+    do read_word(DESK, REG_TABLE_CMD, word); while (word[8]);
+    check(word[9] == 1'b0 && word[1:0] == 2'd1, $sformatf("symbol read ended 0x%08h", word));
+    for (int w = 0; w < 8; w++)
+      read_expect(DESK, REG_TABLE_DATA + 16'(4 * w), table_pattern(1, 77) [32*w+:32]);
+    check(lane_seen.size() == 1 && lane_seen[0].requester == 1'b0 && lane_seen[0].index == 77,
+          "symbol read request");
+    // Desk write of a slot entry carries TABLE_DATA
+    for (int w = 0; w < 8; w++) write_ok(DESK, REG_TABLE_DATA + 16'(4 * w), 32'(w * 3 + 1));
+    write_ok(DESK, REG_TABLE_INDEX, 32'd9000);
+    write_ok(DESK, REG_TABLE_CMD, 32'h110);
+    do read_word(DESK, REG_TABLE_CMD, word); while (word[8]);
+    check(word[9] == 1'b1, "slot write past the table did not end with error");
+    request = lane_seen[lane_seen.size()-1];
+    check(
+        request.write && request.table_id == TABLE_SLOT && request.index == 9000
+          && request.wdata[63:32] == 32'd4,
+        "slot write request fields");
+    read_expect(DESK, REG_TABLE_DATA + 16'h4, 32'd4);
+    // Safety writes end in error without reaching the lane
+    begin
+      int seen_before = lane_seen.size();
+      write_ok(SAFETY, REG_TABLE_CMD, 32'h110);
+      read_expect(SAFETY, REG_TABLE_CMD, 32'h210);
+      check(lane_seen.size() == seen_before, "safety table write reached the lane");
+      write_ok(DESK, REG_TABLE_CMD, 32'h103);
+      read_expect(DESK, REG_TABLE_CMD, 32'h203);
+    end
+    // Both ports start in one cycle: desk first; registers locked while busy
+    lane_random_ready = 1'b0;
+    lane_delay = 40;
+    begin
+      logic [1:0] resp_desk;
+      logic [1:0] resp_safety;
+      longint unsigned accept_desk;
+      longint unsigned accept_safety;
+      int seen_before = lane_seen.size();
+      write_ok(SAFETY, REG_TABLE_INDEX, 32'd5);
+      write_ok(DESK, REG_TABLE_INDEX, 32'd6);
+      fork
+        axi_write(DESK, REG_TABLE_CMD, 32'h102, resp_desk, accept_desk);
+        axi_write(SAFETY, REG_TABLE_CMD, 32'h100, resp_safety, accept_safety);
+      join
+      check(accept_desk == accept_safety, "table commands not accepted together");
+      write_expect(SAFETY, REG_TABLE_DATA, 32'h1, SLVERR);
+      write_expect(DESK, REG_TABLE_INDEX, 32'h1, SLVERR);
+      do read_word(DESK, REG_TABLE_CMD, word); while (word[8]);
+      do read_word(SAFETY, REG_TABLE_CMD, word); while (word[8]);
+      check(
+          lane_seen.size() == seen_before + 2 && lane_seen[seen_before].requester == 1'b0
+            && lane_seen[seen_before+1].requester == 1'b1,
+          "desk command not first");
+      read_expect(SAFETY, REG_TABLE_DATA + 16'h1C, table_pattern(0, 5) [255:224]);
+      read_expect(DESK, REG_TABLE_DATA, table_pattern(2, 6) [31:0]);
+    end
+    lane_random_ready = 1'b1;
+    lane_delay = 3;
+  endtask
+
+  task automatic test_stats();
+    int accepted[NUM_PORTS];
+    int acks[NUM_PORTS];
+    int rejects[NUM_PORTS];
+    int killed[NUM_PORTS];
+    int sent[NUM_SESSIONS];
+    int gates[NUM_SESSIONS];
+    int matched[NUM_SESSIONS];
+    int faults[NUM_SESSIONS];
+    int feeds[4];
+    $display("[%0d] test: statistics", cycle);
+    foreach (accepted[p]) begin
+      accepted[p] = 0;
+      acks[p] = 0;
+      rejects[p] = 0;
+      killed[p] = 0;
+    end
+    foreach (sent[s]) begin
+      sent[s] = 0;
+      gates[s] = 0;
+      matched[s] = 0;
+      faults[s] = 0;
+    end
+    foreach (feeds[i]) feeds[i] = 0;
+    // Random traffic on every tap; a response beat counts at its last beat
+    begin
+      bit [NUM_PORTS-1:0] second;
+      int kind[NUM_PORTS];
+      second = '0;
+      for (int c = 0; c < 400; c++) begin
+        @(negedge clk);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          frm_stats_accepted[p] = 1'($urandom_range(0, 3) == 0);
+          if (frm_stats_accepted[p]) accepted[p]++;
+          response_tvalid[p] = 1'($urandom_range(0, 1));
+          response_tready[p] = 1'($urandom_range(0, 2) != 0);
+          response_tlast[p]  = second[p];
+          if (!second[p]) begin
+            kind[p] = $urandom_range(0, 2);
+            response_tdata[p] = '0;
+            response_tdata[p][3:0] = kind[p] == 0 ? 4'd1 : 4'd2;
+            response_tdata[p][15:8] = kind[p] == 2 ? 8'h10 : 8'h27;
+          end else begin
+            response_tdata[p] = 64'(c);
+          end
+          if (response_tvalid[p] && response_tready[p]) begin
+            if (second[p]) begin
+              if (kind[p] == 0) acks[p]++;
+              else rejects[p]++;
+              if (kind[p] == 2) killed[p]++;
+            end
+            second[p] = !second[p];
+          end
+        end
+        for (int s = 0; s < NUM_SESSIONS; s++) begin
+          egress_tvalid[s] = 1'($urandom_range(0, 1));
+          egress_tready[s] = 1'($urandom_range(0, 1));
+          egress_tlast[s]  = 1'($urandom_range(0, 1));
+          if (egress_tvalid[s] && egress_tready[s] && egress_tlast[s]) sent[s]++;
+          egr_stats_gate_cancel[s] = 1'($urandom_range(0, 4) == 0);
+          echo_stats_match[s] = 1'($urandom_range(0, 2) == 0);
+          echo_stats_fault[s] = 1'($urandom_range(0, 9) == 0);
+          gates[s] += int'(egr_stats_gate_cancel[s]);
+          matched[s] += int'(echo_stats_match[s]);
+          faults[s] += int'(echo_stats_fault[s]);
+        end
+        for (int i = 0; i < 4; i++) begin
+          feed_pulse[i] = 1'($urandom_range(0, 3) == 0);
+          feeds[i] += int'(feed_pulse[i]);
+        end
+      end
+      @(negedge clk);
+      frm_stats_accepted = '0;
+      response_tvalid = '0;
+      egress_tvalid = '0;
+      egr_stats_gate_cancel = '0;
+      echo_stats_match = '0;
+      echo_stats_fault = '0;
+      feed_pulse = '0;
+    end
+    wait_cycles(4);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p), 32'(accepted[p]));
+      read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p + 4), 32'(acks[p]));
+      read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p + 8), 32'(rejects[p]));
+      read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p + 12), 32'(killed[p]));
+    end
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      read_expect(s % 2, REG_SESSION_STATS_BASE + 16'(32 * s), 32'(sent[s]));
+      read_expect(s % 2, REG_SESSION_STATS_BASE + 16'(32 * s + 4), 32'(matched[s]));
+      read_expect(s % 2, REG_SESSION_STATS_BASE + 16'(32 * s + 8), 32'(faults[s]));
+      read_expect(s % 2, REG_SESSION_STATS_BASE + 16'(32 * s + 12), 32'(gates[s]));
+    end
+    for (int i = 0; i < 4; i++) read_expect(DESK, 16'h1280 + 16'(4 * i), 32'(feeds[i]));
+    read_expect(DESK, REG_PORT_STATS_BASE + 16'h10, 0, SLVERR);
+    // Both ports reading counters in the same cycle
+    fork
+      read_expect(DESK, REG_SESSION_STATS_BASE + 16'h60, 32'(sent[3]));
+      read_expect(SAFETY, REG_PORT_STATS_BASE + 16'h1E0, 32'(accepted[15]));
+    join
+  endtask
+
+  initial begin
+    for (int i = 0; i < NUM_SCOPES; i++) model_state[i] = 0;
+    model_nonce = 0;
+    $display("[0] pl_control_tb: reset");
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    test_reset_values();
+    test_config();
+    test_tenant();
+    test_manual_trip();
+    test_two_key();
+    test_trip_wins();
+    test_causes();
+    test_burst();
+    test_ring_wrap();
+    test_tables();
+    test_stats();
+    check_states("end");
+    check_ring("end");
+    if (errors == 0) begin
+      $display("[%0d] pl_control_tb: PASS (%0d checks)", cycle, checks);
+      $finish;
+    end else begin
+      $display("[%0d] pl_control_tb: FAIL (%0d of %0d checks failed)", cycle, errors, checks);
+      $fatal(1, "pl_control_tb failed");
+    end
+  end
+
+  // Watchdog on the bench itself
+  initial begin
+    #100000;
+    $fatal(1, "pl_control_tb: FAIL (timeout)");
+  end
+
+endmodule

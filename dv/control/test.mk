@@ -1,0 +1,36 @@
+# Control unit tests: kill controller, register file, watchdogs, statistics
+
+CONTROL_BUILD := build/control
+CONTROL_TB := dv/control/pl_control_tb.sv
+CONTROL_SOURCES := rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/control/files.f \
+  rtl/common/checkers.f rtl/control/checkers.f) $(CONTROL_TB)
+
+TESTS += test-control-seed1 test-control-seed2 test-control-4state
+.PHONY: build-test-control-seed1 build-test-control-seed2 build-test-control-4state
+.PHONY: test-control-seed1 test-control-seed2 test-control-4state
+
+$(CONTROL_BUILD)/files.f: $(CONTROL_SOURCES) rtl/control/files.f rtl/control/checkers.f
+	@mkdir -p $(@D)
+	@printf '%s\n' $(CONTROL_SOURCES) >$@
+
+# Two-state build with random start values, so the ring RAM starts with junk
+$(CONTROL_BUILD)/Vtb: $(CONTROL_BUILD)/files.f rtl/control/lint.vlt
+	@echo "build: pl_control_tb in $(@D)"
+	@$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
+	  -timescale 1ns/1ps -Wno-fatal -j $(VERILATOR_JOBS) rtl/common/lint.vlt rtl/control/lint.vlt \
+	  -f $< --top-module pl_control_tb -Mdir $(@D)/obj -o ../Vtb \
+	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
+
+build-test-control-seed1 build-test-control-seed2: $(CONTROL_BUILD)/Vtb
+
+test-control-seed1: build-test-control-seed1
+	$(CONTROL_BUILD)/Vtb +verilator+seed+1 +verilator+rand+reset+2
+
+test-control-seed2: build-test-control-seed2
+	$(CONTROL_BUILD)/Vtb +verilator+seed+2 +verilator+rand+reset+2
+
+build-test-control-4state: $(CONTROL_BUILD)/files.f
+	$(call SIM4_ELAB_CMD,$<,pl_control_tb)
+
+test-control-4state: build-test-control-4state
+	$(call SIM4_RUN_CMD,$(CONTROL_BUILD)/files.f,pl_control_tb,1)
