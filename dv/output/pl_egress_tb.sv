@@ -1,0 +1,397 @@
+// Egress mux unit test
+`timescale 1ns / 1ps
+
+module pl_egress_tb;
+  import pl_pkg::*;
+
+  localparam int CYCLES = 120000;
+  localparam int DRAIN = 2000;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  logic [63:0] tod;
+  pl_kill_state_t kill_state;
+  logic lane_egr_valid;
+  pl_egress_entry_t lane_egr_entry;
+  logic [3:0] egress_tvalid, egress_tready, egress_tlast;
+  logic [3:0][63:0] egress_tdata;
+  logic [3:0] echo_egr_hold;
+  logic [3:0][1:0] egr_arb_credit_count;
+  logic egr_lane_unwind_valid;
+  pl_unwind_t egr_lane_unwind;
+  logic lane_egr_unwind_ready;
+  logic [3:0] egr_rsp_valid, egr_rsp_ready;
+  pl_rsp_req_t [3:0] egr_rsp;
+  logic [3:0] egr_stats_gate_cancel;
+
+  pl_egress dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tod                  (tod),
+      .kill_state           (kill_state),
+      .lane_egr_valid       (lane_egr_valid),
+      .lane_egr_entry       (lane_egr_entry),
+      .egress_tvalid        (egress_tvalid),
+      .egress_tready        (egress_tready),
+      .egress_tdata         (egress_tdata),
+      .egress_tlast         (egress_tlast),
+      .echo_egr_hold        (echo_egr_hold),
+      .egr_arb_credit_count (egr_arb_credit_count),
+      .egr_lane_unwind_valid(egr_lane_unwind_valid),
+      .egr_lane_unwind      (egr_lane_unwind),
+      .lane_egr_unwind_ready(lane_egr_unwind_ready),
+      .egr_rsp_valid        (egr_rsp_valid),
+      .egr_rsp_ready        (egr_rsp_ready),
+      .egr_rsp              (egr_rsp),
+      .egr_stats_gate_cancel(egr_stats_gate_cancel)
+  );
+
+  always #1 clk = ~clk;
+
+  typedef struct {
+    pl_egress_entry_t entry;
+    int written;
+    bit started;
+    bit killed;
+    int beats_sent;
+  } model_t;
+
+  model_t entries[int];  // by seq
+  int queue[4][$];  // seq per session, in write order
+  pl_rsp_req_t response_expect[int];
+  pl_unwind_t unwind_expect[int];
+  pl_kill_state_t kill_history[int];
+  logic [3:0] hold_history[int];
+  logic [63:0] tod_history[int];
+  int free_credit[4];
+  int current_seq[4];
+  int errors = 0;
+  int sent_count = 0, killed_count = 0, dropped_count = 0, gate_count = 0, gate_stats = 0;
+  int cycle = 0;
+  bit draining = 0;
+  int next_seq = 1;
+  localparam int LANE_DEPTH = 9;
+  logic [LANE_DEPTH-1:0] lane_pipe = '0;
+  logic [LANE_DEPTH-1:0][1:0] lane_pipe_session = '0;
+  bit dropcopy_slot;
+
+  function automatic bit closed(pl_kill_state_t ks, pl_egress_entry_t e);
+    bit tripped, cancel_only, order;
+    if (e.gate) return 0;
+    tripped = ks.port_tripped[e.msg.port] || ks.account_tripped[e.msg.account]
+        || ks.session_tripped[e.msg.session] || ks.global_tripped;
+    cancel_only = ks.port_cancel_only[e.msg.port] || ks.account_cancel_only[e.msg.account]
+        || ks.session_cancel_only[e.msg.session] || ks.global_cancel_only;
+    order = e.msg.mtype inside {MSG_NEW, MSG_REPLACE};
+    return tripped || (order && cancel_only);
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic pl_rsp_req_t killed_rsp(pl_egress_entry_t e, logic [63:0] t);
+    pl_rsp_req_t r;
+    r.port = e.msg.port;
+    r.rsp.kind = RSP_REJECT;
+    r.rsp.mtype = e.msg.mtype;
+    r.rsp.reason = RSN_KILLED;
+    r.rsp.seq = e.msg.seq;
+    r.rsp.stamp = t[31:0];
+    r.rsp.token = (e.msg.mtype == MSG_NEW) ? '0 : e.msg.token;
+    return r;
+  endfunction
+
+  function automatic pl_unwind_t unwind_of(pl_egress_entry_t e);
+    pl_unwind_t u;
+    u.mtype = e.msg.mtype;
+    u.handle = e.handle;
+    u.port = e.msg.port;
+    u.session = e.msg.session;
+    return u;
+  endfunction
+
+  task automatic kill(int seq, logic [63:0] t);
+    entries[seq].killed = 1;
+    response_expect[seq] = killed_rsp(entries[seq].entry, t);
+    unwind_expect[entries[seq].entry.handle] = unwind_of(entries[seq].entry);
+    killed_count++;
+  endtask
+
+  // Change the kill state at random, mostly on a few scopes
+  task automatic step_kill_state();
+    int which;
+    int index;
+    int state;
+    if (draining) begin
+      kill_state = '0;
+      return;
+    end
+    if ($urandom_range(0, 40) != 0) return;
+    if ($urandom_range(0, 1) == 0) begin
+      kill_state = '0;
+      return;
+    end
+    which = $urandom_range(0, 3);
+    index = $urandom_range(0, 3);
+    state = $urandom_range(0, 2);
+    case (which)
+      0: begin
+        kill_state.port_tripped[index] = state == 1;
+        kill_state.port_cancel_only[index] = state == 2;
+      end
+      1: begin
+        kill_state.account_tripped[index] = state == 1;
+        kill_state.account_cancel_only[index] = state == 2;
+      end
+      2: begin
+        kill_state.session_tripped[index] = state == 1;
+        kill_state.session_cancel_only[index] = state == 2;
+      end
+      default: begin
+        if ($urandom_range(0, 3) == 0) begin
+          kill_state.global_tripped = state == 1;
+          kill_state.global_cancel_only = state == 2;
+        end
+      end
+    endcase
+  endtask
+
+  task automatic drive_inputs();
+    int s;
+    int kind;
+    tod = tod + 64'd7;
+    step_kill_state();
+    egress_tready = draining ? 4'hF : 4'($urandom_range(0, 15)) | 4'($urandom_range(0, 15));
+    echo_egr_hold = draining ?
+        4'h0 : (($urandom_range(0, 9) == 0) ? 4'($urandom_range(0, 15)) : echo_egr_hold);
+    egr_rsp_ready = draining ? 4'hF : 4'($urandom_range(0, 15));
+    // Model the lane, which takes unwinds ahead of strategy messages except in
+    // drop-copy slots and writes a message LANE_DEPTH cycles after selecting it
+    dropcopy_slot = $urandom_range(0, 3) == 0;
+    lane_egr_unwind_ready = !dropcopy_slot;
+    lane_pipe = lane_pipe << 1;
+    lane_pipe_session = lane_pipe_session << 2;
+    s = $urandom_range(0, 3);
+    if (!draining && !dropcopy_slot && !egr_lane_unwind_valid && free_credit[s] > 0
+        && $urandom_range(
+            0, 2
+        ) != 0) begin
+      lane_pipe[0] = 1'b1;
+      lane_pipe_session[0] = 2'(s);
+      free_credit[s]--;
+    end
+    lane_egr_valid = 1'b0;
+    if (lane_pipe[LANE_DEPTH-1]) begin
+      s = lane_pipe_session[LANE_DEPTH-1];
+      lane_egr_valid = 1'b1;
+      lane_egr_entry = '0;
+      kind = $urandom_range(0, 9);
+      lane_egr_entry.msg.mtype = kind < 4 ? MSG_NEW : kind < 6 ? MSG_REPLACE : kind < 9 ? MSG_CANCEL : MSG_GATE_CANCEL;
+      lane_egr_entry.gate = kind == 9;
+      lane_egr_entry.msg.port = 4'($urandom_range(0, 3));
+      lane_egr_entry.msg.account = 5'($urandom_range(0, 3));
+      lane_egr_entry.msg.session = 2'(s);
+      lane_egr_entry.msg.side = 1'($urandom);
+      lane_egr_entry.msg.seq = 16'(next_seq);
+      lane_egr_entry.msg.client_id = $urandom;
+      lane_egr_entry.msg.slot = 13'($urandom);
+      lane_egr_entry.msg.symbol = 12'($urandom);
+      lane_egr_entry.msg.price = $urandom;
+      lane_egr_entry.msg.quantity = $urandom;
+      lane_egr_entry.msg.token = {16'($urandom), $urandom};
+      lane_egr_entry.handle = 14'(next_seq);
+      lane_egr_entry.stamp = $urandom;
+      next_seq++;
+    end
+  endtask
+
+  // Sample the cycle's handshakes and step the model
+  task automatic observe();
+    kill_history[cycle] = kill_state;
+    hold_history[cycle] = echo_egr_hold;
+    tod_history[cycle]  = tod;
+
+    // Collect returned credits
+    for (int s = 0; s < 4; s++) begin
+      free_credit[s] += egr_arb_credit_count[s];
+      if (free_credit[s] > 8) fail($sformatf("session %0d credit above 8", s));
+      if (egr_stats_gate_cancel[s]) gate_stats++;
+    end
+
+    // Check the egress beats
+    for (int s = 0; s < 4; s++) begin
+      if (egress_tvalid[s]) begin
+        int seq;
+        int beat;
+        if (current_seq[s] == 0) begin
+          // Match a new first beat with the oldest live entry
+          while (queue[s].size() > 0 && entries[queue[s][0]].killed) void'(queue[s].pop_front());
+          if (queue[s].size() == 0) begin
+            fail($sformatf("session %0d sent with nothing queued", s));
+            continue;
+          end
+          seq = queue[s][0];
+          current_seq[s] = seq;
+          entries[seq].started = 1;
+          if (closed(kill_history[cycle-1], entries[seq].entry))
+            fail($sformatf("seq %0d started with scope closed", seq));
+          if (hold_history[cycle-1][s]) fail($sformatf("seq %0d started while held", seq));
+          for (int k = entries[seq].written; k < cycle; k++) begin
+            if (closed(kill_history[k], entries[seq].entry)) begin
+              fail($sformatf("seq %0d sent although its scope closed at cycle %0d", seq, k));
+              break;
+            end
+          end
+          if (!entries[seq].entry.gate) begin
+            pl_rsp_req_t r;
+            r.port = entries[seq].entry.msg.port;
+            r.rsp.kind = RSP_ACK;
+            r.rsp.mtype = entries[seq].entry.msg.mtype;
+            r.rsp.reason = RSN_NONE;
+            r.rsp.seq = entries[seq].entry.msg.seq;
+            r.rsp.stamp = entries[seq].entry.stamp;
+            r.rsp.token = entries[seq].entry.msg.token;
+            response_expect[seq] = r;
+          end else begin
+            gate_count++;
+          end
+        end
+        seq  = current_seq[s];
+        beat = entries[seq].beats_sent;
+        if (egress_tdata[s] !== pl_msg_beat(entries[seq].entry.msg, 2'(beat)))
+          fail($sformatf("seq %0d beat %0d data mismatch", seq, beat));
+        if (egress_tlast[s] !== (beat == pl_msg_beats(entries[seq].entry.msg.mtype) - 1))
+          fail($sformatf("seq %0d beat %0d tlast wrong", seq, beat));
+        if (egress_tready[s]) begin
+          entries[seq].beats_sent++;
+          if (egress_tlast[s]) begin
+            void'(queue[s].pop_front());
+            current_seq[s] = 0;
+            sent_count++;
+          end
+        end
+      end
+    end
+
+    // Mark queued unstarted entries of a closed scope
+    for (int s = 0; s < 4; s++) begin
+      foreach (queue[s][i]) begin
+        int seq = queue[s][i];
+        if (!entries[seq].started && !entries[seq].killed && entries[seq].written < cycle && closed(
+                kill_state, entries[seq].entry
+            )) begin
+          kill(seq, tod);
+        end
+      end
+    end
+
+    // Apply the lane write
+    if (lane_egr_valid) begin
+      int seq = lane_egr_entry.msg.seq;
+      entries[seq] = '{
+          entry: lane_egr_entry,
+          written: cycle,
+          started: 0,
+          killed: 0,
+          beats_sent: 0
+      };
+      if (closed(kill_state, lane_egr_entry)) begin
+        kill(seq, tod);
+        dropped_count++;
+      end else begin
+        queue[lane_egr_entry.msg.session].push_back(seq);
+      end
+    end
+
+    // Check the responses
+    for (int s = 0; s < 4; s++) begin
+      if (egr_rsp_valid[s] && egr_rsp_ready[s]) begin
+        int seq = egr_rsp[s].rsp.seq;
+        if (!response_expect.exists(seq)) fail($sformatf("unexpected response seq %0d", seq));
+        else begin
+          if (response_expect[seq] !== egr_rsp[s])
+            fail($sformatf(
+                 "response seq %0d differs: got %h expected %h",
+                 seq,
+                 egr_rsp[s],
+                 response_expect[seq]
+                 ));
+          if (entries[seq].entry.msg.session != 2'(s)) fail("response on the wrong session stream");
+          response_expect.delete(seq);
+        end
+      end
+    end
+
+    // Check the unwinds
+    if (egr_lane_unwind_valid && lane_egr_unwind_ready) begin
+      int handle = egr_lane_unwind.handle;
+      if (!unwind_expect.exists(handle)) fail($sformatf("unexpected unwind handle %0d", handle));
+      else begin
+        if (unwind_expect[handle] !== egr_lane_unwind)
+          fail($sformatf("unwind %0d differs", handle));
+        unwind_expect.delete(handle);
+      end
+    end
+  endtask
+
+  initial begin
+    tod = 64'h1234_0000;
+    kill_state = '0;
+    lane_egr_valid = 0;
+    lane_egr_entry = '0;
+    egress_tready = 0;
+    echo_egr_hold = 0;
+    egr_rsp_ready = 0;
+    lane_egr_unwind_ready = 0;
+    for (int s = 0; s < 4; s++) begin
+      free_credit[s] = 8;
+      current_seq[s] = 0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+    $display("pl_egress_tb: running %0d cycles of random traffic and kills", CYCLES);
+    for (cycle = 1; cycle <= CYCLES + DRAIN; cycle++) begin
+      draining = cycle > CYCLES;
+      @(posedge clk);
+      #0.1;
+      drive_inputs();
+      @(negedge clk);
+      observe();
+
+      if (cycle % 30000 == 0)
+        $display(
+            "  cycle %0d: sent %0d, killed %0d (dropped at write %0d), gate %0d",
+            cycle,
+            sent_count,
+            killed_count,
+            dropped_count,
+            gate_count
+        );
+    end
+
+    // Account for every message
+    foreach (queue[s]) begin
+      foreach (queue[s][i]) begin
+        if (!entries[queue[s][i]].killed) fail($sformatf("seq %0d never sent", queue[s][i]));
+      end
+    end
+    if (response_expect.size() != 0)
+      fail($sformatf("%0d responses missing", response_expect.size()));
+    if (unwind_expect.size() != 0) fail($sformatf("%0d unwinds missing", unwind_expect.size()));
+    for (int s = 0; s < 4; s++)
+    if (free_credit[s] != 8)
+      fail($sformatf("session %0d ends with %0d credits", s, free_credit[s]));
+    if (gate_stats != gate_count)
+      fail($sformatf("gate cancel pulses %0d, sent %0d", gate_stats, gate_count));
+    if (sent_count == 0 || killed_count == 0 || dropped_count == 0)
+      fail("coverage: some outcome never happened");
+    $display("pl_egress_tb: sent %0d, killed %0d (dropped at write %0d), gate %0d", sent_count,
+             killed_count, dropped_count, gate_count);
+    if (errors == 0) $display("PASS pl_egress_tb");
+    else $fatal(1, "FAIL pl_egress_tb: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

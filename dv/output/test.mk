@@ -1,0 +1,40 @@
+# Output area unit tests: egress mux, response mux, echo comparator
+
+OUTPUT_BUILD := build/output
+OUTPUT_LISTS := rtl/common/files.f rtl/output/files.f rtl/common/checkers.f rtl/output/checkers.f
+OUTPUT_SOURCES := rtl/pl_pkg.sv $(shell cat $(OUTPUT_LISTS)) rtl/output/lint.vlt
+OUTPUT_VERILATOR := $(VERILATOR) --timing --assert -timescale 1ns/1ps -Wno-fatal -O2 \
+  -j $(VERILATOR_JOBS) rtl/output/lint.vlt rtl/pl_pkg.sv $(foreach f,$(OUTPUT_LISTS),-f $(f))
+
+# Build and run a testbench two-state, then four-state. Arguments: name, top, seed.
+define output_test
+TESTS += test-output-$(1) test-output-$(1)-4state
+.PHONY: test-output-$(1) build-test-output-$(1) test-output-$(1)-4state build-test-output-$(1)-4state
+
+build-test-output-$(1): $(OUTPUT_BUILD)/$(1)/Vtb
+
+$(OUTPUT_BUILD)/$(1)/Vtb: $(OUTPUT_SOURCES) dv/output/$(2).sv
+	@mkdir -p $$(@D)
+	@echo "build: $(2) in $$(@D)"
+	@$(OUTPUT_VERILATOR) --binary dv/output/$(2).sv --top-module $(2) -Mdir $$(@D) -o Vtb \
+	  >$$(@D)/build.out 2>&1 || { tail -n 20 $$(@D)/build.out; exit 1; }
+
+test-output-$(1): build-test-output-$(1)
+	$(OUTPUT_BUILD)/$(1)/Vtb +verilator+seed+$(3)
+
+$(OUTPUT_BUILD)/$(1)-4state/files.f: $(OUTPUT_LISTS) dv/output/$(2).sv
+	@mkdir -p $$(@D)
+	@echo rtl/pl_pkg.sv >$$@
+	@cat $(OUTPUT_LISTS) >>$$@
+	@echo dv/output/$(2).sv >>$$@
+
+build-test-output-$(1)-4state: $(OUTPUT_BUILD)/$(1)-4state/files.f
+	$$(call SIM4_ELAB_CMD,$$<,$(2))
+
+test-output-$(1)-4state: build-test-output-$(1)-4state
+	$$(call SIM4_RUN_CMD,$(OUTPUT_BUILD)/$(1)-4state/files.f,$(2),$(3))
+endef
+
+$(eval $(call output_test,egress,pl_egress_tb,1))
+$(eval $(call output_test,response,pl_response_tb,2))
+$(eval $(call output_test,echo,pl_echo_tb,3))
