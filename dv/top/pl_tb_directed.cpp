@@ -125,6 +125,20 @@ void scenario_reasons(Env& env) {
   arm(env, 9);
   expect(env, 9, new_order(9, 0, 5), RSN_NONE, "new order after ARM");
 
+  // A cancel takes its account scope from the order, not from its own header
+  Msg o12 = new_order(12, 0, 5);
+  uint64_t t12 = place(env, 12, o12, "order of account 12");
+  env.write(DESK, reg::TRIP, scope_of_account(0));
+  env.run(12);
+  expect(env, 12, cancel_of(t12, 0), RSN_NONE, "cancel of account 12 while account 0 is tripped");
+  env.write(DESK, reg::TRIP, scope_of_account(12));
+  env.run(12);
+  expect(env, 12, cancel_of(t12, 0), RSN_KILLED, "second cancel once account 12 is tripped");
+  for (int a : {0, 12}) {
+    two_key_reset(env, scope_of_account(a));
+    arm(env, scope_of_account(a));
+  }
+
   // SESSION_MODE
   env.write(DESK, reg::SESSION_MODE + 12, MODE_INHIBITED);
   env.run(4);

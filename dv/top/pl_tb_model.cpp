@@ -92,7 +92,6 @@ void Model::reset(uint64_t cycle) {
   epoch_known = false;
   stats = Stats();
   inhibit_log.clear();
-  for (auto& n : next_matches) n = 0;
   closed.clear();
   egress_log.clear();
   cause_clear_at.fill(0);
@@ -532,7 +531,6 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
     uint32_t head = fifo[0].first;
     fifo.pop_front();
     fifo.pop_front();
-    next_matches[s]++;
     echo_trip(s, CAUSE_ECHO_MISSING, cycle, head);
   } else {
     echo_trip(s, CAUSE_ECHO_MISMATCH, cycle, crc);
@@ -777,7 +775,7 @@ void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, in
   closed_set(scope, SCOPE_TRIPPED, cycle, slack);
   nonce_step(cycle);
   uint64_t clear = cycle;
-  if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) clear = cycle + echo_timeout + 4;
+  if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) clear = cycle + echo_timeout + 3;
   if (clear > cause_clear_at[scope]) cause_clear_at[scope] = clear;
   Trip t;
   t.cycle = cycle;
@@ -1386,7 +1384,8 @@ void Model::check_account_notional(int account, uint64_t buy, uint64_t sell, uin
 void Model::check_stats(const uint32_t port_stats[][4], const uint32_t session_stats[][4], const uint32_t feed[4],
                         uint64_t cycle) {
   static const char* port_names[] = {"messages", "acks", "rejects", "KILLED rejects"};
-  static const char* session_names[] = {"messages sent", "echoes matched", "echo faults", "gate cancels"};
+  static const char* session_names[] = {"messages sent", "echoes that matched the head", "echo trips",
+                                        "gate cancels"};
   for (int p = 0; p < kPorts; p++)
     for (int i = 0; i < 4; i++)
       if (port_stats[p][i] != stats.port[p][i])
@@ -1394,8 +1393,7 @@ void Model::check_stats(const uint32_t port_stats[][4], const uint32_t session_s
                     port_stats[p][i], stats.port[p][i]);
   for (int s = 0; s < kSessions; s++)
     for (int i = 0; i < 4; i++)
-      if (session_stats[s][i] != stats.session[s][i] &&
-          !(i == 1 && session_stats[s][i] == stats.session[s][i] + next_matches[s]))
+      if (session_stats[s][i] != stats.session[s][i])
         report.fail(cycle, "statistics: session %d %s reads %u, model counts %u (Statistics)", s, session_names[i],
                     session_stats[s][i], stats.session[s][i]);
   if (feed[0] != stats.dc_applied && feed[0] != stats.dc_applied + stats.dc_heartbeats)

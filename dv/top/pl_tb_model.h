@@ -233,7 +233,6 @@ class Model {
   uint64_t dropcopy_applied = 0;
   uint64_t echoes = 0;
   uint64_t echoes_matched[kSessions] = {};
-  uint32_t next_matches[kSessions] = {};
   uint64_t handles_freed = 0;
   uint64_t handles_allocated = 0;
   uint64_t killed_at_egress = 0;
