@@ -84,6 +84,10 @@ module pl_framer
   logic                         heartbeat_q;
   logic                         accepted_q;
 
+  // Cancel queue entries
+  pl_frm_cancel_t               cancel_push;
+  pl_frm_cancel_t               cancel_head;
+
   // Hold tready low until the tables behind the port are initialized
   pl_skid #(
       .WIDTH(BEAT_W + 1)
@@ -316,34 +320,50 @@ module pl_framer
 
   // Port queues
   pl_framer_queue #(
+      .WIDTH($bits(pl_msg_t)),
       .DEPTH(ORDER_QUEUE_DEPTH)
   ) u_order_queue (
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (push_order),
-      .push_msg    (msg),
+      .push_data   (msg),
+      .push_session(msg.session),
       .pop         (arb_frm_order_pop),
       .head_valid  (frm_arb_order_valid),
-      .head_msg    (frm_arb_order_msg),
+      .head_data   (frm_arb_order_msg),
       .next_valid  (frm_arb_order_next_valid),
       .next_session(frm_arb_order_next_session),
       .full        (order_full)
   );
 
+  // Queue only the variable fields of a cancel
+  assign cancel_push = '{session: msg.session, seq: msg.seq, token: msg.token};
+
   pl_framer_queue #(
+      .WIDTH($bits(pl_frm_cancel_t)),
       .DEPTH(CANCEL_QUEUE_DEPTH)
   ) u_cancel_queue (
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (push_cancel),
-      .push_msg    (msg),
+      .push_data   (cancel_push),
+      .push_session(msg.session),
       .pop         (arb_frm_cancel_pop),
       .head_valid  (frm_arb_cancel_valid),
-      .head_msg    (frm_arb_cancel_msg),
+      .head_data   (cancel_head),
       .next_valid  (frm_arb_cancel_next_valid),
       .next_session(frm_arb_cancel_next_session),
       .full        (cancel_full)
   );
+
+  always_comb begin
+    frm_arb_cancel_msg = '0;
+    frm_arb_cancel_msg.port = PORT_W'(PORT_ID);
+    frm_arb_cancel_msg.mtype = MSG_CANCEL;
+    frm_arb_cancel_msg.session = cancel_head.session;
+    frm_arb_cancel_msg.seq = cancel_head.seq;
+    frm_arb_cancel_msg.token = cancel_head.token;
+  end
 
   assign frm_rsp_valid = rsp_valid_q;
   assign frm_rsp = rsp_q;

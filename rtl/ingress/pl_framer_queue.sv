@@ -3,18 +3,20 @@
 module pl_framer_queue
   import pl_pkg::*;
 #(
+    parameter int unsigned WIDTH = $bits(pl_msg_t),
     parameter int unsigned DEPTH = 4
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    push,
-    input  pl_msg_t                 push_msg,
-    input  logic                    pop,
-    output logic                    head_valid,
-    output pl_msg_t                 head_msg,
-    output logic                    next_valid,
-    output logic    [SESSION_W-1:0] next_session,
-    output logic                    full
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 push,
+    input  logic [    WIDTH-1:0] push_data,
+    input  logic [SESSION_W-1:0] push_session,
+    input  logic                 pop,
+    output logic                 head_valid,
+    output logic [    WIDTH-1:0] head_data,
+    output logic                 next_valid,
+    output logic [SESSION_W-1:0] next_session,
+    output logic                 full
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
@@ -26,15 +28,15 @@ module pl_framer_queue
 
   // Message storage
   pl_fifo #(
-      .WIDTH($bits(pl_msg_t)),
+      .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (push),
-      .push_data(push_msg),
+      .push_data(push_data),
       .pop      (pop),
-      .pop_data (head_msg),
+      .pop_data (head_data),
       .empty    (empty),
       .full     (full),
       .count    (count)
@@ -51,7 +53,7 @@ module pl_framer_queue
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
         if (push && !(full && !pop) && write_index == CountW'(entry)) begin
-          session_q[entry] <= push_msg.session;
+          session_q[entry] <= push_session;
         end else if (pop && entry < DEPTH - 1) begin
           session_q[entry] <= session_q[entry+1];
         end

@@ -44,6 +44,13 @@ package pl_ingress_pkg;
     logic zero_qty;
   } pl_frm_errors_t;
 
+  // Queued cancel, the rest of its message is constant
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    logic [SEQ_W-1:0]     seq;
+    logic [TOKEN_W-1:0]   token;
+  } pl_frm_cancel_t;
+
   // Sort key, most significant field first
   typedef struct packed {
     logic                 inactive;
