@@ -8,7 +8,7 @@ cancel that a strategy sends is framed, arbitrated onto its session by
 start-time fair queuing, checked in a single serial check lane against price,
 quantity, notional, position and rate limits, stamped with an order token and
 sent. The exchange's answers come back already decoded on the drop-copy
-stream and pass through the same lane, so every change to risk state is made
+stream and pass through the same lane, so all changes to risk state are made
 in one place, one operation per cycle, in one order. A kill controller watches
 for trouble and closes a port, an account, a session or the whole gate within
 8 cycles.
@@ -38,7 +38,7 @@ enough that nothing wraps unless a rule says so.
 
 The time of day (``tod``) is an input. The block samples it but never
 interprets it, so it need not count cycles. A *stamp* is ``tod[31:0]`` sampled
-in a stated cycle. Every timeout in this document is counted in clock cycles.
+in a stated cycle. Timeouts are counted in clock cycles.
 
 
 Top-level ports
@@ -55,8 +55,8 @@ SYMBOL_DEPTH   4096      Symbols (symbol field values 0 to SYMBOL_DEPTH-1)
 HANDLE_DEPTH   16384     Order handles
 ============== ========= ======================================================
 
-The parameters exist so that the layout can be run at reduced sizes. Every
-rule in this document holds at any size. Token and table fields keep their
+The parameters exist so that the layout can be run at reduced sizes. The
+rules in this document hold at any size. Token and table fields keep their
 full widths, and values at or above a reduced depth are rejected as out of
 range.
 
@@ -156,7 +156,7 @@ The rules for ``session_inhibit`` are given under `Hardware inhibit outputs`_.
 Messages
 ========
 
-Every message has a fixed layout in 64-bit beats. A bit that is not named in
+Each message has a fixed layout in 64-bit beats. A bit that is not named in
 a layout is reserved. Reserved bits of strategy messages must be zero, and a
 message that sets one is rejected. Reserved bits of drop-copy and
 reference-price records are ignored.
@@ -316,7 +316,7 @@ seq field is beat 0 ``[47:32]`` for every type except 4, whose seq field is
 Drop-copy records
 -----------------
 
-The drop-copy stream carries the exchange's records for every session,
+The drop-copy stream carries the exchange's records for all sessions,
 already decoded into four beats.
 
 ===== ======== ============ ==================================================
@@ -579,7 +579,7 @@ operation enters. Operations come from these sources, highest priority first:
 Every operation passes through the same nine stages (select, order-entry
 read, entry data and symbol read, slot read and multiply, multiply and
 forwarding, headroom preparation, decision, commit, output), so all have the
-same latency. Every decision is stamped with ``tod[31:0]`` sampled in the
+same latency. Each decision is stamped with ``tod[31:0]`` sampled in the
 decision cycle.
 
 Each operation sees the state left by every operation that entered the lane
@@ -743,7 +743,7 @@ handles, and TABLE_FULL when no handle is free.
 What passing does
 -----------------
 
-A message that passes every check is committed and written into its
+A message that passes all checks is committed and written into its
 session's egress FIFO:
 
 * New order: a handle is allocated (see `Handles`_), its entry is written
@@ -801,7 +801,7 @@ still outstanding: it waits for its answer like any other.
 Exposure arithmetic
 -------------------
 
-For every entry define:
+For each entry define:
 
 * ``held_price = max(p, p')`` while a replace is pending, otherwise ``p``;
 * ``held_qty = 0`` when the order is finished or free, otherwise
@@ -1107,11 +1107,11 @@ credits are used up.
 Echo comparison
 ===============
 
-Each session's encoder returns a copy of every message it sent on the echo
+Each session's encoder returns a copy of each message it sent on the echo
 stream, as one echo message per ``tlast``. The comparator checks that the
 echoes match what was sent, in order.
 
-For every message that leaves a session, its CRC-32 is pushed into the
+For each message that leaves a session, its CRC-32 is pushed into the
 session's in-flight FIFO (64 entries) when its last beat leaves. The CRC is
 zlib's ``crc32()`` over the message bytes, in the byte order given under
 `Conventions`_. The CRC of each echo message is computed the same way and
@@ -1130,7 +1130,7 @@ Arrives with the FIFO empty     Nothing popped              ECHO_EXTRA
 
 An entry's age counts from the cycle it was pushed. An ``echo_timeout`` of 0
 turns ageing off. A change of the timeout applies to every entry 2 cycles
-later. The scope of every echo cause is the session, and the cause cycle is
+later. The scope of an echo cause is the session, and the cause cycle is
 the cycle in which the echo's last beat is accepted, where the echo is also
 compared. For ageing it is the cycle in which the head's age reaches the
 timeout, unless an echo finishes in that cycle.
@@ -1163,7 +1163,7 @@ Session *s* 48 to 51   Messages for session *s* (number 48 + *s*)
 Global      52         Every strategy message
 =========== ========== =======================================================
 
-Each scope is in one of three states, and after reset every scope is armed.
+Each scope is in one of three states, and after reset all scopes are armed.
 
 =========== ====== ===========================================================
 State       Code   Effect
@@ -1408,7 +1408,7 @@ P      Per port: each port has its own copy, read and written from that port
 An access to an address that is not in the map gets SLVERR, and a read of it
 returns 0. A write whose ``wstrb`` is not ``0xF`` gets SLVERR and has no
 effect. The two lowest address bits are ignored. A TRIP, ARM or RESET_KEY
-write that names a scope above 52 gets SLVERR and has no effect. Every SLVERR
+write that names a scope above 52 gets SLVERR and has no effect. An SLVERR
 stores its address in that port's ERROR_ADDR. Bits not named in a register
 read as 0 and are ignored on write.
 
@@ -1622,14 +1622,14 @@ Bits        Field           Meaning
 [233:224]   generation
 =========== =============== ==================================================
 
-A write sets only the RW fields. A read returns the entry as left by every
-earlier lane operation. After reset every slot and symbol entry reads as
+A write sets only the RW fields. A read returns the entry as left by all
+earlier lane operations. After reset all slot and symbol entries read as
 zero. A free handle reads 0 in every field except its generation.
 
 Statistics
 ----------
 
-Every counter is 32 bits, read only, reset to 0, and wraps.
+The counters are 32 bits, read only, reset to 0, and wrap.
 
 =================== ==========================================================
 Address             Counter
@@ -1830,10 +1830,10 @@ Reset and initialization
 The block has one reset domain. ``rst_n`` is asserted asynchronously, and its
 release is synchronized inside the block by two registers.
 
-While ``rst_n`` is low every output is at its reset value: every ``tready``,
+While ``rst_n`` is low the outputs are at their reset values: all ``tready``,
 ``tvalid``, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` is
-low and every ``session_inhibit`` bit is high. A message cut by the reset is
-lost. After reset every stream begins with beat 0 of a new message.
+low and all ``session_inhibit`` bits are high. A message cut by the reset is
+lost. After reset each stream begins with beat 0 of a new message.
 
 Cycle 0 below is the first rising edge of ``clk`` with ``rst_n`` high.
 
@@ -1860,11 +1860,11 @@ Reset leaves nothing from before it observable, whatever the RAMs still hold:
 * the order table is empty, handles come from the counter from 0, and tokens
   carry the new epoch;
 * slot and symbol entries read as zero, and the price valid vector is clear;
-* every queue and FIFO is empty, and every response and session credit is
+* all queues and FIFOs are empty, and all response and session credits are
   free;
-* every scope is armed, the nonce is 0 and no key is held;
-* every session is inhibited, and every other configuration register is 0;
-* every rate and cancel bucket is empty, every port expects sequence number
+* all scopes are armed, the nonce is 0 and no key is held;
+* all sessions are inhibited, and the other configuration registers are 0;
+* the rate and cancel buckets are empty, each port expects sequence number
   0, and the price feed's expected number is unset;
 * the wheel, the event ring, the watchdog counts and the statistics are
   cleared.
@@ -1941,7 +1941,7 @@ Unit interfaces
 ===============
 
 The arbiter and the exposure unit have testbenches of their own. Their
-boundaries are specified here. Every other unit is verified at ``pl_top``.
+boundaries are specified here. The other units are verified at ``pl_top``.
 
 Framer to arbiter
 -----------------
@@ -2031,7 +2031,7 @@ lane stage S3. Inputs carry the suffix ``_s3`` and are sampled in cycle *t*.
 =============================== ===== =============== =========================
 Signal                          Dir   Width           Meaning
 =============================== ===== =============== =========================
-exp_lane_init_done              out   1               Every slot is cleared
+exp_lane_init_done              out   1               All slots are cleared
                                                       (SLOT_DEPTH cycles after
                                                       reset release)
 lane_exp_valid_s3               in    1               A request
@@ -2094,4 +2094,4 @@ WRITE empty, gives every request its commit exactly 4 cycles later (a WRITE
 must commit, and a cycle with no request commits nothing), and sends no
 request before ``exp_lane_init_done``. Requests in back-to-back cycles on the
 same slot or account are exact: each sees every earlier committed request.
-Before initialization is done every slot reads as zero.
+Before initialization is done all slots read as zero.
