@@ -50,7 +50,9 @@ module pl_arb_grant
     end
   end
 
-  // Pick the first matching word above each inserter
+  // Pick the first matching word above each inserter. This is the address-inserter
+  // conflict resolution of Batcher's paper (section Applications), widened from the word
+  // next to the inserter to the first word whose port still queues a message for it.
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
     always_comb begin
       inserter_below[session][0] = 1'b0;

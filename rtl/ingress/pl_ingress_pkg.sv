@@ -92,7 +92,8 @@ package pl_ingress_pkg;
   endfunction
 
   // Odd-even merge comparator between positions low and low + distance at merge size
-  // span, where span and distance are powers of two. Positions at or above limit hold
+  // span, where span and distance are powers of two (Batcher, Sorting networks and their
+  // applications, section Odd-even merging networks). Positions at or above limit hold
   // no word, and the comparators that reach them are left out.
   function automatic bit pl_batcher_pair(int unsigned low, int unsigned span, int unsigned distance,
                                          int unsigned limit);
