@@ -126,15 +126,15 @@ void scenario_reasons(Env& env) {
   expect(env, 9, new_order(9, 0, 5), RSN_NONE, "new order after ARM");
 
   // A cancel takes its account scope from the order, not from its own header
-  Msg o12 = new_order(12, 0, 5);
-  uint64_t t12 = place(env, 12, o12, "order of account 12");
+  Msg o17 = new_order(17, 0, 5);
+  uint64_t t17 = place(env, 1, o17, "order of account 17");
   env.write(DESK, reg::TRIP, scope_of_account(0));
   env.run(12);
-  expect(env, 12, cancel_of(t12, 0), RSN_NONE, "cancel of account 12 while account 0 is tripped");
-  env.write(DESK, reg::TRIP, scope_of_account(12));
+  expect(env, 1, cancel_of(t17, 0), RSN_NONE, "cancel of account 17 while account 0 is tripped");
+  env.write(DESK, reg::TRIP, scope_of_account(17));
   env.run(12);
-  expect(env, 12, cancel_of(t12, 0), RSN_KILLED, "second cancel once account 12 is tripped");
-  for (int a : {0, 12}) {
+  expect(env, 1, cancel_of(t17, 0), RSN_KILLED, "second cancel once account 17 is tripped");
+  for (int a : {0, 17}) {
     two_key_reset(env, scope_of_account(a));
     arm(env, scope_of_account(a));
   }
