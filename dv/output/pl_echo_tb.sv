@@ -301,7 +301,7 @@ module pl_echo_tb;
             cause = CAUSE_ECHO_MISMATCH;
           end
         end else if (timeout != 0 && stored > 0 && head_since[s] < cycle
-                     && cycle - model_q[s][0].pushed >= timeout_history[cycle-2]) begin
+                     && cycle - model_q[s][0].pushed >= timeout_history[cycle-3]) begin
           pop_one = 1;
           trip = 1;
           cause = CAUSE_ECHO_MISSING;

@@ -29,6 +29,7 @@ module pl_echo
   localparam int unsigned TIME_W = TIMEOUT_W + 1;
 
   logic [TIME_W-1:0] cycle_q;
+  logic [TIME_W-1:0] age_offset_q;
   logic [TIME_W-1:0] age_limit_q;
 
   // Count cycles for the age stamps
@@ -40,12 +41,16 @@ module pl_echo
     end
   end
 
-  // Register the push cycle of an entry that reaches the timeout in the next cycle
+  // Register the push cycle of an entry that reaches the timeout in the next cycle.
+  // The offset is registered first to keep each stage to one add, so a new timeout
+  // takes effect three cycles after it is written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_limit_q <= '0;
+      age_offset_q <= '0;
+      age_limit_q  <= '0;
     end else begin
-      age_limit_q <= cycle_q + TIME_W'(2) - TIME_W'(cfg.echo_timeout);
+      age_offset_q <= TIME_W'(2) - TIME_W'(cfg.echo_timeout);
+      age_limit_q  <= cycle_q + age_offset_q;
     end
   end
 
