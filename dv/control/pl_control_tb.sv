@@ -42,13 +42,13 @@ module pl_control_tb;
   logic [1:0][31:0] wdata = '0;
   logic [1:0][3:0] wstrb = '0;
   logic [1:0] bvalid;
-  logic [1:0] bready = '1;
+  logic [1:0] bready;
   logic [1:0][1:0] bresp;
   logic [1:0] arvalid = '0;
   logic [1:0] arready;
   logic [1:0][15:0] araddr = '0;
   logic [1:0] rvalid;
-  logic [1:0] rready = '1;
+  logic [1:0] rready;
   logic [1:0][31:0] rdata;
   logic [1:0][1:0] rresp;
 
@@ -243,6 +243,14 @@ module pl_control_tb;
       .stats_reg_rdata        (stats_reg_rdata)
   );
 
+  // Response backpressure, changed at the rising edge so the bench samples it settled
+  bit random_ready = 1'b0;
+
+  always @(posedge clk) begin
+    bready <= random_ready ? 2'($urandom_range(0, 3)) : 2'b11;
+    rready <= random_ready ? 2'($urandom_range(0, 3)) : 2'b11;
+  end
+
   // Reference model of the kill controller state
   typedef struct {
     int kind;
@@ -297,16 +305,19 @@ module pl_control_tb;
   // AXI4-Lite write; accept is the cycle the later of AW and W is taken
   task automatic axi_write(input int port, input logic [15:0] addr, input logic [31:0] data,
                            output logic [1:0] resp, output longint unsigned accept,
-                           input logic [3:0] strb = 4'hF, input int data_delay = 0);
+                           input logic [3:0] strb = 4'hF, input int data_delay = 0,
+                           input int addr_delay = 0);
     bit aw_done = 0;
     bit w_done = 0;
     int waited = 0;
     @(negedge clk);
-    awvalid[port] = 1'b1;
-    awaddr[port]  = addr;
     while (!(aw_done && w_done)) begin
       bit aw_fire;
       bit w_fire;
+      if (!aw_done && waited >= addr_delay) begin
+        awvalid[port] = 1'b1;
+        awaddr[port]  = addr;
+      end
       if (!w_done && waited >= data_delay) begin
         wvalid[port] = 1'b1;
         wdata[port]  = data;
@@ -322,7 +333,7 @@ module pl_control_tb;
       if (aw_fire) awvalid[port] = 1'b0;
       if (w_fire) wvalid[port] = 1'b0;
     end
-    while (!bvalid[port]) @(negedge clk);
+    while (!(bvalid[port] && bready[port])) @(negedge clk);
     resp = bresp[port];
   endtask
 
@@ -334,7 +345,7 @@ module pl_control_tb;
     while (!arready[port]) @(negedge clk);
     @(negedge clk);
     arvalid[port] = 1'b0;
-    while (!rvalid[port]) @(negedge clk);
+    while (!(rvalid[port] && rready[port])) @(negedge clk);
     data = rdata[port];
     resp = rresp[port];
   endtask
@@ -1149,6 +1160,129 @@ module pl_control_tb;
     join
   endtask
 
+  task automatic test_backpressure();
+    logic [31:0] expected[NUM_WATCHDOGS];
+    $display("[%0d] test: stalled responses and reordered address and data", cycle);
+    random_ready = 1'b1;
+    for (int i = 0; i < NUM_WATCHDOGS; i++) begin
+      logic [1:0] resp;
+      longint unsigned accept;
+      expected[i] = $urandom();
+      axi_write(DESK, REG_WATCHDOG_BASE + 16'(4 * i), expected[i], resp, accept, 4'hF,
+                $urandom_range(0, 3), $urandom_range(0, 3));
+      check(resp == OKAY, "stalled write refused");
+    end
+    fork
+      for (int i = 0; i < NUM_WATCHDOGS; i += 2) begin
+        read_expect(DESK, REG_WATCHDOG_BASE + 16'(4 * i), expected[i]);
+      end
+      for (int i = 1; i < NUM_WATCHDOGS; i += 2) begin
+        read_expect(SAFETY, REG_WATCHDOG_BASE + 16'(4 * i), expected[i]);
+      end
+      for (int i = 0; i < 8; i++) write_expect(SAFETY, REG_PORT_BASE, 32'h1, SLVERR);
+    join
+    // Turn every watchdog off again before time runs out on them
+    random_ready = 1'b0;
+    for (int i = 0; i < NUM_WATCHDOGS; i++) write_ok(DESK, REG_WATCHDOG_BASE + 16'(4 * i), 0);
+    wait_cycles(2);
+    for (int i = 0; i < NUM_SCOPES; i++) begin
+      if (model_state[i] == 1 && i < SCOPE_ACCOUNT_BASE) begin
+        check(kill_state.port_tripped[i], "port scope lost its trip");
+      end
+    end
+    // Any watchdog that expired meanwhile tripped its scope; fold that into the model
+    begin
+      int count;
+      logic [31:0] word;
+      read_word(DESK, REG_RING_BASE, word);
+      count = int'(word);
+      while (model_records.size() < count) begin
+        record_t record;
+        logic [31:0] words[4];
+        int n = model_records.size();
+        write_ok(DESK, REG_RING_BASE + 16'h4, 32'(n % 256));
+        for (int w = 0; w < 4; w++) read_word(DESK, REG_RING_BASE + 16'h10 + 16'(4 * w), words[w]);
+        record.kind = int'(words[0][31:24]);
+        record.cause = int'(words[0][23:16]);
+        record.scope = int'(words[0][13:8]);
+        record.detail = longint'(words[1]);
+        record.tod = {words[3], words[2]};
+        check(
+            record.kind == KIND_TRIP && record.cause >= CAUSE_WDOG_PORT
+              && record.cause <= CAUSE_WDOG_REFPRICE,
+            "unexpected record during the stall test");
+        model_records.push_back(record);
+        model_state[record.scope] = 1;
+        model_nonce++;
+      end
+    end
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    int waited;
+    $display("[%0d] test: reset in mid-traffic and an access in the first cycle after it", cycle);
+    // A table command in flight, lane trips streaming, config set
+    lane_delay = 30;
+    write_ok(DESK, REG_SESSION_MODE, 32'd0);
+    write_ok(DESK, REG_WATCHDOG_BASE, 32'd1000);
+    write_ok(SAFETY, REG_TABLE_CMD, 32'h101);
+    fork
+      for (int i = 0; i < 6; i++) lane_trip_at(SCOPE_ACCOUNT_BASE + i, CAUSE_DC_OVERFILL, i);
+    join_none
+    wait_cycles(5);
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    disable fork;
+    lane_kill_trip_valid = 1'b0;
+    lane_jobs.delete();
+    wait_cycles(3);
+    // Bench model starts again from reset
+    for (int i = 0; i < NUM_SCOPES; i++) model_state[i] = 0;
+    model_nonce = 0;
+    model_records.delete();
+    lane_delay = 3;
+    // Present a read in the first cycle after release
+    rst_n = 1'b1;
+    arvalid[DESK] = 1'b1;
+    araddr[DESK] = REG_SCOPE_STATE + 16'h4;
+    waited = 0;
+    while (!arready[DESK]) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited >= 1, "read accepted in the first cycle after reset");
+    @(negedge clk);
+    arvalid[DESK] = 1'b0;
+    while (!rvalid[DESK]) @(negedge clk);
+    check(rdata[DESK] == 0 && rresp[DESK] == OKAY, "scope states survived the reset");
+    check(session_inhibit == '1, "session_inhibit low after reset before init");
+    // Everything reads as after reset, the old ring entries included
+    read_expect(DESK, REG_SESSION_MODE, 2);
+    read_expect(SAFETY, REG_WATCHDOG_BASE, 0);
+    read_expect(SAFETY, REG_TABLE_CMD, 0);
+    read_expect(DESK, REG_RING_BASE, 0);
+    for (int n = 0; n < 256; n += 51) begin
+      write_ok(SAFETY, REG_RING_BASE + 16'h4, 32'(n));
+      for (int w = 0; w < 4; w++) read_expect(SAFETY, REG_RING_BASE + 16'h10 + 16'(4 * w), 0);
+    end
+    read_expect(DESK, REG_PORT_STATS_BASE + 16'h4, 0);
+    read_expect(SAFETY, REG_ERROR_ADDR, 0);
+    check_states("after reset");
+    init_done = 1'b1;
+    wait_cycles(2);
+    check(session_inhibit == '0, "session_inhibit high after init");
+    // The unit works again
+    begin
+      logic [1:0] resp;
+      longint unsigned accept;
+      axi_write(DESK, REG_TRIP, 32'd3, resp, accept);
+      model_trip(3, CAUSE_MANUAL_DESK, 0, accept + 2);
+      model_nonce++;
+    end
+    check_states("trip after reset");
+    check_record(SAFETY, 0);
+  endtask
+
   initial begin
     for (int i = 0; i < NUM_SCOPES; i++) model_state[i] = 0;
     model_nonce = 0;
@@ -1167,6 +1301,8 @@ module pl_control_tb;
     test_ring_wrap();
     test_tables();
     test_stats();
+    test_backpressure();
+    test_reset_mid_traffic();
     check_states("end");
     check_ring("end");
     if (errors == 0) begin

@@ -39,6 +39,7 @@ module pl_axil_slave
     output logic [  AXIL_ADDR_W-1:0] error_addr
 );
 
+  logic active_q;
   logic aw_held_q;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
   logic w_held_q;
@@ -61,10 +62,19 @@ module pl_axil_slave
   logic ar_fire;
   logic r_fire;
 
+  // Ready stays low through reset and the first cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // One write and one read outstanding
-  assign awready = !aw_held_q && !b_valid_q;
-  assign wready  = !w_held_q && !b_valid_q;
-  assign arready = !ar_held_q && !read_wait_q && !r_valid_q;
+  assign awready = active_q && !aw_held_q && !b_valid_q;
+  assign wready  = active_q && !w_held_q && !b_valid_q;
+  assign arready = active_q && !ar_held_q && !read_wait_q && !r_valid_q;
 
   assign aw_fire = awvalid && awready;
   assign w_fire  = wvalid && wready;

@@ -108,6 +108,11 @@ module pl_regfile_checker
       .rresp  (safety_rresp)
   );
 
+  // Nothing is accepted while in reset
+  assert property (@(posedge clk) !rst_n |-> !desk_awready && !desk_wready && !desk_arready
+      && !safety_awready && !safety_wready && !safety_arready)
+  else $error("pl_regfile_checker: ready while in reset");
+
   // One outstanding write and one outstanding read per port
   assert property (@(posedge clk) disable iff (!rst_n) desk_bvalid |-> !desk_awready && !desk_wready)
   else $error("pl_regfile_checker: desk accepts a write with a response pending");
