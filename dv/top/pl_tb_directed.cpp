@@ -480,6 +480,23 @@ void scenario_table_full(Env& env) {
     expect(env, 5, new_order(5, 0, 1), RSN_NONE, "order after a handle was freed");
     expect(env, 0, new_order(0, 0, 1), RSN_TABLE_FULL, "table full again");
   }
+
+  // A mass cancel of account 1 with the table full
+  if (env.opt.expect_walk) {
+    int scope = scope_of_account(1);
+    env.write(DESK, reg::KILL_ACTION, 1u << scope);
+    env.exchange.policy.enabled = true;
+    quiet_exchange(env);
+    env.write(DESK, reg::TRIP, scope);
+    env.run(20000);
+    env.wait_quiet(100000);
+    env.model->settle(env.cycle);
+    int left = env.model->live_orders_in_scope(scope);
+    report.info("[%8llu] gate cancels sent: %zu, live orders of account 1 left without a cancel: %d",
+                (unsigned long long)env.cycle, env.model->gate_cancels.size(), left);
+    if (left || env.model->gate_cancels.empty())
+      report.fail(env.cycle, "the walk left %d live orders of account 1 with the table full (Mass-cancel walk)", left);
+  }
   env.wait_quiet(20000);
   check_ring(env);
 }

@@ -732,10 +732,25 @@ void Env::traffic_step() {
 // Exchange model
 
 void Env::exchange_on_egress(int session, const std::vector<uint64_t>& beats) {
-  if (!exchange.policy.enabled || beats.empty()) return;
+  if (beats.empty()) return;
   ExchangePolicy& p = exchange.policy;
   Msg m = unpack_msg(beats);
   uint64_t token = m.token & kTokenMask;
+
+  // The book follows every order even while the exchange stays silent
+  if (!p.enabled) {
+    if (m.type == MSG_NEW) {
+      ExchangeOrder o;
+      o.token = token;
+      o.session = session;
+      o.side = m.side;
+      o.symbol = m.symbol;
+      o.price = m.price;
+      o.qty = m.qty;
+      exchange.book[token] = o;
+    }
+    return;
+  }
   uint64_t when = cycle + pick(rng, p.delay_min, p.delay_max);
   auto at = [&](uint64_t t, const DcRecord& r) {
     // Keep records of one order in the order the exchange decided them

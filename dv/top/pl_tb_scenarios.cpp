@@ -132,6 +132,16 @@ void scenario_random(Env& env) {
     env.strategies[p].traffic.malformed_frac = 0.03;
   }
   env.strategies[0].traffic.price_prob = 0.002;
+
+  // On even seeds the exchange answers before the echo comes back
+  if (env.opt.seed % 2 == 0) {
+    for (auto& se : env.sessions) {
+      se.echo_delay_min = 30;
+      se.echo_delay_max = 60;
+    }
+    env.exchange.policy.delay_min = 2;
+    env.exchange.policy.delay_max = 12;
+  }
   uint64_t end = env.cycle + env.opt.cycles;
   uint64_t next = env.cycle + 5000;
   while (env.cycle < end && !env.hung) {

@@ -44,6 +44,7 @@ TOP_TESTS := \
   dc-stale-generation@--scenario=dc-anomaly~--fault=stale-generation~--seed=24 \
   dc-epoch@--scenario=dc-anomaly~--fault=epoch~--seed=25 \
   table-full@--scenario=table-full \
+  table-full-walk@--scenario=table-full~--expect-walk \
   price-gap@--scenario=price-gap \
   rate-edge@--scenario=rate-edge \
   echo-lost@--scenario=echo~--fault=lost~--seed=31 \
