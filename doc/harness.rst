@@ -37,7 +37,8 @@ Option                 Meaning
 ``--scope=S``          ``port:N``, ``account:N``, ``session:N`` or ``global``
 ``--action=A``         ``inhibit`` or ``cancel-on-kill`` for the kill scenario
 ``--fault=F``          Fault of the echo and drop-copy anomaly scenarios
-``--expect-walk``      Kill scenario: fail unless gate cancels are sent
+``--expect-walk``      Kill and table-full scenarios: fail unless the mass-cancel
+                       walk cancels every live order of the tripped scope
 ``--no-backpressure``  Keep every ready high and every source continuous
 ``--dc-latency=N``     Cycles from a drop-copy record's last beat to its lane
                        decision (8 by default)
@@ -79,7 +80,8 @@ lifecycle        Acks, fills, cancels, replaces, exchange rejects and the
                  crossings of cancels and replaces with fills
 dc-anomaly       One drop-copy anomaly (``--fault``: overfill, mismatch,
                  unknown-token, stale-generation, epoch), then the reset
-table-full       Fills the order table while one port sits at its quota
+table-full       Fills the order table while one port sits at its quota, and
+                 with ``--expect-walk`` runs a mass cancel on the full table
 price-gap        A sequence gap in the price feed fails closed
 rate-edge        Port and account buckets at their edges
 echo             One echo fault (``--fault``: lost, corrupt, duplicate,
