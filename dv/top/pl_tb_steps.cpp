@@ -6,7 +6,6 @@
 
 namespace pl {
 
-
 // Slot i belongs to account i mod 32 and trades symbol 100 + i
 int slot_account(int slot) { return slot % kAccounts; }
 int slot_symbol(int slot) { return 100 + slot; }
