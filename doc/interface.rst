@@ -1129,8 +1129,9 @@ Arrives with the FIFO empty     Nothing popped              ECHO_EXTRA
 =============================== =========================== ================
 
 An entry's age counts from the cycle it was pushed. An ``echo_timeout`` of 0
-turns ageing off. A change of the timeout applies to every entry 2 cycles
-later. The scope of an echo cause is the session, and the cause cycle is
+turns ageing off. A change of the timeout applies to ageing 3 cycles after
+the register changes, and the drain after a trip uses the value at the
+trip. The scope of an echo cause is the session, and the cause cycle is
 the cycle in which the echo's last beat is accepted, where the echo is also
 compared. For ageing it is the cycle in which the head's age reaches the
 timeout, unless an echo finishes in that cycle.
@@ -1843,8 +1844,9 @@ Cycle                      Event
 2                          Internal reset released. The token epoch is
                            sampled from ``tod[23:0]`` at this edge, and
                            initialization starts
-4                          The control ports accept transfers. Registers read
-                           their reset values
+4                          The control ports accept transfers (their ready
+                           signals are low until then). Registers read their
+                           reset values
 SLOT_DEPTH + 3             Initialization done (8,195 at full size). Every
                            input stream can take its first transfer, STATUS[0]
                            reads 1, table commands run, and
