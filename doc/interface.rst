@@ -1019,7 +1019,9 @@ whole vector is cleared first, and then the record is applied. In both cases
 the expected number becomes ``seq + 1`` (modulo 2^32). A heartbeat record
 takes no sequence number and only feeds the reference-price watchdog. A
 record whose ``tlast`` is not on beat 1, or whose type is not 1 or 2, is
-discarded without any effect, and it does not feed the watchdog.
+discarded without any effect, and it does not feed the watchdog. A price
+record for a symbol at or above SYMBOL_DEPTH takes part in the sequence check
+but writes nothing.
 
 A price record is applied (price written, valid bit set, or the vector
 cleared by a gap) at the end of the cycle after its last beat is accepted.
@@ -1740,6 +1742,43 @@ the cycle after the write is applied). A heartbeat in the cause cycle
 prevents the expiry. The count stops while the watchdog is expired. After expiring, a watchdog trips its scope (see
 `Trip causes`_) and does not count again until its next heartbeat, which also
 clears its cause. A watchdog that is off counts as cleared.
+
+
+Error cases
+===========
+
+The table gathers every error the gate handles and where its rule is given.
+
+=================================== ==========================================
+Error                               Outcome
+=================================== ==========================================
+Malformed strategy message          Framer reject (`Framer checks`_)
+Message of a closed scope or mode   Lane reject KILLED or SESSION_MODE, or a
+                                    KILLED reject from egress (`Killed
+                                    messages`_)
+Message failing a risk check        Lane reject (`Lane reject reasons`_)
+Response stream stalled             That port's ingress stops once its credits
+                                    are used (`Response credits`_)
+Egress stalled by the MAC           The session's credits run out and it is
+                                    granted nothing more (`Session credits`_)
+Drop-copy record failing its checks Not applied, trip cause (`Anomalies`_)
+Drop-copy record malformed          Discarded and counted (`Record timing and
+                                    malformed records`_)
+Request not answered in time        Expired, trip cause (`Ack-deadline
+                                    wheel`_)
+Price-feed gap                      Every reference price invalid until
+                                    repriced (`Reference prices`_)
+Price record malformed              Discarded (`Reference prices`_)
+Echo lost, corrupted or extra       Trip cause, drain and flush (`Echo
+                                    comparison`_)
+Heartbeat missing                   Trip cause (`Watchdogs`_)
+Register access error               SLVERR without effect (`Access rules`_)
+Table command error                 Error bit without effect (`Table
+                                    access`_)
+Wrong reset key                     Key discarded (`Two-key reset`_)
+Order table full                    TABLE_FULL for new orders, and the walk is
+                                    unaffected (`Handles`_)
+=================================== ==========================================
 
 
 Ordering and concurrent requests
