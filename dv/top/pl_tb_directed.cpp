@@ -1042,6 +1042,65 @@ void scenario_registers(Env& env) {
   finish_with_ring(env);
 }
 
+// Back-to-back pairs on one slot or account where the first is rejected, and replaces at the notional limit
+
+void scenario_pairs(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  int slot = 20;
+  int account = slot_account(slot);
+  uint32_t price = symbol_price(slot_symbol(slot));
+  write_slot(env, slot, account, slot_symbol(slot), 100, 100, 0);
+
+  // Sends the pair in consecutive cycles and checks both
+  auto pair = [&](int port_a, const Msg& a, int reason_a, int port_b, const Msg& b, const char* what) {
+    int ia = env.send(port_a, a);
+    int ib = env.send(port_b, b);
+    env.wait_quiet(4000);
+    char label[96];
+    std::snprintf(label, sizeof label, "%s: first", what);
+    expect_reason(env, env.model->sent[ia], reason_a, label);
+    std::snprintf(label, sizeof label, "%s: second", what);
+    expect_reason(env, env.model->sent[ib], RSN_NONE, label);
+    const Sent& sb = env.model->sent[ib];
+    if (sb.responded && sb.rsp.kind == RSP_ACK) dc(env, DC_EXCH_REJECT, b, sb.rsp.token, b.price, b.qty);
+  };
+  pair(1, new_order(slot, 0, 101), RSN_SLOT_LIMIT, 1, new_order(slot, 0, 100), "SLOT_LIMIT then the full limit");
+  pair(1, new_order(slot, 1, s.max_qty + 1), RSN_MAX_QTY, 1, new_order(slot, 1, 100), "MAX_QTY then the full limit");
+  pair(1, new_order(slot, 0, 50, 0, 20000), RSN_COLLAR, 1, new_order(slot, 0, 100), "COLLAR then the full limit");
+
+  // A port without rate or quota in front of a port that trades
+  uint32_t base = reg::PORT_BASE + 2 * reg::PORT_STRIDE;
+  env.write(DESK, base + 0x04, 0);
+  env.write(DESK, base + 0x08, 0);
+  env.run(4);
+  pair(2, new_order(slot, 0, 60), RSN_PORT_RATE, 3, new_order(slot, 0, 100), "PORT_RATE then the full limit");
+  env.write(DESK, base + 0x04, s.port_rate);
+  env.write(DESK, base + 0x08, s.port_depth);
+  env.write(DESK, base + 0x14, 0);
+  env.run(200);
+  pair(2, new_order(slot, 0, 60), RSN_QUOTA, 3, new_order(slot, 0, 100), "QUOTA then the full limit");
+  env.write(DESK, base + 0x14, s.quota);
+
+  // The account's buy limit just above ten lots
+  uint32_t acct = reg::ACCOUNT_BASE + account * reg::ACCOUNT_STRIDE;
+  write64(env, acct + 0x00, uint64_t(price) * 10 + 9);
+  pair(4, new_order(slot, 0, 11), RSN_ACCOUNT_LIMIT, 4, new_order(slot, 0, 10), "ACCOUNT_LIMIT then the full limit");
+
+  // Replaces that raise only the price, or lower the quantity but raise the notional
+  Msg o = new_order(slot, 0, 10);
+  uint64_t t = place(env, 4, o, "ten lots at the account limit");
+  dc(env, DC_ACK, o, t, o.price, o.qty);
+  expect(env, 4, replace_of(o, t, price + 1, 10), RSN_ACCOUNT_LIMIT, "replace up in price only");
+  expect(env, 4, replace_of(o, t, price + 1, 9), RSN_ACCOUNT_LIMIT, "replace down in quantity, up in notional");
+  expect(env, 4, replace_of(o, t, price, 9), RSN_NONE, "replace down in quantity at the same price");
+  readback(env, t, slot);
+  write64(env, acct + 0x00, s.buy_limit);
+  finish_with_ring(env);
+}
+
 }  // namespace
 
 void directed_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1059,6 +1118,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"fairness", scenario_fairness});
   list.push_back({"ack-deadline", scenario_ack_deadline});
   list.push_back({"registers", scenario_registers});
+  list.push_back({"pairs", scenario_pairs});
 }
 
 }  // namespace pl

@@ -56,7 +56,8 @@ TOP_TESTS := \
   same-cycle@--scenario=same-cycle \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
-  registers@--scenario=registers
+  registers@--scenario=registers \
+  pairs@--scenario=pairs
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
