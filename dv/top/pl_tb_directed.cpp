@@ -870,7 +870,25 @@ void scenario_fairness(Env& env) {
     t.max_queue = 4;
   }
   uint64_t cycles = env.opt.cycles < 20000 ? 40000 : env.opt.cycles;
-  env.run(cycles);
+  env.run(cycles / 2);
+
+  // Table commands still get their lane slot under full load
+  uint64_t slowest = 0;
+  for (int i = 0; i < 8; i++) {
+    env.write(DESK, reg::TABLE_INDEX, i);
+    auto go = env.post_write(DESK, reg::TABLE_CMD, TABLE_SLOT | (1u << 8));
+    env.run_until([&] { return go->done; }, 2000, "table command");
+    uint64_t issued = go->accept_cycle;
+    while (env.read(DESK, reg::TABLE_CMD) & (1u << 8)) {
+      if (env.hung || env.cycle - issued > 2000) break;
+    }
+    slowest = std::max(slowest, env.cycle - issued);
+  }
+  report.info("[%8llu] slowest table command under load: %llu cycles including polling", (unsigned long long)env.cycle,
+              (unsigned long long)slowest);
+  if (slowest > 40 + 16) report.fail(env.cycle, "a table command took %llu cycles under load (Table access)",
+                                     (unsigned long long)slowest);
+  env.run(cycles / 2);
   stop_traffic(env);
   env.wait_quiet(40000);
   const auto& order = env.model->egress_ports[0];

@@ -212,6 +212,27 @@ void scenario_faults(Env& env) {
   }
   set_backpressure(env, false);
   env.masters[DESK].ready_prob = 1.0;
+
+  // After all the trips, every session must still reach its full rate, so no credit leaked
+  quiet_exchange(env);
+  for (int k = 0; k < kSessions; k++) {
+    size_t before = env.model->egress_ports[k].size();
+    for (int p = 0; p < kPorts; p++) {
+      start_traffic(env, p, 1.0, {k});
+      Traffic& t = env.strategies[p].traffic;
+      t.cancel_frac = 0;
+      t.replace_frac = 0;
+      t.heartbeat_frac = 0;
+      t.malformed_frac = 0;
+    }
+    env.run(2000);
+    stop_traffic(env);
+    env.wait_quiet(20000);
+    size_t sent = env.model->egress_ports[k].size() - before;
+    report.info("[%8llu] session %d sent %zu orders in 2,000 saturated cycles", (unsigned long long)env.cycle, k,
+                sent);
+    if (sent < 450) report.fail(env.cycle, "session %d sent only %zu orders in 2,000 cycles after the trips", k, sent);
+  }
   readback_slots(env, s.slots);
   check_ring(env);
   check_stats(env);
