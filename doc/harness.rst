@@ -97,6 +97,8 @@ fairness         16 backlogged ports at weights 1 to 8 on one session, every
                  4,096-message window within 2 percent of its weighted share
 ack-deadline     Missed ack deadlines, a late answer and the release command
 registers        Access rules, tenant windows and table command errors
+watchdogs        Control port, price, drop-copy and echo watchdogs, with a
+                 reset refused until the source's heartbeat
 pairs            Back-to-back messages on one slot where the first is
                  rejected, and replaces at an account's notional limit
 ================ ==============================================================

@@ -1119,6 +1119,75 @@ void scenario_pairs(Env& env) {
   finish_with_ring(env);
 }
 
+// Watchdogs of the control ports, the feeds and an echo stream
+
+void scenario_watchdogs(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  auto heartbeats = [&](int port, int cycles) {
+    for (int i = 0; i < cycles / 100; i++) {
+      if (port >= 0) env.write(port, reg::HEARTBEAT, 1);
+      env.run(100);
+    }
+  };
+
+  report.info("safety port silent while the desk keeps its heartbeat");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 16, 400);
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 17, 400);
+  heartbeats(DESK, 800);
+  expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "safety watchdog expired");
+  two_key_reset(env, kScopeGlobal);
+  expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "reset refused while the safety port is silent");
+  env.write(SAFETY, reg::HEARTBEAT, 1);
+  env.run(8);
+  two_key_reset(env, kScopeGlobal);
+  expect_scope(env, kScopeGlobal, SCOPE_CANCEL_ONLY, "reset after the safety heartbeat");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 16, 0);
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 17, 0);
+  arm(env, kScopeGlobal);
+
+  report.info("reference-price feed silent");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 23, 300);
+  env.run(500);
+  expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "price watchdog expired");
+  env.send_px_heartbeat();
+  env.run(20);
+  two_key_reset(env, kScopeGlobal);
+  expect_scope(env, kScopeGlobal, SCOPE_CANCEL_ONLY, "reset after a price heartbeat");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 23, 0);
+  arm(env, kScopeGlobal);
+
+  report.info("drop-copy feed silent");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 18, 300);
+  env.run(500);
+  expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "drop-copy watchdog expired");
+  DcRecord hb;
+  hb.type = DC_HEARTBEAT;
+  env.send_dropcopy(hb);
+  env.run(20);
+  two_key_reset(env, kScopeGlobal);
+  expect_scope(env, kScopeGlobal, SCOPE_CANCEL_ONLY, "reset after a drop-copy heartbeat");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 18, 0);
+  arm(env, kScopeGlobal);
+
+  report.info("echo of session 1 late while a message is in flight");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 20, 300);
+  env.run(600);
+  expect_scope(env, scope_of_session(1), SCOPE_ARMED, "nothing in flight, no expiry");
+  env.sessions[1].faults.push_back(ECHO_DELAYED);
+  expect(env, 1, new_order(1, 0, 1, 1), RSN_NONE, "order on session 1");
+  env.run(600);
+  expect_scope(env, scope_of_session(1), SCOPE_TRIPPED, "echo watchdog expired");
+  env.wait_quiet(4000);
+  two_key_reset(env, scope_of_session(1));
+  expect_scope(env, scope_of_session(1), SCOPE_CANCEL_ONLY, "reset after the late echo");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 20, 0);
+  arm(env, scope_of_session(1));
+  finish_with_ring(env);
+}
+
 }  // namespace
 
 void directed_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1137,6 +1206,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"ack-deadline", scenario_ack_deadline});
   list.push_back({"registers", scenario_registers});
   list.push_back({"pairs", scenario_pairs});
+  list.push_back({"watchdogs", scenario_watchdogs});
 }
 
 }  // namespace pl

@@ -57,7 +57,8 @@ TOP_TESTS := \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
   registers@--scenario=registers \
-  pairs@--scenario=pairs
+  pairs@--scenario=pairs \
+  watchdogs@--scenario=watchdogs
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
