@@ -207,6 +207,7 @@ class Model {
   void fill_from_slot(Msg* m, Rng& rng) const;
   int held_by_port(int port) const { return port_held[port]; }
   int handles_in_use() const { return allocated; }
+  int handles_high() const { return allocated_high; }
   const SlotState& slot(int index) const { return slots[index]; }
   uint64_t open_buy_notional(int account) const { return account_open_buy[account]; }
   uint64_t open_sell_notional(int account) const { return account_open_sell[account]; }
