@@ -550,7 +550,8 @@ void Model::on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
 }
 
 void Model::on_price(const std::vector<uint64_t>& beats, uint64_t cycle) {
-  watchdog_heartbeat(23, cycle);
+  int type = beats[0] & 0xF;
+  if (beats.size() == 2 && (type == 1 || type == 2)) watchdog_heartbeat(23, cycle);
   Event e;
   e.beats = beats;
   push_event(cycle + 1, EV_PRICE, e);
