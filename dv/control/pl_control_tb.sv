@@ -25,7 +25,7 @@ module pl_control_tb;
 
   // Clock, reset and time
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
   logic init_done = 1'b0;
 
@@ -1283,9 +1283,15 @@ module pl_control_tb;
     check_record(SAFETY, 0);
   endtask
 
+  int seed = 1;
+
   initial begin
     for (int i = 0; i < NUM_SCOPES; i++) model_state[i] = 0;
     model_nonce = 0;
+    // Give reset a falling edge before the first clock edge
+    #0.5 rst_n = 1'b0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("[0] seed %0d", seed);
     $display("[0] pl_control_tb: reset");
     wait_cycles(4);
     rst_n = 1'b1;

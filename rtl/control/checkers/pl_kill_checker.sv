@@ -27,8 +27,18 @@ module pl_kill_checker
   localparam int unsigned KILL_INPUT_CYCLES = 2;
 
   logic [NUM_SCOPES-1:0] trip_input;
+  logic initialized_q;
   logic [NUM_SCOPES-1:0] state_tripped;
   logic [NUM_SCOPES-1:0] state_cancel_only;
+
+  // Initialization seen done in the previous cycle, out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      initialized_q <= 1'b0;
+    end else begin
+      initialized_q <= init_done;
+    end
+  end
 
   // Trips presented at the inputs this cycle
   always_comb begin
@@ -89,9 +99,9 @@ module pl_kill_checker
     else $error("pl_kill_checker: echo clear still high after trip of session %0d", s);
 
     // Inhibit follows the session and global latches once initialized
-    assert property (@(posedge clk) disable iff (!rst_n) init_done && $past(
-        init_done
-    ) |-> session_inhibit[s] == (tripped_q[SCOPE_SESSION_BASE+s] || tripped_q[SCOPE_GLOBAL]))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_done && initialized_q |->
+        session_inhibit[s] == (tripped_q[SCOPE_SESSION_BASE+s] || tripped_q[SCOPE_GLOBAL]))
     else $error("pl_kill_checker: session_inhibit %0d disagrees with the scope states", s);
 
     assert property (@(posedge clk) disable iff (!rst_n) !init_done |=> session_inhibit[s])

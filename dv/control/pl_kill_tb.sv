@@ -1,0 +1,420 @@
+// Kill controller random testbench
+
+`timescale 1ns / 1ps
+
+module pl_kill_tb;
+  import pl_pkg::*;
+
+  localparam int CYCLES = 20000;
+  localparam int LATENCY = 2;
+  localparam int ARMED = 0;
+  localparam int TRIPPED = 1;
+  localparam int CANCEL_ONLY = 2;
+  localparam int KIND_TRIP = 1;
+  localparam int KIND_RESET = 2;
+  localparam int KIND_ARM = 3;
+  localparam int SOURCE_COUNT = 2 + NUM_WATCHDOGS + NUM_SESSIONS + 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Inputs, driven at the falling edge
+  pl_cfg_t cfg = '0;
+  logic [1:0] trip_valid = '0;
+  logic [1:0][SCOPE_W-1:0] trip_scope = '0;
+  logic [1:0] key_valid = '0;
+  logic [1:0][31:0] key = '0;
+  logic arm_valid = 1'b0;
+  logic [SCOPE_W-1:0] arm_scope = '0;
+  logic [NUM_SESSIONS-1:0] echo_valid = '0;
+  pl_trip_t [NUM_SESSIONS-1:0] echo_trip = '0;
+  logic [NUM_SESSIONS-1:0] echo_clear = '1;
+  logic lane_valid = 1'b0;
+  pl_trip_t lane_trip = '0;
+  logic [NUM_WATCHDOGS-1:0] wdog_expire = '0;
+  logic [NUM_WATCHDOGS-1:0] wdog_clear = '1;
+  logic ring_read = 1'b0;
+  logic [7:0] ring_select = '0;
+
+  // Outputs
+  pl_kill_state_t kill_state;
+  logic [NUM_SCOPES-1:0][1:0] scope_state;
+  logic [NONCE_W-1:0] nonce;
+  pl_event_t ring_record;
+  logic [31:0] ring_count;
+  logic [NUM_SESSIONS-1:0] session_inhibit;
+
+  pl_kill u_kill (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tod                 (64'(cycle)),
+      .init_done           (1'b1),
+      .cfg                 (cfg),
+      .reg_kill_trip_valid (trip_valid),
+      .reg_kill_trip_scope (trip_scope),
+      .reg_kill_key_valid  (key_valid),
+      .reg_kill_key        (key),
+      .reg_kill_arm_valid  (arm_valid),
+      .reg_kill_arm_scope  (arm_scope),
+      .echo_kill_trip_valid(echo_valid),
+      .echo_kill_trip      (echo_trip),
+      .echo_kill_clear     (echo_clear),
+      .lane_kill_trip_valid(lane_valid),
+      .lane_kill_trip      (lane_trip),
+      .wdog_kill_expire    (wdog_expire),
+      .wdog_kill_clear     (wdog_clear),
+      .kill_state          (kill_state),
+      .kill_reg_scope_state(scope_state),
+      .kill_reg_nonce      (nonce),
+      .reg_kill_ring_read  (ring_read),
+      .reg_kill_ring_select(ring_select),
+      .kill_reg_ring_record(ring_record),
+      .kill_reg_ring_count (ring_count),
+      .session_inhibit     (session_inhibit)
+  );
+
+  // Reference model, written from the kill controller rules
+  typedef struct {
+    int kind;
+    int cause;
+    int scope;
+    longint unsigned detail;
+    longint unsigned tod;
+  } record_t;
+
+  typedef struct {
+    int state[NUM_SCOPES];
+    int unsigned nonce;
+  } snapshot_t;
+
+  int state[NUM_SCOPES];
+  int unsigned model_nonce = 0;
+  int next_window = 6;
+  bit held_valid[2];
+  int held_scope[2];
+  longint unsigned held_time[2];
+  record_t records[$];
+  snapshot_t history[$];
+  int errors = 0;
+  int checks = 0;
+  int resets_done = 0;
+  int resets_refused = 0;
+  int arms_done = 0;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $display("[%0d] FAIL: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int wdog_scope(int w);
+    if (w < WDOG_DESK) return SCOPE_PORT_BASE + w;
+    if (w >= WDOG_ECHO_BASE && w < WDOG_REFPRICE) return SCOPE_SESSION_BASE + w - WDOG_ECHO_BASE;
+    return SCOPE_GLOBAL;
+  endfunction
+
+  function automatic int wdog_cause(int w);
+    if (w < WDOG_DESK) return CAUSE_WDOG_PORT;
+    if (w >= WDOG_ECHO_BASE && w < WDOG_REFPRICE) return CAUSE_WDOG_ECHO;
+    if (w == WDOG_DESK) return CAUSE_WDOG_DESK;
+    if (w == WDOG_SAFETY) return CAUSE_WDOG_SAFETY;
+    if (w == WDOG_DROPCOPY) return CAUSE_WDOG_DROPCOPY;
+    return CAUSE_WDOG_REFPRICE;
+  endfunction
+
+  function automatic void add_record(int kind, int cause, int scope, longint unsigned detail);
+    record_t record;
+    record.kind = kind;
+    record.cause = cause;
+    record.scope = scope;
+    record.detail = detail;
+    record.tod = cycle + 1;
+    records.push_back(record);
+  endfunction
+
+  // A scope's cause holds while any watchdog or echo source that closes it is unhealthy
+  function automatic bit cause_clear(int scope);
+    for (int w = 0; w < NUM_WATCHDOGS; w++) begin
+      if (!wdog_clear[w] && wdog_scope(w) == scope) return 0;
+    end
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (!echo_clear[s] && scope == SCOPE_SESSION_BASE + s) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Apply the inputs of this cycle to the model
+  function automatic void model_step();
+    bit hit[NUM_SCOPES];
+    bit trip_any = 0;
+    bit key_now[2];
+    bit live[2];
+    int scope_of[2];
+    bit pair;
+    bit reset = 0;
+    int pair_scope;
+    snapshot_t snapshot;
+    foreach (hit[i]) hit[i] = 0;
+    for (int p = 0; p < 2; p++) begin
+      if (trip_valid[p]) begin
+        hit[trip_scope[p]] = 1;
+        add_record(KIND_TRIP, p == 0 ? CAUSE_MANUAL_DESK : CAUSE_MANUAL_SAFETY, trip_scope[p], 0);
+      end
+    end
+    for (int w = 0; w < NUM_WATCHDOGS; w++) begin
+      if (wdog_expire[w]) begin
+        hit[wdog_scope(w)] = 1;
+        add_record(KIND_TRIP, wdog_cause(w), wdog_scope(w), w);
+      end
+    end
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (echo_valid[s]) begin
+        hit[echo_trip[s].scope] = 1;
+        add_record(KIND_TRIP, echo_trip[s].cause, echo_trip[s].scope, echo_trip[s].detail);
+      end
+    end
+    if (lane_valid) begin
+      hit[lane_trip.scope] = 1;
+      add_record(KIND_TRIP, lane_trip.cause, lane_trip.scope, lane_trip.detail);
+    end
+    foreach (hit[i]) trip_any |= hit[i];
+    // Keys against the nonce of this cycle, held keys within the window
+    for (int p = 0; p < 2; p++) begin
+      key_now[p] = key_valid[p] && key[p][23:0] == 24'(model_nonce) && key[p][31:24] < NUM_SCOPES;
+      live[p] = held_valid[p] && cycle - held_time[p] <= longint'(next_window);
+      scope_of[p] = key_now[p] ? int'(key[p][31:24]) : held_scope[p];
+    end
+    pair = (key_now[0] || key_now[1]) && (key_now[0] || live[0]) && (key_now[1] || live[1])
+        && scope_of[0] == scope_of[1];
+    pair_scope = scope_of[0];
+    if (pair) begin
+      if (state[pair_scope] == TRIPPED && cause_clear(pair_scope) && !trip_any) begin
+        reset = 1;
+        resets_done++;
+        add_record(KIND_RESET, 0, pair_scope, model_nonce);
+      end else begin
+        resets_refused++;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (trip_any || pair) begin
+        held_valid[p] = 0;
+      end else if (key_now[p]) begin
+        held_valid[p] = 1;
+        held_scope[p] = int'(key[p][31:24]);
+        held_time[p]  = cycle;
+      end else if (!live[p]) begin
+        held_valid[p] = 0;
+      end
+    end
+    // Arm, then the new states
+    if (arm_valid && arm_scope < NUM_SCOPES && state[arm_scope] == CANCEL_ONLY && !hit[arm_scope])
+    begin
+      state[arm_scope] = ARMED;
+      arms_done++;
+      add_record(KIND_ARM, 0, arm_scope, 0);
+    end
+    if (reset) state[pair_scope] = CANCEL_ONLY;
+    foreach (hit[i]) if (hit[i]) state[i] = TRIPPED;
+    if (trip_any || reset) model_nonce++;
+    snapshot.state = state;
+    snapshot.nonce = model_nonce;
+    history.push_back(snapshot);
+  endfunction
+
+  // Compare the unit with the model state of LATENCY cycles ago
+  task automatic compare(snapshot_t expected);
+    logic [NUM_SCOPES-1:0] tripped;
+    logic [NUM_SCOPES-1:0] cancel_only;
+    tripped = {
+      kill_state.global_tripped,
+      kill_state.session_tripped,
+      kill_state.account_tripped,
+      kill_state.port_tripped
+    };
+    cancel_only = {
+      kill_state.global_cancel_only,
+      kill_state.session_cancel_only,
+      kill_state.account_cancel_only,
+      kill_state.port_cancel_only
+    };
+    for (int i = 0; i < NUM_SCOPES; i++) begin
+      check(
+          tripped[i] == (expected.state[i] == TRIPPED)
+            && cancel_only[i] == (expected.state[i] == CANCEL_ONLY)
+            && scope_state[i] == 2'(expected.state[i]),
+          $sformatf(
+          "scope %0d: tripped %b cancel-only %b, expected state %0d",
+          i,
+          tripped[i],
+          cancel_only[i],
+          expected.state[i]
+          ));
+    end
+    check(nonce == 24'(expected.nonce), $sformatf("nonce %0d, expected %0d", nonce, expected.nonce
+          ));
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      check(
+          session_inhibit[s] == (expected.state[SCOPE_SESSION_BASE+s] == TRIPPED
+                                   || expected.state[SCOPE_GLOBAL] == TRIPPED),
+          $sformatf("session_inhibit %0d", s));
+    end
+  endtask
+
+  // Pick a key that is usually right
+  function automatic logic [31:0] pick_key(int target);
+    int scope = $urandom_range(0, 9) < 8 ? target : $urandom_range(0, NUM_SCOPES - 1);
+    int unsigned value = $urandom_range(0, 9) < 8 ? model_nonce : model_nonce + 1;
+    return {8'(scope), 24'(value)};
+  endfunction
+
+  // Random inputs for one cycle
+  task automatic drive(inout int target, input int load);
+    bit quiet = load == 0;
+    trip_valid  = '0;
+    key_valid   = '0;
+    arm_valid   = 1'b0;
+    echo_valid  = '0;
+    lane_valid  = 1'b0;
+    wdog_expire = '0;
+    for (int p = 0; p < 2; p++) begin
+      if (!quiet && $urandom_range(0, 99) < 2) begin
+        trip_valid[p] = 1'b1;
+        trip_scope[p] = SCOPE_W'($urandom_range(0, NUM_SCOPES - 1));
+      end
+      if ($urandom_range(0, 99) < 12) begin
+        key_valid[p] = 1'b1;
+        key[p] = pick_key(target);
+      end
+    end
+    if ($urandom_range(0, 99) < 10) begin
+      arm_valid = 1'b1;
+      arm_scope = $urandom_range(0, 3) == 0 ? SCOPE_W'($urandom_range(0, 63)) : SCOPE_W'(target);
+    end
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (!quiet && $urandom_range(0, 999) < 5) begin
+        echo_valid[s] = 1'b1;
+        echo_trip[s].scope = SCOPE_W'(SCOPE_SESSION_BASE + s);
+        echo_trip[s].cause = pl_cause_e'(CAUSE_ECHO_MISMATCH + $urandom_range(0, 2));
+        echo_trip[s].detail = $urandom();
+        echo_clear[s] = 1'b0;
+        if ($urandom_range(0, 1) == 0) target = SCOPE_SESSION_BASE + s;
+      end else if (!echo_clear[s] && $urandom_range(0, 99) < 8) begin
+        echo_clear[s] = 1'b1;
+      end
+    end
+    if (!quiet && $urandom_range(0, 99) < 3 * load) begin
+      lane_valid = 1'b1;
+      lane_trip.scope = $urandom_range(0, 1) == 0 ? SCOPE_W'(target) :
+          SCOPE_W'($urandom_range(0, NUM_SCOPES - 1));
+      lane_trip.cause = pl_cause_e'($urandom_range(CAUSE_DC_UNKNOWN_TOKEN, CAUSE_DC_ACK_DEADLINE));
+      lane_trip.detail = $urandom();
+    end
+    for (int w = 0; w < NUM_WATCHDOGS; w++) begin
+      if (!quiet && wdog_clear[w] && $urandom_range(0, 9999) < 4) begin
+        wdog_expire[w] = 1'b1;
+        wdog_clear[w]  = 1'b0;
+        if ($urandom_range(0, 1) == 0) target = wdog_scope(w);
+      end else if (!wdog_clear[w] && $urandom_range(0, 99) < 8) begin
+        wdog_clear[w] = 1'b1;
+      end
+    end
+    // The unit compares a key one cycle after it arrives, with the window of that cycle
+    cfg.reset_window = TIMEOUT_W'(next_window);
+    if ($urandom_range(0, 499) == 0) next_window = $urandom_range(0, 24);
+  endtask
+
+  // Read one ring entry through the read port
+  task automatic read_ring(int index, output pl_event_t record);
+    @(negedge clk);
+    ring_read   = 1'b1;
+    ring_select = 8'(index);
+    @(negedge clk);
+    ring_read = 1'b0;
+    record = ring_record;
+  endtask
+
+  int seed = 1;
+
+  initial begin
+    int target;
+    int load;
+    foreach (state[i]) state[i] = ARMED;
+    held_valid[0] = 0;
+    held_valid[1] = 0;
+    cfg.reset_window = 6;
+    // Give reset a falling edge before the first clock edge
+    #0.5 rst_n = 1'b0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("[0] seed %0d", seed);
+    $display("[0] pl_kill_tb: reset");
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    target = 0;
+    load   = 1;
+    for (int c = 0; c < CYCLES; c++) begin
+      if (c % 2000 == 0) begin
+        $display("[%0d] pl_kill_tb: cycle %0d, %0d records, %0d resets, %0d refused, %0d arms",
+                 cycle, c, records.size(), resets_done, resets_refused, arms_done);
+      end
+      // Focus the keys on a tripped scope now and then, and vary the load
+      if ($urandom_range(0, 63) == 0) target = $urandom_range(0, NUM_SCOPES - 1);
+      if ($urandom_range(0, 255) == 0) load = $urandom_range(0, 3);
+      drive(target, load);
+      model_step();
+      if (history.size() > LATENCY) compare(history.pop_front());
+      @(negedge clk);
+    end
+    // Drain the pipeline and the ring
+    trip_valid  = '0;
+    key_valid   = '0;
+    arm_valid   = 1'b0;
+    echo_valid  = '0;
+    lane_valid  = 1'b0;
+    wdog_expire = '0;
+    for (int c = 0; c < 300; c++) begin
+      model_step();
+      if (history.size() > LATENCY) compare(history.pop_front());
+      @(negedge clk);
+    end
+    check(ring_count == 32'(records.size()), $sformatf(
+          "ring count %0d, expected %0d", ring_count, records.size()));
+    for (int n = records.size() - 256; n < records.size(); n++) begin
+      pl_event_t record;
+      if (n < 0) continue;
+      read_ring(n % 256, record);
+      check(
+          record.serial == 8'(n) && record.kind == 8'(records[n].kind)
+            && record.cause == pl_cause_e'(records[n].cause) && record.scope == SCOPE_W'(records[n].scope)
+            && record.detail == 32'(records[n].detail) && record.time_of_day == records[n].tod,
+          $sformatf(
+          "record %0d: kind %0d cause %0d scope %0d detail %0h time %0d",
+          n,
+          record.kind,
+          record.cause,
+          record.scope,
+          record.detail,
+          record.time_of_day
+          ));
+    end
+    $display("[%0d] pl_kill_tb: %0d records, %0d resets, %0d refused, %0d arms", cycle,
+             records.size(), resets_done, resets_refused, arms_done);
+    check(resets_done > 20 && arms_done > 10 && resets_refused > 20, "too few resets exercised");
+    if (errors == 0) begin
+      $display("[%0d] pl_kill_tb: PASS (%0d checks)", cycle, checks);
+      $finish;
+    end else begin
+      $display("[%0d] pl_kill_tb: FAIL (%0d of %0d checks failed)", cycle, errors, checks);
+      $fatal(1, "pl_kill_tb failed");
+    end
+  end
+
+endmodule
