@@ -588,7 +588,10 @@ forwarded to the next operation on the same slot, account or port.
 Operations on one order handle are kept apart instead: a strategy message, an
 unwind or a table command enters the select stage only when no operation on
 its handle is in the 4 stages after select and no drop-copy record on that
-handle will enter within 4 cycles. Drop-copy records never wait. A replace
+handle will enter within 4 cycles. A record counts from the cycle its token
+beat is accepted. Drop-copy records never wait. A drop-copy stream that
+stalls inside a record therefore holds back the admission queue whose head
+names that record's order, while the other queues go on. A replace
 directly behind a fill of the same order is therefore delayed and checked
 against the filled quantity after that fill. A model can apply lane
 operations one at a time in lane order.
@@ -1565,7 +1568,9 @@ command leaves it unchanged. The error bit is cleared by the next go. A
 command for table 3, or any write from the safety port, ends at once with
 the error bit set and never reaches the lane. Once initialization is done a
 command finishes within 40 cycles, and a command issued before that waits for
-it. A table write takes effect for every lane operation selected after it.
+it. An order table command waits like a strategy message while drop-copy
+records on the same order are close (see `Check lane`_), so back-to-back
+records on one order can hold it longer. A table write takes effect for every lane operation selected after it.
 
 A command ends with its error bit set, and without effect, when the table
 number is 3, the index is at or above the table's depth, the safety port
