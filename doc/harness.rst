@@ -99,6 +99,8 @@ ack-deadline     Missed ack deadlines, a late answer and the release command
 registers        Access rules, tenant windows and table command errors
 watchdogs        Control port, price, drop-copy and echo watchdogs, with a
                  reset refused until the source's heartbeat
+dc-timing        Measures where a drop-copy record falls among strategy
+                 decisions, from its last beat
 pairs            Back-to-back messages on one slot where the first is
                  rejected, and replaces at an account's notional limit
 ================ ==============================================================

@@ -1188,6 +1188,44 @@ void scenario_watchdogs(Env& env) {
   finish_with_ring(env);
 }
 
+// A drop-copy record against a strategy decision a few cycles either side of its lane decision
+
+void scenario_dc_timing(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  int slot = 25;
+  write_slot(env, slot, slot_account(slot), slot_symbol(slot), 100, 100, 0);
+  report.info("offset = decision of the second order less the record's last beat");
+  for (int delay = 0; delay < 24; delay++) {
+    Msg a = new_order(slot, 0, 100);
+    uint64_t ta = place(env, 9, a, "order filling the slot");
+    dc(env, DC_ACK, a, ta, a.price, a.qty);
+    expect(env, 9, cancel_of(ta, 0), RSN_NONE, "cancel");
+    env.wait_quiet(2000);
+
+    // The cancel confirmation frees the slot; the second order races it
+    DcRecord r;
+    r.type = DC_CANCELLED;
+    r.solicited = 1;
+    r.session = 0;
+    r.side = 0;
+    r.symbol = a.symbol;
+    r.token = ta;
+    env.send_dropcopy(r, 20);
+    env.run(uint64_t(delay));
+    Msg b = new_order(slot, 0, 50);
+    int id = env.send(10, b);
+    env.wait_quiet(4000);
+    const Sent& sb = env.model->sent[id];
+    int64_t offset = int64_t(sb.decision_cycle) - int64_t(env.last_dropcopy_cycle);
+    report.info("  offset %3lld: %s", (long long)offset, sb.rsp.kind == RSP_ACK ? "ack" : reason_name(sb.rsp.reason));
+    if (sb.rsp.kind == RSP_ACK) dc(env, DC_EXCH_REJECT, b, sb.rsp.token, b.price, b.qty);
+  }
+  finish_with_ring(env);
+}
+
 }  // namespace
 
 void directed_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1207,6 +1245,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"registers", scenario_registers});
   list.push_back({"pairs", scenario_pairs});
   list.push_back({"watchdogs", scenario_watchdogs});
+  list.push_back({"dc-timing", scenario_dc_timing});
 }
 
 }  // namespace pl

@@ -426,7 +426,10 @@ void Env::sample_outputs() {
   // Drop copy and prices
   StreamSource::Item item;
   bool first = false;
-  if (exchange.dropcopy.sample(dut->dropcopy_tready, cycle, &item, &first)) model->on_dropcopy(item.beats, cycle);
+  if (exchange.dropcopy.sample(dut->dropcopy_tready, cycle, &item, &first)) {
+    last_dropcopy_cycle = cycle;
+    model->on_dropcopy(item.beats, cycle);
+  }
   if (exchange.refprice.sample(dut->refprice_tready, cycle, &item, &first)) model->on_price(item.beats, cycle);
 
   // Control ports

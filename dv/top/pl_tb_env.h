@@ -182,6 +182,7 @@ class Env {
   uint64_t cycle = 0;
   uint64_t reset_release_cycle = 0;
   uint64_t init_done_cycle = 0;
+  uint64_t last_dropcopy_cycle = 0;
   bool in_reset = true;
   bool strict_reset = false;
   bool first_ready_seen = false;

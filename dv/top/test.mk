@@ -58,7 +58,8 @@ TOP_TESTS := \
   ack-deadline@--scenario=ack-deadline \
   registers@--scenario=registers \
   pairs@--scenario=pairs \
-  watchdogs@--scenario=watchdogs
+  watchdogs@--scenario=watchdogs \
+  dc-timing@--scenario=dc-timing
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
