@@ -311,8 +311,16 @@ void scenario_reset_idle(Env& env) {
   env.wait_quiet(2000);
   report.info("[%8llu] reset with nothing in flight", (unsigned long long)env.cycle);
   env.reset(8);
-  if (!bring_up(env, s)) return;
-  expect_reason(env, transact(env, 0, new_order(0, 0, 1)), RSN_NONE, "order after the reset");
+
+  // Prices from before the reset are gone until the feed sends them again
+  Setup unpriced = s;
+  unpriced.prices = false;
+  if (!bring_up(env, unpriced)) return;
+  expect_reason(env, transact(env, 0, new_order(0, 0, 1)), RSN_NO_PRICE, "order before any price");
+  env.send_price(slot_symbol(0), symbol_price(slot_symbol(0)));
+  env.wait_quiet(2000);
+  env.run(16);
+  expect_reason(env, transact(env, 0, new_order(0, 0, 1)), RSN_NONE, "order after the reset and a price");
   env.wait_quiet(2000);
 }
 

@@ -98,7 +98,8 @@ bool bring_up(Env& env, const Setup& s) {
     write_slot(env, i, slot_account(i), slot_symbol(i), s.long_limit, s.short_limit, 0);
     write_symbol(env, slot_symbol(i), s.band, false);
   }
-  for (int i = 0; i < s.slots; i++) env.send_price(slot_symbol(i), symbol_price(slot_symbol(i)));
+  if (s.prices)
+    for (int i = 0; i < s.slots; i++) env.send_price(slot_symbol(i), symbol_price(slot_symbol(i)));
   env.run_until([&] { return env.exchange.refprice.depth() == 0; }, 20000, "price feed");
   if (s.live)
     for (int k = 0; k < kSessions; k++) env.write(DESK, reg::SESSION_MODE + 4 * k, MODE_LIVE);

@@ -28,6 +28,7 @@ struct Setup {
   uint32_t kill_action0 = 0;
   uint32_t kill_action1 = 0;
   bool live = true;
+  bool prices = true;
   Setup() {
     for (int p = 0; p < kPorts; p++) weight[p] = 1;
   }
