@@ -68,7 +68,9 @@ faults           Random traffic with echo faults, exchange overfills and
                  manual trips, each round followed by two-key resets
 reset            Reset in mid-traffic, with a transfer presented on every
                  input and control port in the first cycle after release
-reset-idle       Reset with nothing in flight, then trade again
+reset-idle       Reset with nothing in flight, then trade again. With
+                 ``--fault=stale-token`` the exchange then fills an order
+                 from before the reset, which must name an unknown token
 flood            One port floods orders and cancels at line rate. Prints
                  each port's egress share and 99th-percentile gate latency
                  and every event ring record, and checks the others keep

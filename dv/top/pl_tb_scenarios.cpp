@@ -307,7 +307,10 @@ void scenario_reset_idle(Env& env) {
   Setup s;
   if (!bring_up(env, s)) return;
   disable_exchange(env);
-  expect_reason(env, transact(env, 0, new_order(0, 0, 1)), RSN_NONE, "order before the reset");
+  const Sent& before = transact(env, 0, new_order(0, 0, 1));
+  expect_reason(env, before, RSN_NONE, "order before the reset");
+  uint64_t old_token = before.rsp.token;
+  Msg old_order = before.intent;
   env.wait_quiet(2000);
   report.info("[%8llu] reset with nothing in flight", (unsigned long long)env.cycle);
   env.reset(8);
@@ -320,8 +323,29 @@ void scenario_reset_idle(Env& env) {
   env.send_price(slot_symbol(0), symbol_price(slot_symbol(0)));
   env.wait_quiet(2000);
   env.run(16);
-  expect_reason(env, transact(env, 0, new_order(0, 0, 1)), RSN_NONE, "order after the reset and a price");
+  const Sent& after = transact(env, 0, new_order(0, 0, 1));
+  expect_reason(env, after, RSN_NONE, "order after the reset and a price");
   env.wait_quiet(2000);
+  report.info("[%8llu] tokens before and after the reset: 0x%012llx and 0x%012llx", (unsigned long long)env.cycle,
+              (unsigned long long)old_token, (unsigned long long)after.rsp.token);
+
+  if (env.opt.fault != "stale-token") return;
+
+  // The exchange still knows the order from before the reset, and fills it
+  DcRecord fill;
+  fill.type = DC_FILL;
+  fill.session = old_order.session;
+  fill.side = old_order.side;
+  fill.symbol = old_order.symbol;
+  fill.token = old_token;
+  fill.price = old_order.price;
+  fill.qty = 1;
+  fill.cum = 1;
+  env.send_dropcopy(fill);
+  env.wait_quiet(2000);
+  env.run(16);
+  expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "fill of an order from before the reset");
+  check_ring(env);
 }
 
 void scenario_flood(Env& env) {

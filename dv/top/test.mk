@@ -25,6 +25,7 @@ TOP_TESTS := \
   random-3@--scenario=random~--seed=3~--cycles=40000~+verilator+seed+3~--no-backpressure \
   reset@--scenario=reset~--seed=5~--cycles=20000~+verilator+seed+5 \
   reset-idle@--scenario=reset-idle~--seed=9~+verilator+seed+9 \
+  reset-stale-token@--scenario=reset-idle~--fault=stale-token~--seed=10~+verilator+seed+10 \
   faults-1@--scenario=faults~--seed=51~--cycles=30000~+verilator+seed+51 \
   faults-2@--scenario=faults~--seed=52~--cycles=30000~+verilator+seed+52 \
   flood@--scenario=flood~--flood-port=3~--seed=11 \
