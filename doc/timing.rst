@@ -96,30 +96,43 @@ you can see which paths depend on that repair.
 Results
 -------
 
-Each row was measured by ``make synth-unit UNIT=<unit>`` at full table sizes. Slacks
-are setup slacks at 1876 ps in picoseconds, and cells include registers and macros.
+The first row was measured by ``make synth`` and the others by
+``make synth-unit UNIT=<unit>``, all at full table sizes. Slacks are setup slacks at
+1876 ps in picoseconds, and cells include registers and macros.
 
 ================  ========  ==========  =====  ======================================  =======
 Unit              Slack     Unrepaired  Depth  Worst path                              Cells
 ================  ========  ==========  =====  ======================================  =======
+pl_top            58.4      -283.8      24     Lane band check, carry to partial       590,193
 pl_arb_sorter     0.4       -189.6      32     Sort stage 3 to stage 4 words           14,443
-pl_arb_merger     28.5      -82.7       29     Merge stage 0 to stage 1 words          11,902
-pl_arb_grant      14.5      60.0        20     Merged words in to bucket refund out    3,769
-pl_arbiter        13.1      -124.8      37     Grant register to finish tag            78,507
-pl_framer         17.8      140.9       26     Skid buffer to order queue              7,590
+pl_arb_merger     17.9      -232.3      24     Sorted words in to merge stage 0        7,469
+pl_arb_grant      14.2      57.8        19     Merged words in to bucket refund out    3,736
+pl_arbiter        3.1       -253.7      34     Grant register to request word          82,839
+pl_framer         15.5      21.1        26     Skid buffer to cancel queue             5,881
 pl_lane_decision  24.7      23.7        18     Operation in to consume out             259
-pl_exposure       59.1      -343.5      33     Notional product to account headroom    46,671
+pl_exposure       58.3      -367.2      32     Held quantity in to notional partial    46,281
 pl_order_table    9.8       -209.3      13     Entry RAM bank select to entry out      20,043
-pl_symbol_table   115.3     67.1        7      Price RAM read to price out             16,989
-pl_lane           40.1      -399.2      30     Order match price to exposure partial   134,394
-pl_egress         8.1       -114.3      15     Session read index to output data       51,378
+pl_symbol_table   104.8     67.1        7      Price RAM read to price out             16,983
+pl_lane           -8.3      -416.6      29     Exposure request to long headroom base  129,848
+pl_egress         7.6       14.1        17     Session read index to killed queue      52,211
 pl_response       13.4      -211.4      13     Egress response valid in to ready out   60,767
-pl_echo           47.3      -91.4       37     Session read index to age difference    68,693
+pl_echo           67.2      -47.9       31     Cycle counter to age limit              69,666
 pl_kill           23.6      -183.9      22     Ring batch FIFO pointer to storage      14,746
-pl_regfile        3.4       -195.3      27     Desk read request to read data          48,026
+pl_regfile        9.5       -135.0      16     Desk write address to watchdog write    47,781
 pl_watchdog       307.0     226.7       32     Timer count increment                   5,028
 pl_stats          370.9     311.7       31     Counter increment                       10,267
 ================  ========  ==========  =====  ======================================  =======
+
+The full design has 134,342 registers and 354,555 um2 of cells and macros. Its worst
+unrepaired path runs from an admission queue pointer in the arbiter through the lane's
+select stage to the read enables of the order-entry macros, which the read address
+reaches at a fan-out of 512. It meets once that net is buffered, but it is the path to
+watch in the layout at full size.
+
+The lane misses by 8.3 ps in its own run, on a chain of 23 full adders from the
+exposure request register to the long headroom base. The same path meets in the runs of
+``pl_exposure`` alone and of the full design, so it sits inside the spread of the
+estimate with no margin, and it is to be shortened in the RTL.
 
 The lane holds 960 ``fakeregfile_128x64`` macros at full size (512 for order entries,
 128 for the free list, 256 for the slot table and 64 for the symbol table), and the
