@@ -586,6 +586,47 @@ module pl_control_tb;
     write_ok(DESK, REG_ACCOUNT_BASE + 16'h40 * 9 + 16'h18, 32'hCAFE_0001);
     check(cfg.account_max_qty[9] == 32'hCAFE_0001, "cfg.account_max_qty");
     read_expect(DESK, REG_ACCOUNT_BASE + 16'h40 * 9 + 16'h04, value);
+    // Every account word, on a few accounts
+    for (int acct = 0; acct < NUM_ACCOUNTS; acct += 7) begin
+      int widths[10] = '{32, 32, 32, 32, 32, 32, 32, 17, 16, 3};
+      logic [31:0] words[10];
+      for (int w = 0; w < 10; w++) begin
+        words[w] = $urandom();
+        write_ok(DESK, REG_ACCOUNT_BASE + 16'(64 * acct + 4 * w), words[w]);
+      end
+      for (int w = 0; w < 10; w++) begin
+        logic [31:0] mask = widths[w] == 32 ? '1 : (32'h1 << widths[w]) - 1;
+        read_expect(w % 2, REG_ACCOUNT_BASE + 16'(64 * acct + 4 * w), words[w] & mask);
+      end
+      check(
+          cfg.account_buy_limit[acct] == {words[1], words[0]}
+            && cfg.account_sell_limit[acct] == {words[3], words[2]}
+            && cfg.account_max_notional[acct] == {words[5], words[4]}
+            && cfg.account_max_qty[acct] == words[6] && cfg.account_rate[acct] == words[7][16:0]
+            && cfg.account_depth[acct] == words[8][15:0]
+            && cfg.account_tenant[acct] == words[9][2:0],
+          $sformatf("cfg of account %0d", acct));
+    end
+    // Timeouts
+    for (int r = 0; r < 4; r++) begin
+      logic [15:0] addr = REG_RESET_WINDOW + 16'(4 * r);
+      logic [31:0] value = $urandom();
+      write_ok(DESK, addr, value);
+      read_expect(SAFETY, addr, value);
+    end
+    check(cfg.reset_window != 0 || cfg.echo_timeout != 0, "timeouts not written");
+    write_ok(DESK, REG_RESET_WINDOW, 32'd0);
+    write_ok(DESK, REG_ACK_TIMEOUT, 32'd0);
+    write_ok(DESK, REG_WALK_TIMEOUT, 32'd0);
+    // Per-port copies read back on their own port
+    write_ok(DESK, REG_TABLE_INDEX, 32'hFFFF_1234);
+    write_ok(SAFETY, REG_TABLE_INDEX, 32'd99);
+    read_expect(DESK, REG_TABLE_INDEX, 32'h1234);
+    read_expect(SAFETY, REG_TABLE_INDEX, 32'd99);
+    write_ok(DESK, REG_RING_BASE + 16'h4, 32'h0000_01A5);
+    read_expect(DESK, REG_RING_BASE + 16'h4, 32'hA5);
+    read_expect(SAFETY, REG_RING_BASE + 16'h4, 32'h0);
+    write_ok(DESK, REG_RING_BASE + 16'h4, 32'h0);
     // Timeouts, modes, actions
     write_ok(DESK, REG_ECHO_TIMEOUT, 32'd777);
     check(cfg.echo_timeout == 777, "cfg.echo_timeout");
