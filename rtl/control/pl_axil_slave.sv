@@ -62,7 +62,7 @@ module pl_axil_slave
   logic ar_fire;
   logic r_fire;
 
-  // Ready stays low through reset and the first cycle after it
+  // Hold ready low through reset and the cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -71,7 +71,7 @@ module pl_axil_slave
     end
   end
 
-  // One write and one read outstanding
+  // Allow one write and one read outstanding
   assign awready = active_q && !aw_held_q && !b_valid_q;
   assign wready  = active_q && !w_held_q && !b_valid_q;
   assign arready = active_q && !ar_held_q && !read_wait_q && !r_valid_q;
@@ -133,7 +133,7 @@ module pl_axil_slave
   assign bvalid = b_valid_q;
   assign bresp  = b_resp_q;
 
-  // Read request waits for the shared read pipeline
+  // Hold the read request until the shared pipeline issues it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_held_q   <= 1'b0;
@@ -175,7 +175,7 @@ module pl_axil_slave
   assign rdata  = r_data_q;
   assign rresp  = r_resp_q;
 
-  // Address of the last error; a write error wins over a read error in the same cycle
+  // Record the address of the last error, the write's when both fail in one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_addr_q <= '0;

@@ -28,7 +28,7 @@ package pl_control_pkg;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  // Scope closed by each watchdog
+  // Map a watchdog to the scope it closes
   function automatic logic [SCOPE_W-1:0] pl_wdog_scope(int unsigned index);
     if (index < WDOG_DESK) begin
       return SCOPE_W'(SCOPE_PORT_BASE + index);
@@ -39,7 +39,7 @@ package pl_control_pkg;
     return SCOPE_W'(SCOPE_GLOBAL);
   endfunction
 
-  // Cause reported by each watchdog
+  // Map a watchdog to its cause
   function automatic pl_cause_e pl_wdog_cause(int unsigned index);
     if (index < WDOG_DESK) begin
       return CAUSE_WDOG_PORT;
@@ -129,7 +129,7 @@ package pl_control_pkg;
     logic [TENANT_W-1:0] tenant;
   } pl_reg_decode_t;
 
-  // Decode a byte address; the two low bits are ignored
+  // Decode a byte address, ignoring the two low bits
   function automatic pl_reg_decode_t pl_reg_decode(logic [AXIL_ADDR_W-1:0] addr);
     pl_reg_decode_t decode;
     decode = '0;
@@ -225,7 +225,7 @@ package pl_control_pkg;
     return decode;
   endfunction
 
-  // Registers only the desk may write
+  // Tell the registers only the desk may write
   function automatic logic pl_reg_desk_only(pl_reg_select_e select);
     case (select)
       SEL_ARM, SEL_RESET_WINDOW, SEL_ECHO_TIMEOUT, SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT,
@@ -235,7 +235,7 @@ package pl_control_pkg;
     endcase
   endfunction
 
-  // Registers that take writes at all
+  // Tell the registers that take writes
   function automatic logic pl_reg_writable(pl_reg_decode_t decode);
     case (decode.select)
       SEL_HEARTBEAT, SEL_RESET_KEY, SEL_TRIP, SEL_ARM, SEL_RESET_WINDOW, SEL_ECHO_TIMEOUT,

@@ -167,7 +167,7 @@ module pl_kill
 
   assign trip_any_s1 = |trip_hit_s1;
 
-  // A scope's cause has cleared once every source that can hold it is healthy
+  // Clear a scope's cause once every source that can hold it is healthy
   always_comb begin
     cause_clear_s1 = '1;
     for (int unsigned w = 0; w < NUM_WATCHDOGS; w++) begin
@@ -182,7 +182,7 @@ module pl_kill
     end
   end
 
-  // Two-key reset
+  // Decide two-key resets
   for (genvar p = 0; p < NUM_CONTROL_PORTS; p++) begin : g_key_fields
     assign key_scope_s1[p] = key_s1[p][KEY_SCOPE_LSB+:KEY_SCOPE_W];
     assign key_nonce_s1[p] = key_s1[p][NONCE_W-1:0];
@@ -210,7 +210,7 @@ module pl_kill
     end
   end
 
-  // Arm takes a cancel-only scope back to armed unless it trips in the same cycle
+  // Re-arm a cancel-only scope unless it trips in the same cycle
   always_comb begin
     arm_hit_s1 = '0;
     if (arm_valid_s1 && arm_scope_s1 < SCOPE_W'(NUM_SCOPES)) begin
@@ -240,7 +240,7 @@ module pl_kill
     assign kill_reg_scope_state[i] = {cancel_only_q[i], tripped_q[i]};
   end
 
-  // Kill state straight from the latches
+  // Drive the kill state straight from the latches
   assign kill_state.port_tripped = tripped_q[SCOPE_PORT_BASE+:NUM_PORTS];
   assign kill_state.account_tripped = tripped_q[SCOPE_ACCOUNT_BASE+:NUM_ACCOUNTS];
   assign kill_state.session_tripped = tripped_q[SCOPE_SESSION_BASE+:NUM_SESSIONS];
@@ -250,7 +250,7 @@ module pl_kill
   assign kill_state.session_cancel_only = cancel_only_q[SCOPE_SESSION_BASE+:NUM_SESSIONS];
   assign kill_state.global_cancel_only = cancel_only_q[SCOPE_GLOBAL];
 
-  // Session inhibit rises with the latches and is held high through reset and init.
+  // Raise the session inhibit with the latches, and hold it high through reset and init.
   // Cancel-on-kill scopes also raise it at once, because the mass-cancel walk that would
   // delay it is not part of this controller yet.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -265,7 +265,7 @@ module pl_kill
   assign session_inhibit = session_inhibit_q;
   assign kill_reg_nonce  = nonce;
 
-  // Event ring
+  // Record events in the ring
   pl_kill_ring u_ring (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -50,7 +50,7 @@ module pl_kill_reset
   assign pair_scope = SCOPE_W'(effective_scope[CONTROL_DESK]);
   assign scope_ready = scope_tripped[pair_scope] && scope_cause_clear[pair_scope];
 
-  // A trip in the same cycle refuses the reset
+  // Refuse the reset when a trip arrives in the same cycle
   assign reset_valid = pair_match && scope_ready && !trip_any;
   assign reset_scope = pair_scope;
 
@@ -79,7 +79,7 @@ module pl_kill_reset
     end
   end
 
-  // Nonce moves once per cycle with a trip or a reset
+  // Move the nonce once per cycle with a trip or a reset
   assign nonce_enable = trip_any || reset_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -161,7 +161,7 @@ module pl_kill_ring
     end
   end
 
-  // Record register ahead of the RAM
+  // Hold the record in a register ahead of the RAM
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_valid_q <= 1'b0;
@@ -176,7 +176,7 @@ module pl_kill_ring
     end
   end
 
-  // Records written since reset
+  // Count records written since reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -185,7 +185,7 @@ module pl_kill_ring
     end
   end
 
-  // Register reads take the port first; a record waits in its register meanwhile
+  // Give register reads the RAM port first, while the record waits in its register
   assign ram_write  = record_valid_q && !ring_read;
   assign ram_enable = ring_read || ram_write;
   assign ram_addr   = ring_read ? ring_select : count_q[RING_ADDR_W-1:0];
@@ -207,7 +207,7 @@ module pl_kill_ring
       .read_data   (ram_read_data)
   );
 
-  // Entries not written since reset read as zero, whatever the RAM holds
+  // Read entries not written since reset as zero, whatever the RAM holds
   assign select_written = count_q[31:RING_ADDR_W] != '0 || ring_select < count_q[RING_ADDR_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -42,7 +42,7 @@ module pl_reg_config
   assign data = write_data;
   assign write_single = write_apply && write_decode.index == '0;
 
-  // Timeouts and reset window
+  // Store the timeouts and reset window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_window_q <= '0;
@@ -75,7 +75,7 @@ module pl_reg_config
     end
   end
 
-  // Session modes, reset to inhibited
+  // Store session modes, reset to inhibited
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
     logic enable;
     assign enable = write_apply && write_decode.select == SEL_SESSION_MODE
@@ -90,7 +90,7 @@ module pl_reg_config
     end
   end
 
-  // Kill actions, two words
+  // Store kill actions in two words
   for (genvar w = 0; w < 2; w++) begin : g_action
     localparam int unsigned LSB = w * WORD_W;
     localparam int unsigned WIDTH = (w == 0) ? WORD_W : ACTION_WORD1_W;
@@ -107,7 +107,7 @@ module pl_reg_config
     end
   end
 
-  // Watchdog timeouts
+  // Store watchdog timeouts
   for (genvar i = 0; i < NUM_WATCHDOGS; i++) begin : g_watchdog
     logic enable;
     assign enable = write_apply && write_decode.select == SEL_WATCHDOG
@@ -122,7 +122,7 @@ module pl_reg_config
     end
   end
 
-  // Port blocks
+  // Store the port blocks
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [PORT_WORDS-1:0] enable;
     for (genvar w = 0; w < PORT_WORDS; w++) begin : g_word
@@ -179,7 +179,7 @@ module pl_reg_config
     end
   end
 
-  // Account blocks
+  // Store the account blocks
   for (genvar a = 0; a < NUM_ACCOUNTS; a++) begin : g_account
     logic [ACCOUNT_TENANT:0] enable;
     for (genvar w = 0; w <= ACCOUNT_TENANT; w++) begin : g_word
@@ -250,7 +250,7 @@ module pl_reg_config
     end
   end
 
-  // Configuration out
+  // Drive the configuration out
   assign cfg.session_mode = session_mode_q;
   assign cfg.port_weight = port_weight_q;
   assign cfg.port_rate = port_rate_q;

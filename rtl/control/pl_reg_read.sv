@@ -46,7 +46,7 @@ module pl_reg_read
 
   assign index = decode.index;
 
-  // Status
+  // Build the status word
   for (genvar i = 0; i < NUM_SCOPES; i++) begin : g_tripped
     assign scope_tripped[i] = scope_state[i] == SCOPE_TRIPPED;
   end
@@ -58,7 +58,7 @@ module pl_reg_read
     status_word[STATUS_WALK] = 1'b0;
   end
 
-  // Port block words
+  // Gather port block words
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign port_words[p][PORT_WEIGHT] = WORD_W'(cfg.port_weight[p]);
     assign port_words[p][PORT_RATE] = WORD_W'(cfg.port_rate[p]);
@@ -68,7 +68,7 @@ module pl_reg_read
     assign port_words[p][PORT_QUOTA] = WORD_W'(cfg.port_quota[p]);
   end
 
-  // Account block words
+  // Gather account block words
   for (genvar a = 0; a < NUM_ACCOUNTS; a++) begin : g_account
     assign account_words[a][ACCOUNT_BUY_LO] = cfg.account_buy_limit[a][0+:WORD_W];
     assign account_words[a][ACCOUNT_BUY_HI] = cfg.account_buy_limit[a][WORD_W+:WORD_W];
@@ -86,7 +86,7 @@ module pl_reg_read
     assign account_words[a][ACCOUNT_OPEN_SELL_HI] = open_sell_high[port];
   end
 
-  // The decoder admits only existing words, so the selects stay in range
+  // Select within the block. The decoder admits only existing words, so these stay in range.
   assign port_word = port_words[index[3:0]][decode.word[2:0]];
   assign account_word = account_words[index][decode.word];
 

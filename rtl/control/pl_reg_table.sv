@@ -47,7 +47,7 @@ module pl_reg_table
   pl_table_req_t req_q;
   logic slot_free;
 
-  // Desk loads first when both ports wait
+  // Load the desk's command first when both wait
   assign slot_free = !req_valid_q || lane_reg_req_ready;
   assign load[CONTROL_DESK] = slot_free && pending_q[CONTROL_DESK];
   assign load[CONTROL_SAFETY] = slot_free && pending_q[CONTROL_SAFETY] && !pending_q[CONTROL_DESK];
@@ -109,7 +109,7 @@ module pl_reg_table
       end
     end
 
-    // Data words take register writes, and read results from the lane
+    // Load data words from register writes and from lane read results
     for (genvar w = 0; w < DATA_WORDS; w++) begin : g_data
       logic word_write;
       assign word_write = write_apply[p] && write_decode[p].select == SEL_TABLE_DATA
@@ -126,7 +126,7 @@ module pl_reg_table
       end
     end
 
-    // Command word as read back
+    // Assemble the command word as read back
     always_comb begin
       table_cmd_word[p] = '0;
       table_cmd_word[p][CMD_TABLE_LSB+:2] = table_id_q[p];
@@ -140,7 +140,7 @@ module pl_reg_table
   assign table_index = index_q;
   assign table_data  = data_q;
 
-  // Request register towards the lane
+  // Hold the request towards the lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;

@@ -124,7 +124,7 @@ module pl_regfile
   logic capture_sell_r1;
   pl_cfg_t cfg_q;
 
-  // Desk port
+  // Connect the desk port
   pl_axil_slave u_desk (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -161,7 +161,7 @@ module pl_regfile
       .error_addr  (error_addr[CONTROL_DESK])
   );
 
-  // Safety port
+  // Connect the safety port
   pl_axil_slave u_safety (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -212,24 +212,24 @@ module pl_regfile
     assign select = write_decode[p].select;
     assign data = write_data[p];
 
-    // Only whole-word writes are taken
+    // Take only whole-word writes
     assign writable = pl_reg_writable(write_decode[p]);
     assign desk_only = pl_reg_desk_only(select);
     assign rights_error = !writable || (p == CONTROL_SAFETY && desk_only) || write_strb[p] != '1;
 
-    // Scopes past the last one are refused
+    // Refuse scopes past the last one
     assign value_error = ((select == SEL_TRIP || select == SEL_ARM)
         && data[7:0] >= 8'(NUM_SCOPES))
         || (select == SEL_RESET_KEY && data[KEY_SCOPE_LSB+:KEY_SCOPE_W] >= 8'(NUM_SCOPES));
 
-    // Table registers stay put while a command is out
+    // Lock the table registers while a command is out
     assign table_locked = table_busy[p]
         && (select == SEL_TABLE_CMD || select == SEL_TABLE_INDEX || select == SEL_TABLE_DATA);
 
     assign write_error[p] = rights_error || value_error || table_locked;
     assign write_apply[p] = write_valid[p] && !write_error[p];
 
-    // Kill controller and watchdog requests
+    // Send kill controller and watchdog requests
     assign reg_kill_trip_valid[p] = write_apply[p] && select == SEL_TRIP;
     assign reg_kill_trip_scope[p] = data[SCOPE_W-1:0];
     assign reg_kill_key_valid[p] = write_apply[p] && select == SEL_RESET_KEY;
@@ -241,7 +241,7 @@ module pl_regfile
       && write_decode[CONTROL_DESK].select == SEL_ARM;
   assign reg_kill_arm_scope = write_data[CONTROL_DESK][SCOPE_W-1:0];
 
-  // Ring select, one per port
+  // Keep one ring select per port
   for (genvar p = 0; p < NUM_CONTROL_PORTS; p++) begin : g_ring_select
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -252,14 +252,14 @@ module pl_regfile
     end
   end
 
-  // Watchdog count restarts on a timeout write
+  // Restart a watchdog count on a write of its timeout
   for (genvar i = 0; i < NUM_WATCHDOGS; i++) begin : g_timeout_write
     assign reg_wdog_timeout_write[i] = write_apply[CONTROL_DESK]
         && write_decode[CONTROL_DESK].select == SEL_WATCHDOG
         && write_decode[CONTROL_DESK].index == 5'(i);
   end
 
-  // Configuration, desk writes only
+  // Store the configuration from desk writes
   pl_reg_config u_config (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -271,7 +271,7 @@ module pl_regfile
 
   assign cfg = cfg_q;
 
-  // Indirect table commands
+  // Run indirect table commands
   pl_reg_table u_table (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -320,11 +320,11 @@ module pl_regfile
       .read_ring     (local_ring_r1)
   );
 
-  // Ring entries are read in the first stage and arrive with the statistics word
+  // Read ring entries in the first stage, so they arrive with the statistics word
   assign reg_kill_ring_read   = issue_valid_r1 && local_ring_r1;
   assign reg_kill_ring_select = ring_select_q[issue_port_r1];
 
-  // A read of an open notional low word captures its high word for the same port
+  // Capture an open notional's high word when its low word is read, per port
   for (genvar a = 0; a < NUM_ACCOUNTS; a++) begin : g_open
     assign open_buy_low[a]  = lane_reg_open_buy[a][0+:WORD_W];
     assign open_sell_low[a] = lane_reg_open_sell[a][0+:WORD_W];
@@ -355,7 +355,7 @@ module pl_regfile
     end
   end
 
-  // Second read stage picks up the statistics word
+  // Pick up the statistics or ring word in the second read stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_r2_q <= 1'b0;

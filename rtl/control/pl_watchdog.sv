@@ -43,7 +43,7 @@ module pl_watchdog
       end
     end
 
-    // The expired flag survives a qualify drop and clears on a heartbeat or disable
+    // Keep the expired flag through a qualify drop, and clear it on a heartbeat or disable
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         expired_q <= 1'b0;
