@@ -69,3 +69,17 @@ build-test-control-kill-4state: $(CONTROL_BUILD)/kill/files.f
 
 test-control-kill-4state: build-test-control-kill-4state
 	$(call SIM4_RUN_CMD,$(CONTROL_BUILD)/kill/files.f,pl_kill_tb,4)
+
+# Two-key reset machine, proved by induction
+TESTS += test-control-formal-reset
+.PHONY: test-control-formal-reset build-test-control-formal-reset
+
+build-test-control-formal-reset:
+	@command -v sby >/dev/null || { echo "build: sby not found"; exit 1; }
+
+test-control-formal-reset: build-test-control-formal-reset
+	@mkdir -p $(CONTROL_BUILD)
+	@echo "formal: pl_kill_reset properties by k-induction"
+	@sby -f -d $(CONTROL_BUILD)/formal-reset dv/control/formal/pl_kill_reset.sby \
+	  >$(CONTROL_BUILD)/formal-reset.log 2>&1; status=$$?; \
+	  tail -n 3 $(CONTROL_BUILD)/formal-reset.log; exit $$status
