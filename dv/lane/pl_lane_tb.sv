@@ -395,6 +395,7 @@ module pl_lane_tb;
             m_held[msg.port]++;
           end else begin
             x.egress.handle = tok.handle;
+            if (msg.mtype == MSG_CANCEL) x.egress.msg.account = 5'(e.account);
             m_entry[int'(tok.handle)] = a;
           end
         end else begin
@@ -920,6 +921,9 @@ module pl_lane_tb;
       end
       if ($urandom_range(0, 2999) == 0) kill_state <= '0;
       if ($urandom_range(0, 4999) == 0) kill_state.global_tripped <= 1'b1;
+      if ($urandom_range(0, 1999) == 0) begin
+        kill_state.account_tripped[$urandom_range(0, N_ACCOUNTS-1)] <= 1'b1;
+      end
       if ($urandom_range(0, 2999) == 0)
         kill_state.session_cancel_only[$urandom_range(0, 3)] <= 1'b1;
       if ($urandom_range(0, 2999) == 0)

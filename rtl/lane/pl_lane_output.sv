@@ -118,6 +118,10 @@ module pl_lane_output
     if (lane_valid_s7) begin
       egress_entry_q.msg <= msg_s7;
       egress_entry_q.msg.token <= token_s7;
+      // A cancel names no account; it carries its order's, so egress closes the right scope
+      if (msg_s7.mtype == MSG_CANCEL) begin
+        egress_entry_q.msg.account <= lane_entry_s7.account;
+      end
       egress_entry_q.handle <= token_s7[HANDLE_W-1:0];
       egress_entry_q.stamp <= lane_stamp_s7;
       egress_entry_q.gate <= 1'b0;
