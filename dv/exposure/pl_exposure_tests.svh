@@ -1,0 +1,671 @@
+// Exposure unit tests
+
+// Ways the first request of a pair fails, in the order the tests walk them
+localparam int unsigned REASONS = 7;
+localparam int unsigned REASON_PORT_RATE = 0;
+localparam int unsigned REASON_ACCOUNT_RATE = 1;
+localparam int unsigned REASON_QUOTA = 2;
+localparam int unsigned REASON_TABLE_FULL = 3;
+localparam int unsigned REASON_SLOT_LIMIT = 4;
+localparam int unsigned REASON_ACCOUNT_LIMIT = 5;
+localparam int unsigned REASON_SLOT_OWNER = 6;
+localparam int unsigned REASON_NONE = 7;
+
+function automatic string reason_name(int unsigned reason);
+  case (reason)
+    REASON_PORT_RATE: return "port rate";
+    REASON_ACCOUNT_RATE: return "account rate";
+    REASON_QUOTA: return "quota";
+    REASON_TABLE_FULL: return "table full";
+    REASON_SLOT_LIMIT: return "slot limit";
+    REASON_ACCOUNT_LIMIT: return "account limit";
+    REASON_SLOT_OWNER: return "slot owner";
+    default: return "none";
+  endcase
+endfunction
+
+// Check the model's own bookkeeping: open values equal the sums of held values
+function automatic void check_model_sums();
+  longint        slot_buy [SLOT_DEPTH];
+  longint        slot_sell[SLOT_DEPTH];
+  logic   [65:0] notional [         2] [NUM_ACCOUNTS];
+  for (int s = 0; s < SLOT_DEPTH; s++) begin
+    slot_buy[s]  = 0;
+    slot_sell[s] = 0;
+  end
+  for (int side = 0; side < 2; side++)
+  for (int a = 0; a < NUM_ACCOUNTS; a++) notional[side][a] = '0;
+  for (int o = 0; o < MAX_ORDERS; o++) begin
+    if (!orders[o].live) continue;
+    if (orders[o].side) slot_sell[orders[o].slot] += held_qty(orders[o]);
+    else slot_buy[orders[o].slot] += held_qty(orders[o]);
+    notional[orders[o].side][orders[o].account] += 66'(held_price(
+        orders[o]
+    )) * 66'(held_qty(
+        orders[o]
+    ));
+  end
+  for (int s = 0; s < SLOT_DEPTH; s++)
+  expect_true(slot_buy[s] == slots[s].open_buy && slot_sell[s] == slots[s].open_sell, $sformatf(
+              "model slot %0d open %0d/%0d, orders hold %0d/%0d",
+              s,
+              slots[s].open_buy,
+              slots[s].open_sell,
+              slot_buy[s],
+              slot_sell[s]
+              ));
+  for (int side = 0; side < 2; side++)
+  for (int a = 0; a < NUM_ACCOUNTS; a++)
+  expect_true(notional[side][a] == open_notional[side][a], $sformatf(
+              "model account %0d side %0d notional %0d, orders hold %0d",
+              a,
+              side,
+              open_notional[side][a],
+              notional[side][a]
+              ));
+endfunction
+
+// Slots read as zero after initialization, and a write reads back
+task automatic test_reads();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test reads: every slot after initialization, then writes read back");
+  reset_all();
+  for (int s = 0; s < SLOT_DEPTH; s++) queue_read(s);
+  queue_write(3, 31, 4095, 64'hFFFF_FFFF, 64'hFFFF_FFFF, -5);
+  queue_read(3);
+  queue_write(4, 0, 0, 0, 0, 64'h7FFF_FFFF);
+  queue_read(4);
+  queue_read(3);
+  queue_write(3, 7, 9, 100, 200, -64'sd2147483648);
+  queue_write(5, 8, 10, 1, 2, 3);
+  queue_read(5);
+  queue_read(3);
+  wait_drained();
+  finish_test("reads", errors_at_start);
+endtask
+
+// Pairs and runs on one slot in adjacent cycles, the first rejected for each reason in turn
+task automatic test_slot_forwarding();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test slot forwarding: adjacent requests on one slot, first rejected by each reason");
+  reset_all();
+  for (int side = 0; side < 2; side++) begin
+    for (int reason = 0; reason <= REASONS; reason++) begin
+      int unsigned slot;
+      int unsigned account;
+      int unsigned symbol;
+      int base;
+      slot = 2 + side * 10 + reason;
+      account = 1 + reason;
+      symbol = 100 + reason;
+      base = 20 * (side * 10 + reason);
+
+      // Headroom of 100 on the order's side, with the position working against it
+      queue_write(slot, account, symbol, 120, 120, side ? -20 : 20);
+      set_account_limits(account, 1000000, 1000000);
+      set_account_limits(account + 16, 64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF);
+
+      // First request: rejected for the reason, or committed when there is none
+      case (reason)
+        REASON_SLOT_LIMIT: queue_new(base, slot, account, side, symbol, 10, 101, 1'b1, 0);
+        REASON_ACCOUNT_LIMIT: queue_new(base, slot, account, side, symbol, 20000, 70, 1'b1, 0);
+        REASON_SLOT_OWNER: queue_new(base, slot, account + 16, side, symbol, 10, 70, 1'b1, 0);
+        REASON_NONE: queue_new(base, slot, account, side, symbol, 10, 70, 1'b1, 1);
+        default: queue_new(base, slot, account, side, symbol, 10, 70, 1'b0, 1);
+      endcase
+
+      // The rest see the first only if it committed
+      if (reason == REASON_NONE) begin
+        queue_new(base + 1, slot, account, side, symbol, 10, 31, 1'b1, 0);
+        queue_new(base + 2, slot, account, side, symbol, 10, 30, 1'b1, 1);
+        queue_new(base + 3, slot, account, side, symbol, 10, 1, 1'b1, 0);
+      end else begin
+        queue_new(base + 1, slot, account, side, symbol, 10, 40, 1'b1, 1);
+        queue_new(base + 2, slot, account, side, symbol, 10, 61, 1'b1, 0);
+        queue_new(base + 3, slot, account, side, symbol, 10, 60, 1'b1, 1);
+        queue_new(base + 4, slot, account, side, symbol, 10, 1, 1'b1, 0);
+      end
+      wait_drained();
+      $display("  %s side, first rejected by %s: %0d errors so far", side ? "sell" : "buy",
+               reason_name(reason), errors);
+    end
+  end
+
+  // A run that alternates committed and rejected requests
+  $display("test slot forwarding: a run alternating commits and rejects");
+  queue_write(30, 3, 33, 1000, 1000, 0);
+  for (int k = 0; k < 24; k++) queue_new(400 + k, 30, 3, k % 3 == 2, 33, 5, 40 + k, k % 2 == 0, -1);
+  wait_drained();
+  check_model_sums();
+  finish_test("slot_forwarding", errors_at_start);
+endtask
+
+// The same on one account across slots, through the notional
+task automatic test_account_forwarding();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display(
+      "test account forwarding: adjacent requests on one account, first rejected by each reason");
+  reset_all();
+  for (int side = 0; side < 2; side++) begin
+    for (int reason = 0; reason <= REASONS; reason++) begin
+      int unsigned account;
+      int unsigned first_slot;
+      int base;
+      account = 1 + side * 10 + reason;
+      first_slot = 4 * (side * 8 + reason) % SLOT_DEPTH;
+      base = 20 * (side * 10 + reason);
+      set_account_limits(account, 1000000, 1000000);
+
+      // Four slots of the account, the first with a small limit
+      for (int k = 0; k < 4; k++)
+      queue_write((first_slot + k) % SLOT_DEPTH, account, 50 + k, (k == 0) ? 50 : 100000,
+                  (k == 0) ? 50 : 100000, 0);
+
+      case (reason)
+        REASON_SLOT_LIMIT: queue_new(base, first_slot, account, side, 50, 6000, 100, 1'b1, 0);
+        REASON_ACCOUNT_LIMIT:
+        queue_new(base, (first_slot + 1) % SLOT_DEPTH, account, side, 51, 20000, 51, 1'b1, 0);
+        REASON_SLOT_OWNER:
+        queue_new(base, (first_slot + 1) % SLOT_DEPTH, account, side, 99, 6000, 50, 1'b1, 0);
+        REASON_NONE:
+        queue_new(base, (first_slot + 1) % SLOT_DEPTH, account, side, 51, 12000, 50, 1'b1, 1);
+        default:
+        queue_new(base, (first_slot + 1) % SLOT_DEPTH, account, side, 51, 12000, 50, 1'b0, 1);
+      endcase
+      if (reason == REASON_NONE) begin
+        queue_new(base + 1, (first_slot + 2) % SLOT_DEPTH, account, side, 52, 4001, 100, 1'b1, 0);
+        queue_new(base + 2, (first_slot + 3) % SLOT_DEPTH, account, side, 53, 4000, 100, 1'b1, 1);
+        queue_new(base + 3, (first_slot + 2) % SLOT_DEPTH, account, side, 52, 1, 1, 1'b1, 0);
+      end else begin
+        queue_new(base + 1, (first_slot + 2) % SLOT_DEPTH, account, side, 52, 5000, 100, 1'b1, 1);
+        queue_new(base + 2, (first_slot + 3) % SLOT_DEPTH, account, side, 53, 5001, 100, 1'b1, 0);
+        queue_new(base + 3, (first_slot + 3) % SLOT_DEPTH, account, side, 53, 5000, 100, 1'b1, 1);
+        queue_new(base + 4, (first_slot + 2) % SLOT_DEPTH, account, side, 52, 1, 1, 1'b1, 0);
+      end
+      wait_drained();
+      $display("  %s side, first rejected by %s: %0d errors so far", side ? "sell" : "buy",
+               reason_name(reason), errors);
+    end
+  end
+  check_model_sums();
+  finish_test("account_forwarding", errors_at_start);
+endtask
+
+// Limits exactly met and exceeded by one, at small values and at the caps
+task automatic test_limits();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test limits: slot long and short limits met and exceeded by one");
+  reset_all();
+  set_account_limits(1, 64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF);
+
+  // Long and short limits with positions on both sides of zero
+  queue_write(1, 1, 1, 500, 300, -200);
+  queue_new(1, 1, 1, 0, 1, 7, 700, 1'b1, 1);
+  queue_new(2, 1, 1, 0, 1, 7, 1, 1'b1, 0);
+  queue_new(3, 1, 1, 1, 1, 7, 101, 1'b1, 0);
+  queue_new(4, 1, 1, 1, 1, 7, 100, 1'b1, 1);
+  queue_new(5, 1, 1, 1, 1, 7, 1, 1'b1, 0);
+  queue_write(2, 1, 2, 100, 100, 60);
+  queue_new(6, 2, 1, 0, 2, 7, 41, 1'b1, 0);
+  queue_new(7, 2, 1, 0, 2, 7, 40, 1'b1, 1);
+  queue_new(8, 2, 1, 1, 2, 7, 160, 1'b1, 1);
+  queue_new(9, 2, 1, 1, 2, 7, 1, 1'b1, 0);
+
+  // Caps: the long limit saturates at 2^31 - 1 and the short limit at 2^31
+  queue_write(3, 1, 3, 64'hFFFF_FFFF, 64'hFFFF_FFFF, 0);
+  queue_new(10, 3, 1, 0, 3, 1, 64'h8000_0000, 1'b1, 0);
+  queue_new(11, 3, 1, 0, 3, 1, 64'h7FFF_FFFF, 1'b1, 1);
+  queue_new(12, 3, 1, 0, 3, 1, 1, 1'b1, 0);
+  queue_new(13, 3, 1, 1, 3, 1, 64'h8000_0001, 1'b1, 0);
+  queue_new(14, 3, 1, 1, 3, 1, 64'h8000_0000, 1'b1, 1);
+  queue_new(15, 3, 1, 1, 3, 1, 1, 1'b1, 0);
+  queue_write(4, 1, 4, 0, 0, 0);
+  queue_new(16, 4, 1, 0, 4, 1, 1, 1'b1, 0);
+  queue_new(17, 4, 1, 1, 4, 1, 1, 1'b1, 0);
+  queue_read(3);
+  wait_drained();
+
+  $display("test limits: account buy and sell notional met and exceeded by one");
+  set_account_limits(2, 1000000, 250000);
+  queue_write(5, 2, 5, 100000, 100000, 0);
+  queue_new(20, 5, 2, 0, 5, 333, 3000, 1'b1, 1);
+  queue_new(21, 5, 2, 0, 5, 1, 1001, 1'b1, 0);
+  queue_new(22, 5, 2, 0, 5, 1, 1000, 1'b1, 1);
+  queue_new(23, 5, 2, 0, 5, 1, 1, 1'b1, 0);
+  queue_new(24, 5, 2, 1, 5, 250001, 1, 1'b1, 0);
+  queue_new(25, 5, 2, 1, 5, 125000, 2, 1'b1, 1);
+  queue_new(26, 5, 2, 1, 5, 1, 1, 1'b1, 0);
+
+  // A zero limit rejects every rise
+  set_account_limits(3, 0, 0);
+  queue_write(6, 3, 6, 100, 100, 0);
+  queue_new(27, 6, 3, 0, 6, 1, 1, 1'b1, 0);
+  queue_new(28, 6, 3, 1, 6, 1, 1, 1'b1, 0);
+
+  // Notional near 2^64 needs the 65th bit
+  set_account_limits(4, 64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF);
+  for (int k = 0; k < 3; k++) queue_write(8 + k, 4, 8 + k, 64'hFFFF_FFFF, 64'hFFFF_FFFF, 0);
+  queue_new(30, 8, 4, 0, 8, 64'hFFFF_FFFF, 64'h7FFF_FFFF, 1'b1, 1);
+  queue_new(31, 9, 4, 0, 9, 64'hFFFF_FFFF, 64'h7FFF_FFFF, 1'b1, 1);
+  queue_new(32, 10, 4, 0, 10, 64'hFFFF_FFFF, 4, 1'b1, 0);
+  queue_new(33, 10, 4, 0, 10, 64'hFFFF_FFFF, 3, 1'b1, 1);
+  queue_new(34, 10, 4, 0, 10, 1, 1, 1'b1, 0);
+  queue_new(35, 10, 4, 1, 10, 64'hFFFF_FFFF, 64'h7FFF_FFFF, 1'b1, 1);
+  wait_drained();
+  check_model_sums();
+  finish_test("limits", errors_at_start);
+endtask
+
+// Replaces up and down in price and quantity at the account and slot limits
+task automatic test_replaces();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test replaces: price and quantity moves at the account limit");
+  reset_all();
+
+  // Open buy notional 995,000 of a 1,000,000 limit, with 1,000 at 50 in the order to replace
+  set_account_limits(5, 1000000, 1000000);
+  queue_write(1, 5, 1, 100000, 100000, 0);
+  queue_write(2, 5, 2, 100000, 100000, 0);
+  queue_new(1, 1, 5, 0, 1, 1000, 945, 1'b1, 1);
+  queue_new(2, 2, 5, 0, 2, 50, 1000, 1'b1, 1);
+  queue_idle(5);
+
+  // Up in price only: no quantity rise, but the notional rise must be checked
+  queue_op(KIND_REPLACE, 2, 60, 1000, 1'b1, 0);
+  queue_idle(5);
+  queue_op(KIND_REPLACE, 2, 56, 1000, 1'b1, 0);
+  queue_idle(5);
+  queue_op(KIND_REPLACE, 2, 55, 1000, 1'b1, 1);
+  queue_idle(5);
+  queue_op(KIND_REPLACE_REJECT, 2, 0, 0, 1'b1, -1);
+  queue_idle(5);
+
+  // Down in quantity but up in notional: the larger of old and new is held
+  queue_op(KIND_REPLACE, 2, 56, 900, 1'b1, 0);
+  queue_idle(5);
+  queue_op(KIND_REPLACE, 2, 55, 990, 1'b1, 1);
+  queue_idle(5);
+  queue_op(KIND_REPLACED, 2, 0, 0, 1'b1, -1);
+  queue_idle(5);
+
+  // Down in both always passes, even above a lowered limit
+  wait_drained();
+  set_account_limits(5, 10, 10);
+  queue_op(KIND_REPLACE, 2, 40, 500, 1'b1, 1);
+  queue_idle(5);
+  queue_op(KIND_REPLACED, 2, 0, 0, 1'b1, -1);
+  queue_idle(5);
+  wait_drained();
+
+  $display("test replaces: quantity moves at the slot limit");
+  set_account_limits(6, 64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF);
+  queue_write(3, 6, 3, 300, 300, 0);
+  queue_new(10, 3, 6, 0, 3, 10, 100, 1'b1, 1);
+  queue_new(11, 3, 6, 0, 3, 10, 150, 1'b1, 1);
+  queue_idle(4);
+  queue_op(KIND_REPLACE, 10, 10, 151, 1'b1, 0);
+  queue_idle(5);
+  queue_op(KIND_REPLACE, 10, 10, 150, 1'b1, 1);
+  queue_op(KIND_REPLACE, 11, 20, 150, 1'b1, 1);
+  queue_new(12, 3, 6, 0, 3, 10, 1, 1'b1, 0);
+  queue_idle(4);
+  queue_op(KIND_FILL, 10, 0, 120, 1'b1, -1);
+  queue_new(13, 3, 6, 1, 3, 10, 300, 1'b1, 1);
+  queue_new(14, 3, 6, 1, 3, 10, 121, 1'b1, 0);
+  queue_new(15, 3, 6, 1, 3, 10, 120, 1'b1, 1);
+  queue_idle(4);
+  queue_op(KIND_REPLACE_REJECT, 10, 0, 0, 1'b1, -1);
+  queue_op(KIND_REPLACED, 11, 0, 0, 1'b1, -1);
+  queue_new(16, 3, 6, 0, 3, 10, 31, 1'b1, 0);
+  queue_new(17, 3, 6, 0, 3, 10, 30, 1'b1, 1);
+  wait_drained();
+  check_model_sums();
+  finish_test("replaces", errors_at_start);
+endtask
+
+// Fills, cancels, rejects and unwinds next to checks on the same slot and account
+task automatic test_fills();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test fills: releases and position moves in adjacent cycles");
+  reset_all();
+  set_account_limits(7, 100000, 100000);
+  queue_write(1, 7, 1, 200, 200, 0);
+  queue_new(1, 1, 7, 0, 1, 100, 150, 1'b1, 1);
+  queue_new(2, 1, 7, 1, 1, 100, 200, 1'b1, 1);
+  queue_idle(4);
+
+  // A buy fill raises the position, so the short side gains room in the next cycle
+  queue_op(KIND_FILL, 1, 0, 60, 1'b1, -1);
+  queue_new(3, 1, 7, 1, 1, 1, 60, 1'b1, 1);
+  queue_new(4, 1, 7, 1, 1, 1, 1, 1'b1, 0);
+  queue_idle(4);
+
+  // A fill the lane does not apply must not move anything
+  queue_op(KIND_FILL, 2, 0, 50, 1'b0, -1);
+  queue_new(5, 1, 7, 0, 1, 1, 51, 1'b1, 0);
+  queue_new(6, 1, 7, 0, 1, 1, 50, 1'b1, 1);
+  queue_idle(4);
+
+  // A sell fill lowers the position and gives the long side room
+  queue_op(KIND_FILL, 2, 0, 50, 1'b1, -1);
+  queue_new(7, 1, 7, 0, 1, 1, 50, 1'b1, 1);
+  queue_new(8, 1, 7, 0, 1, 1, 1, 1'b1, 0);
+  queue_idle(4);
+
+  // Cancels, exchange rejects and unwinds release, next to checks that need the room
+  queue_op(KIND_CANCELLED, 1, 0, 0, 1'b1, -1);
+  queue_new(9, 1, 7, 0, 1, 1, 90, 1'b1, 1);
+  queue_op(KIND_EXCH_REJECT, 3, 0, 0, 1'b1, -1);
+  queue_op(KIND_UNWIND_NEW, 6, 0, 0, 1'b1, -1);
+  queue_new(10, 1, 7, 1, 1, 1, 60, 1'b1, 1);
+  queue_new(11, 1, 7, 1, 1, 1, 1, 1'b1, 0);
+  queue_idle(4);
+
+  // A fill releases notional for a check in the next cycle at the account limit
+  wait_drained();
+  set_account_limits(7, 40050, 100000);
+  queue_op(KIND_FILL, 9, 0, 90, 1'b1, -1);
+  queue_new(12, 1, 7, 0, 1, 800, 50, 1'b1, 1);
+  queue_new(13, 1, 7, 0, 1, 1, 1, 1'b1, 0);
+  wait_drained();
+  check_model_sums();
+  finish_test("fills", errors_at_start);
+endtask
+
+// Account limit changes: the sampling cycle, a limit below the open notional, and a change
+// in the cycle of a commit
+task automatic test_limit_changes();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test limit changes: a limit lowered below the open notional");
+  reset_all();
+  set_account_limits(9, 1000000, 1000000);
+  queue_write(1, 9, 1, 100000, 100000, 0);
+  queue_new(1, 1, 9, 0, 1, 5000, 100, 1'b1, 1);
+  queue_new(2, 1, 9, 1, 1, 5000, 100, 1'b1, 1);
+  wait_drained();
+  set_account_limits(9, 400000, 400000);
+  queue_idle(2);
+  queue_new(3, 1, 9, 0, 1, 1, 1, 1'b1, 0);
+  queue_new(4, 1, 9, 1, 1, 1, 1, 1'b1, 0);
+  queue_new(5, 1, 9, 0, 1, 1000, 1, 1'b1, 0);
+  wait_drained();
+
+  // Releases while the account is still over its lowered limit leave no room
+  set_account_limits(9, 1000000, 1000000);
+  queue_write(2, 9, 2, 100000, 100000, 0);
+  queue_new(40, 2, 9, 0, 2, 10, 100, 1'b1, 1);
+  wait_drained();
+  set_account_limits(9, 400000, 400000);
+  queue_idle(2);
+  queue_op(KIND_CANCELLED, 40, 0, 0, 1'b1, -1);
+  queue_new(41, 1, 9, 0, 1, 1, 1, 1'b1, 0);
+  queue_new(42, 1, 9, 0, 1, 10, 100, 1'b1, 0);
+  queue_idle(4);
+  queue_op(KIND_FILL, 2, 0, 10, 1'b1, -1);
+  queue_new(43, 1, 9, 1, 1, 1, 1, 1'b1, 0);
+  queue_new(44, 1, 9, 1, 1, 100, 10, 1'b1, 0);
+  wait_drained();
+  set_account_limits(9, 500001, 450001);
+  queue_idle(2);
+  queue_new(6, 1, 9, 0, 1, 1, 1, 1'b1, 1);
+  queue_new(7, 1, 9, 0, 1, 1, 1, 1'b1, 0);
+  queue_new(8, 1, 9, 1, 1, 1, 1, 1'b1, 1);
+  queue_new(9, 1, 9, 1, 1, 1, 1, 1'b1, 0);
+  wait_drained();
+
+  $display("test limit changes: a limit change in the cycle after the request");
+  set_account_limits(10, 1000000, 1000000);
+  queue_write(2, 10, 2, 100000, 100000, 0);
+  queue_idle(2);
+  queue_new(10, 2, 10, 0, 2, 5000, 100, 1'b1, 0);
+  queue_limits(10, 400000, 1000000);
+  wait_drained();
+  set_account_limits(10, 400000, 400000);
+  queue_idle(2);
+  queue_new(11, 2, 10, 1, 2, 5000, 100, 1'b1, 1);
+  queue_limits(10, 400000, 1000000);
+  wait_drained();
+
+  $display("test limit changes: a limit change in each cycle around a commit");
+  for (int offset = 0; offset < 8; offset++) begin
+    int unsigned account;
+    int unsigned slot;
+    account = 12 + offset;
+    slot = 3 + offset;
+    set_account_limits(account, 1000000, 1000000);
+    queue_write(slot, account, slot, 100000, 100000, 0);
+    queue_idle(2);
+    queue_new(20 + 4 * offset, slot, account, 0, slot, 5000, 100, 1'b1, 1);
+    queue_idle(offset);
+    queue_limits(account, 501000, 1000000);
+    queue_idle(8);
+    queue_new(21 + 4 * offset, slot, account, 0, slot, 1, 1001, 1'b1, 0);
+    queue_new(22 + 4 * offset, slot, account, 0, slot, 1, 1000, 1'b1, 1);
+    queue_new(23 + 4 * offset, slot, account, 0, slot, 1, 1, 1'b1, 0);
+    wait_drained();
+    $display("  limit change %0d cycles after the request: %0d errors so far", offset + 1, errors);
+  end
+
+  $display("test limit changes: a limit lowered below the open notional around a commit");
+  reset_all();
+  for (int offset = 0; offset < 8; offset++) begin
+    int unsigned account;
+    int unsigned slot;
+    account = 12 + offset;
+    slot = 3 + offset;
+    set_account_limits(account, 1000000, 1000000);
+    queue_write(slot, account, slot, 100000, 100000, 0);
+    queue_idle(2);
+    queue_new(20 + 4 * offset, slot, account, 0, slot, 5000, 100, 1'b1, (offset == 0) ? -1 : 1);
+    queue_idle(offset);
+    queue_limits(account, 300000, 1000000);
+    queue_idle(8);
+    queue_new(21 + 4 * offset, slot, account, 0, slot, 1, 1, 1'b1, (offset == 0) ? -1 : 0);
+    queue_new(22 + 4 * offset, slot, account, 0, slot, 1000, 100, 1'b1, (offset == 0) ? -1 : 0);
+    wait_drained();
+    $display("  limit lowered %0d cycles after the request: %0d errors so far", offset + 1, errors);
+  end
+
+  $display("test limit changes: a limit lowered below the open notional around a release");
+  reset_all();
+  for (int offset = 0; offset < 8; offset++) begin
+    int unsigned account;
+    int unsigned slot;
+    account = 12 + offset;
+    slot = 3 + offset;
+    set_account_limits(account, 1000000, 1000000);
+    queue_write(slot, account, slot, 100000, 100000, 0);
+    queue_idle(2);
+    queue_new(20 + 4 * offset, slot, account, 0, slot, 5000, 100, 1'b1, 1);
+    queue_new(21 + 4 * offset, slot, account, 0, slot, 10, 100, 1'b1, 1);
+    queue_idle(5);
+    queue_op(KIND_CANCELLED, 21 + 4 * offset, 0, 0, 1'b1, -1);
+    queue_idle(offset);
+    queue_limits(account, 300000, 2000000);
+    queue_idle(8);
+    queue_new(22 + 4 * offset, slot, account, 0, slot, 1, 1, 1'b1, 0);
+    queue_new(23 + 4 * offset, slot, account, 0, slot, 10, 100, 1'b1, 0);
+    wait_drained();
+    $display("  limit lowered %0d cycles after the release: %0d errors so far", offset + 1, errors);
+  end
+
+  $display("test limit changes: a release and an increase across a lowered limit");
+  reset_all();
+  for (int offset = 0; offset < 4; offset++) begin
+    int unsigned account;
+    int unsigned slot;
+    account = 12 + offset;
+    slot = 3 + offset;
+    set_account_limits(account, 1000000, 1000000);
+    queue_write(slot, account, slot, 100000, 100000, 0);
+    queue_idle(2);
+    queue_new(20 + 5 * offset, slot, account, 0, slot, 5000, 100, 1'b1, 1);
+    queue_new(21 + 5 * offset, slot, account, 0, slot, 10, 100, 1'b1, 1);
+    queue_idle(5);
+    queue_op(KIND_CANCELLED, 21 + 5 * offset, 0, 0, 1'b1, -1);
+    queue_idle(offset);
+    queue_new(22 + 5 * offset, slot, account, 0, slot, 10, 100, 1'b1, -1);
+    queue_limits(account, 300000, 2000000);
+    queue_idle(2);
+    queue_new(23 + 5 * offset, slot, account, 0, slot, 1, 1, 1'b1, 0);
+    queue_new(24 + 5 * offset, slot, account, 0, slot, 10, 100, 1'b1, 0);
+    wait_drained();
+    $display("  release %0d cycles before the increase: %0d errors so far", offset + 1, errors);
+  end
+  check_model_sums();
+  finish_test("limit_changes", errors_at_start);
+endtask
+
+// Random traffic on a few slots and accounts, adjacent whenever possible
+task automatic test_random(int unsigned requests);
+  int unsigned errors_at_start;
+  int unsigned slot_count;
+  int unsigned account_count;
+  errors_at_start = errors;
+  reset_all();
+  slot_count = 6;
+  account_count = 3;
+  for (int a = 0; a < NUM_ACCOUNTS; a++)
+    set_account_limits(a, 20000 + rand_below(400000), 20000 + rand_below(400000));
+  for (int s = 0; s < slot_count; s++)
+    queue_write(s, rand_below(account_count), s, 50 + rand_below(400), 50 + rand_below(400),
+                longint'(rand_below(200)) - 100);
+  for (int n = 0; n < requests; n++) begin
+    step_t step;
+    int    order;
+    int    choice;
+    longint presented;
+    while (steps.size() != 0) @(negedge clk);
+    presented = cycle + 1;
+    step = blank_step();
+    order = rand_below(64);
+    choice = rand_below(100);
+    if (orders[order].last_cycle + longint'(HANDLE_SPACING) > presented) begin
+      step.kind = KIND_IDLE;
+    end else if (choice < 2) begin
+      int unsigned slot;
+      slot = rand_below(slot_count);
+      step.kind = KIND_WRITE;
+      step.slot = slot;
+      step.account = chance(90) ? slots[slot].account : rand_below(account_count);
+      step.symbol = chance(90) ? slots[slot].symbol : rand_below(8);
+      step.long_limit = chance(5) ? 64'hFFFF_FFFF : 50 + rand_below(400);
+      step.short_limit = chance(5) ? 64'hFFFF_FFFF : 50 + rand_below(400);
+      step.position = signed32(slots[slot].position + rand_below(21) - 10);
+    end else if (choice < 4) begin
+      step.kind = KIND_READ;
+      step.slot = rand_below(slot_count);
+    end else if (choice < 6 && !static_limits) begin
+      int unsigned account;
+      longint unsigned buy_limit;
+      longint unsigned sell_limit;
+      account = rand_below(account_count);
+      buy_limit = 20000 + rand_below(400000);
+      sell_limit = 20000 + rand_below(400000);
+      set_account_limits(account, buy_limit, sell_limit);
+      step.kind = KIND_IDLE;
+    end else if (!orders[order].live) begin
+      int unsigned slot;
+      slot = rand_below(slot_count);
+      step.kind = KIND_NEW;
+      step.order = order;
+      step.slot = slot;
+      step.account = chance(95) ? slots[slot].account : rand_below(account_count);
+      step.symbol = chance(95) ? slots[slot].symbol : rand_below(8);
+      step.side = chance(50);
+      step.price = chance(3) ? rand32() : 1 + rand_below(1000);
+      step.quantity = 1 + rand_below(120);
+      step.other_ok = chance(75);
+    end else begin
+      order_t entry;
+      entry = orders[order];
+      step.order = order;
+      step.other_ok = 1'b1;
+      if (entry.replace_pending && chance(40)) begin
+        case (rand_below(
+            3
+        ))
+          0: step.kind = KIND_REPLACED;
+          1: step.kind = KIND_REPLACE_REJECT;
+          default: step.kind = KIND_UNWIND_REPLACE;
+        endcase
+      end else if (!entry.replace_pending && chance(30)) begin
+        step.kind = KIND_REPLACE;
+        step.price = chance(50) ? entry.price : 1 + rand_below(1000);
+        step.quantity = chance(30) ? entry.quantity : 1 + rand_below(150);
+        step.other_ok = chance(75) && step.quantity > entry.filled;
+      end else if (held_qty(entry) > 0 && chance(60)) begin
+        step.kind = KIND_FILL;
+        step.quantity = 1 + rand_below(int'(held_qty(entry)));
+        step.other_ok = chance(95);
+      end else begin
+        case (rand_below(
+            3
+        ))
+          0: step.kind = KIND_CANCELLED;
+          1: step.kind = KIND_EXCH_REJECT;
+          default:
+          step.kind = (entry.filled == 0 && !entry.replace_pending) ? KIND_UNWIND_NEW :
+                KIND_CANCELLED;
+        endcase
+      end
+    end
+    steps.push_back(step);
+    if (n % 5000 == 4999)
+      $display("  random: %0d requests, %0d committed, %0d errors", decided, committed, errors);
+  end
+  wait_drained();
+  check_model_sums();
+  finish_test("random", errors_at_start);
+endtask
+
+// Test selection
+initial begin
+  string test_name;
+  int unsigned seed;
+  int unsigned requests;
+  errors = 0;
+  checks = 0;
+  tests_passed = 0;
+  tests_failed = 0;
+  decided = 0;
+  committed = 0;
+  expect_misses = 0;
+  running = 1'b0;
+  rst_n = 1'b0;
+  cfg_next = '0;
+  if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("requests=%d", requests)) requests = 20000;
+  trace = $test$plusargs("trace");
+  static_limits = $test$plusargs("static_limits");
+  rng_state = seed * 2654435761 + 777;
+  if (rng_state == 0) rng_state = 1;
+  $display("exposure testbench: test %s, seed %0d", test_name, seed);
+
+  if (test_name == "directed" || test_name == "reads") test_reads();
+  if (test_name == "directed" || test_name == "slot_forwarding") test_slot_forwarding();
+  if (test_name == "directed" || test_name == "account_forwarding") test_account_forwarding();
+  if (test_name == "directed" || test_name == "limits") test_limits();
+  if (test_name == "directed" || test_name == "replaces") test_replaces();
+  if (test_name == "directed" || test_name == "fills") test_fills();
+  if (test_name == "directed" || test_name == "limit_changes") test_limit_changes();
+  if (test_name == "random") test_random(requests);
+
+  $display("exposure testbench: %0d checks, %0d errors, %0d requests decided", checks, errors,
+           decided);
+  if (tests_passed + tests_failed == 0) begin
+    $display("unknown test %s", test_name);
+    tests_failed = 1;
+  end
+  $display("%0d passed, %0d failed", tests_passed, tests_failed);
+  if (tests_failed != 0) $error("exposure testbench failed");
+  $finish;
+end

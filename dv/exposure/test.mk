@@ -1,0 +1,40 @@
+# Exposure unit tests
+
+EXPOSURE_BUILD := build/exposure
+EXPOSURE_TB := dv/exposure/pl_exposure_tb.sv dv/exposure/pl_exposure_tests.svh
+EXPOSURE_SOURCES := rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f \
+  rtl/lane/checkers.f 2>/dev/null)
+
+TESTS += test-exposure-directed test-exposure-random test-exposure-random-fixed-limits
+TEST_BUILDS += build-exposure
+
+.PHONY: build-exposure
+.PHONY: $(foreach t,directed random random-fixed-limits,test-exposure-$(t) build-test-exposure-$(t))
+
+build-exposure: $(EXPOSURE_BUILD)/Vtb
+
+$(EXPOSURE_BUILD)/Vtb: $(EXPOSURE_SOURCES) $(EXPOSURE_TB) rtl/common/lint.vlt rtl/lane/lint.vlt
+	@mkdir -p $(@D)
+	@echo "build: pl_exposure testbench in $(@D)"
+	@$(VERILATOR) --binary --timing --assert -timescale 1ns/1ps -Wno-fatal -O2 \
+	  -j $(VERILATOR_JOBS) rtl/common/lint.vlt rtl/lane/lint.vlt rtl/pl_pkg.sv \
+	  -f rtl/common/files.f -f rtl/lane/files.f -f rtl/lane/checkers.f \
+	  +incdir+dv/exposure dv/exposure/pl_exposure_tb.sv --top-module pl_exposure_tb \
+	  -Mdir $(@D) -o Vtb >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
+
+build-test-exposure-directed build-test-exposure-random: build-exposure
+build-test-exposure-random-fixed-limits: build-exposure
+
+# Reads, forwarding pairs and runs, limits, replaces, fills and limit changes
+test-exposure-directed: build-test-exposure-directed
+	$(EXPOSURE_BUILD)/Vtb +test=directed +seed=1
+
+# Random requests on a few slots and accounts, with account limits changing under traffic
+test-exposure-random: build-test-exposure-random
+	$(EXPOSURE_BUILD)/Vtb +test=random +seed=2 +requests=30000
+	$(EXPOSURE_BUILD)/Vtb +test=random +seed=3 +requests=30000
+
+# The same with the account limits fixed after the start
+test-exposure-random-fixed-limits: build-test-exposure-random-fixed-limits
+	$(EXPOSURE_BUILD)/Vtb +test=random +seed=4 +requests=40000 +static_limits
+	$(EXPOSURE_BUILD)/Vtb +test=random +seed=5 +requests=40000 +static_limits
