@@ -509,7 +509,7 @@ module pl_lane_tb;
         if (cause != CAUSE_NONE) begin
           n_trip++;
           x.kind = 3;
-          x.due = o.select_cycle + 7;
+          x.due = o.select_cycle + 6;
           x.trip.cause = cause;
           x.trip.scope = cause == CAUSE_DC_UNKNOWN_TOKEN ? 6'd52 : 6'(16 + e.account);
           x.trip.detail = {12'd0, r.rtype, 2'd0, tok.handle};
@@ -1121,13 +1121,21 @@ module pl_lane_tb;
 
   function automatic void check_outputs();
     bit seen_egress, seen_rsp, seen_table, seen_trip;
+    m_expect_t due_now[$];
+    m_expect_t later  [$];
     seen_egress = 0;
     seen_rsp = 0;
     seen_table = 0;
     seen_trip = 0;
-    while (expects.size() != 0 && expects[0].due <= cycle) begin
+    // Trips are due two cycles before the other outputs of their operation
+    foreach (expects[i]) begin
+      if (expects[i].due <= cycle) due_now.push_back(expects[i]);
+      else later.push_back(expects[i]);
+    end
+    expects = later;
+    while (due_now.size() != 0) begin
       m_expect_t x;
-      x = expects.pop_front();
+      x = due_now.pop_front();
       if (x.due < cycle) begin
         fail($sformatf("expectation kind %0d due %0d never seen", x.kind, x.due));
         continue;

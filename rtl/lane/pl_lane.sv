@@ -642,18 +642,14 @@ module pl_lane
   pl_order_entry_t               before_s7_q;
   pl_order_entry_t               after_s7_q;
   logic                          allocated_s7_flag_q;
-  logic                          trip_s7_q;
-  pl_trip_t                      trip_record_s7_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_s7_q   <= 1'b0;
       allocate_s7_q <= 1'b0;
-      trip_s7_q     <= 1'b0;
     end else begin
       commit_s7_q   <= decide_commit_s6;
       allocate_s7_q <= decide_allocate_s6;
-      trip_s7_q     <= decide_trip_s6;
     end
   end
 
@@ -666,7 +662,6 @@ module pl_lane
       before_s7_q         <= result_s6_q.entry_before;
       after_s7_q          <= result_s6_q.entry_after;
       allocated_s7_flag_q <= result_s6_q.allocated;
-      trip_record_s7_q    <= decide_trip_record_s6;
     end
   end
 
@@ -695,8 +690,10 @@ module pl_lane
     end
   end
 
-  assign lane_kill_trip_valid = trip_s7_q;
-  assign lane_kill_trip = trip_record_s7_q;
+  // The trip leaves in the decision cycle, its cause cycle; it is formed from S6
+  // registers only, so no decision logic lies on the path to the kill controller
+  assign lane_kill_trip_valid = decide_trip_s6;
+  assign lane_kill_trip = decide_trip_record_s6;
 
   // ---------------------------------------------------------------------------
   // S8: output
