@@ -734,7 +734,8 @@ module pl_arbiter_tb;
     gate_grants = 0;
     repeat (4) @(posedge clk);
 
-    // The model's cycle 0 ends at the first clock edge that sees reset released
+    // Release between edges, so the model's cycle 0 ends at the first edge out of reset
+    @(negedge clk);
     rst_n <= 1'b1;
     cycle   = 0;
     running = 1'b1;

@@ -344,6 +344,40 @@ task automatic test_credits();
   finish_test("credits", errors_at_start);
 endtask
 
+// Reset in mid-traffic, with grants and credits in flight, then offers at once
+task automatic test_reset_traffic();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test reset: reset with every session busy, then offers in the first cycles");
+  for (int round = 0; round < 3; round++) begin
+    reset_all();
+    configure(1 + round, 0, 0);
+    stall_percent  = 30;
+    reject_percent = 10;
+    repeat (200 + 37 * round) begin
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (backlog(p) < 6)
+        offer(p, rand_below(NUM_SESSIONS), chance(30) ? MSG_CANCEL : MSG_NEW, cycle);
+      @(negedge clk);
+    end
+    $display("  round %0d: reset after %0d grants", round, grant_count);
+    reset_all();
+    configure(2, 0, 0);
+    for (int p = 0; p < NUM_PORTS; p++) offer(p, p % NUM_SESSIONS, MSG_NEW, 0);
+    run_until_idle(400);
+    expect_true(grant_count == NUM_PORTS, $sformatf(
+                "%0d grants after the reset, expected %0d", grant_count, NUM_PORTS));
+    for (int i = 0; i < NUM_SESSIONS && i < grant_cycle_log.size(); i++)
+    expect_true(grant_cycle_log[i] == first_head_cycle[grant_port_log[i]] + GRANT_LATENCY,
+                $sformatf(
+                "first grants after the reset in cycle %0d, head offered in cycle %0d",
+                grant_cycle_log[i],
+                first_head_cycle[grant_port_log[i]]
+                ));
+  end
+  finish_test("reset", errors_at_start);
+endtask
+
 // Random traffic on random weights, rates and back-pressure
 task automatic test_random(int unsigned rounds);
   int unsigned errors_at_start;
@@ -461,6 +495,10 @@ task automatic test_fairness(int unsigned windows);
            100.0 * worst / 4096.0, worst_port);
   expect_true(worst <= 0.02 * 4096.0, $sformatf(
               "window deviation %0.1f messages above 2%% of 4096", worst));
+
+  // The specification's bound in steady state is 27 messages
+  expect_true(worst <= 27.0, $sformatf(
+              "window deviation %0.1f messages above the bound of 27", worst));
   finish_test("fairness", errors_at_start);
   running = 1'b0;
 endtask
@@ -494,6 +532,7 @@ initial begin
   if (test_name == "directed" || test_name == "credits") test_credits();
   if (test_name == "directed" || test_name == "cancel_tokens") test_cancel_tokens();
   if (test_name == "directed" || test_name == "wrap_idle") test_wrap_idle();
+  if (test_name == "directed" || test_name == "reset") test_reset_traffic();
   if (test_name == "splits") test_splits();
   if (test_name == "random") test_random(rounds);
   if (test_name == "fairness") test_fairness(6);
