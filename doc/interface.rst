@@ -1264,7 +1264,9 @@ c+4    Egress: entries of the scope marked dead, and the start of every
 ====== =======================================================================
 
 A trip request presented to the kill controller therefore changes the kill
-state 2 cycles later. The first cycle in which no new message of the scope
+state 2 cycles later. The lane presents its trip requests (drop-copy
+anomalies and missed deadlines) in the decision cycle itself, so for these
+causes every later step comes one cycle earlier. The first cycle in which no new message of the scope
 can start is *c* + 4, which leaves 4 cycles of the 8-cycle bound in hand. The
 lane sees the new kill state from *c* + 3 and rejects later messages of the
 scope with KILLED. A message the lane passed earlier is dropped when it is
@@ -1689,8 +1691,8 @@ Bits      Field        Meaning
 [23:16]   cause        Trip cause, 0 for a reset or re-arm
 [31:24]   kind         1 trip, 2 two-key reset, 3 re-arm
 [63:32]   detail       Depends on the cause, below
-[127:64]  time         ``tod`` in the cycle before the scope state changes
-                       (cycle *c* + 2 of the kill path)
+[127:64]  time         ``tod`` in the cycle before the scope state changes,
+                       when the kill controller registers the cause
 ========= ============ =======================================================
 
 =================== ==========================================================
