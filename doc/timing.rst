@@ -155,6 +155,22 @@ is built from flops, and the event ring keeps its four ``fakeram7_256x32`` macro
 units have more ports (the configuration bus alone is about 10,000 bits) than a die of
 their size can place.
 
+The layout of the full design at these sizes, measured by ``make pnr``, passes:
+
+========================================  ===========
+Figure                                    Value
+========================================  ===========
+Router DRC violations                     0
+Setup worst slack over WC and BC (ps)     49.4
+Hold worst slack over WC and BC (ps)      8.4
+Standard cells (without fill)             712,059
+Macros                                    4
+Die area (um2)                            214,791
+Run time on 8 cores                       39 minutes
+========================================  ===========
+
+Equivalence of the routed netlist with the RTL was not checked in this run.
+
 The two macro kinds were each laid out once in a wrapper of 512 words of 64 bits:
 
 .. list-table::
