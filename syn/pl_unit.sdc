@@ -1,8 +1,6 @@
 # Puelo-PTR unit constraints
 # Times in picoseconds, loads in femtofarads (ASAP7 library units)
 
-set clock_period 1876
-
 # Unit ports get the top-level port budget. Most unit outputs are registered, so
 # this is conservative for them and about right for the few combinational ones.
 set input_delay_max 375
@@ -11,7 +9,7 @@ set output_delay_max 375
 set output_delay_min -10
 
 # Clock
-create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk -period 1876 [get_ports clk]
 
 # Allow 25 ps of period jitter and 35 ps of skew until the clock tree is built.
 # Hold sees skew only, because jitter is common to launch and capture.
