@@ -659,18 +659,20 @@ module pl_exposure_tb;
     steps.delete();
     blank_next = 1'b0;
     repeat (4) @(posedge clk);
+
+    // Release between edges and count the cycles until initialization is done
+    @(negedge clk);
     rst_n <= 1'b1;
     init_cycle = 0;
-    @(posedge clk);
+    @(negedge clk);
     while (!exp_lane_init_done && init_cycle < 4 * SLOT_DEPTH) begin
-      @(posedge clk);
+      @(negedge clk);
       init_cycle++;
     end
     expect_true(
         exp_lane_init_done == 1'b1 && init_cycle >= SLOT_DEPTH - 1 && init_cycle <= SLOT_DEPTH + 2,
         $sformatf("initialization done after %0d cycles, SLOT_DEPTH is %0d", init_cycle, SLOT_DEPTH
         ));
-    @(negedge clk);
     cycle   = 0;
     running = 1'b1;
   endtask

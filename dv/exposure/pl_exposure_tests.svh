@@ -523,6 +523,29 @@ task automatic test_limit_changes();
   finish_test("limit_changes", errors_at_start);
 endtask
 
+// Reset in mid-traffic clears every slot and account, and a request right after works
+task automatic test_reset_traffic();
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test reset: reset with requests in flight, then slots read as zero");
+  for (int round = 0; round < 2; round++) begin
+    reset_all();
+    set_account_limits(round, 64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF);
+    for (int s = 0; s < 8; s++) queue_write(s, round, s, 1000, 1000, s);
+    for (int k = 0; k < 40; k++) queue_new(k, k % 8, round, k % 2, k % 8, 10 + k, 5 + k, 1'b1, 1);
+    repeat (20 + 9 * round) @(negedge clk);
+    expect_true(steps.size() != 0, "traffic drained before the reset");
+    reset_all();
+    queue_new(100, 1, 0, 0, 0, 10, 1, 1'b1, 0);
+    for (int s = 0; s < 8; s++) queue_read(s);
+    queue_write(1, 0, 0, 5, 5, 0);
+    queue_new(101, 1, 0, 0, 0, 10, 5, 1'b1, 1);
+    wait_drained();
+  end
+  check_model_sums();
+  finish_test("reset", errors_at_start);
+endtask
+
 // Random traffic on a few slots and accounts, adjacent whenever possible
 task automatic test_random(int unsigned requests);
   int unsigned errors_at_start;
@@ -657,6 +680,7 @@ initial begin
   if (test_name == "directed" || test_name == "replaces") test_replaces();
   if (test_name == "directed" || test_name == "fills") test_fills();
   if (test_name == "directed" || test_name == "limit_changes") test_limit_changes();
+  if (test_name == "directed" || test_name == "reset") test_reset_traffic();
   if (test_name == "random") test_random(requests);
 
   $display("exposure testbench: %0d checks, %0d errors, %0d requests decided", checks, errors,
