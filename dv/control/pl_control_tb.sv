@@ -1,7 +1,5 @@
 // Control unit testbench
 
-`timescale 1ns / 1ps
-
 module pl_control_tb;
   import pl_pkg::*;
 
@@ -11,9 +9,9 @@ module pl_control_tb;
   localparam logic [1:0] SLVERR = 2'b10;
 
   // Kill path, cycles from the cause cycle to the kill state
-  localparam int MANUAL_TO_STATE = 3;
-  localparam int INPUT_TO_STATE = 2;
-  localparam int EXPIRE_TO_STATE = 2;
+  localparam longint unsigned MANUAL_TO_STATE = 3;
+  localparam longint unsigned INPUT_TO_STATE = 2;
+  localparam longint unsigned EXPIRE_TO_STATE = 2;
 
   // Record kinds and table depths
   localparam int KIND_TRIP = 1;
@@ -24,14 +22,20 @@ module pl_control_tb;
   localparam int ORDER_DEPTH = 16384;
 
   // Clock, reset and time
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b1;
-  longint unsigned cycle = 0;
+  longint unsigned cycle;
   logic init_done = 1'b0;
 
-  always #1 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
 
-  always @(posedge clk) cycle <= cycle + 1;
+  initial begin
+    cycle = 0;
+    forever @(posedge clk) cycle <= cycle + 1;
+  end
 
   // Control ports
   logic [1:0] awvalid = '0;
@@ -68,8 +72,8 @@ module pl_control_tb;
   logic [31:0] kill_reg_ring_count;
   logic reg_lane_req_valid;
   pl_table_req_t reg_lane_req;
-  logic lane_reg_req_ready = 1'b0;
-  logic lane_reg_rsp_valid = 1'b0;
+  logic lane_reg_req_ready;
+  logic lane_reg_rsp_valid;
   pl_table_rsp_t lane_reg_rsp = '0;
   logic [NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_buy = '0;
   logic [NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_sell = '0;
@@ -274,37 +278,41 @@ module pl_control_tb;
     end
   endfunction
 
-  function automatic void model_trip(int scope, int cause, longint unsigned detail,
+  function automatic void model_trip(int scope, pl_cause_e cause, logic [31:0] detail,
                                      longint unsigned tod);
     record_t record;
     model_state[scope] = 1;
     record.kind = KIND_TRIP;
-    record.cause = cause;
+    record.cause = int'(cause);
     record.scope = scope;
-    record.detail = detail;
+    record.detail = 64'(detail);
     record.tod = tod;
     model_records.push_back(record);
   endfunction
 
-  function automatic void model_record(int kind, int scope, longint unsigned detail,
+  function automatic void model_record(int kind, int scope, logic [31:0] detail,
                                        longint unsigned tod);
     record_t record;
     record.kind = kind;
     record.cause = 0;
     record.scope = scope;
-    record.detail = detail;
+    record.detail = 64'(detail);
     record.tod = tod;
     model_records.push_back(record);
   endfunction
+
+  // Outcome of the last write on each port
+  logic [1:0] last_resp[2];
+  longint unsigned last_accept[2];
 
   // Cycle helpers; the bench drives and samples at the falling edge
   task automatic wait_cycles(int count);
     repeat (count) @(negedge clk);
   endtask
 
-  // AXI4-Lite write; accept is the cycle the later of AW and W is taken
+  // AXI4-Lite write. It leaves the response and the cycle the later of AW and W was
+  // taken in last_resp and last_accept.
   task automatic axi_write(input int port, input logic [15:0] addr, input logic [31:0] data,
-                           output logic [1:0] resp, output longint unsigned accept,
                            input logic [3:0] strb = 4'hF, input int data_delay = 0,
                            input int addr_delay = 0);
     bit aw_done = 0;
@@ -327,14 +335,14 @@ module pl_control_tb;
       w_fire  = wvalid[port] && wready[port];
       if (aw_fire) aw_done = 1;
       if (w_fire) w_done = 1;
-      if (aw_done && w_done) accept = cycle;
+      if (aw_done && w_done) last_accept[port] = cycle;
       @(negedge clk);
       waited++;
       if (aw_fire) awvalid[port] = 1'b0;
       if (w_fire) wvalid[port] = 1'b0;
     end
     while (!(bvalid[port] && bready[port])) @(negedge clk);
-    resp = bresp[port];
+    last_resp[port] = bresp[port];
   endtask
 
   task automatic axi_read(input int port, input logic [15:0] addr, output logic [31:0] data,
@@ -351,19 +359,18 @@ module pl_control_tb;
   endtask
 
   task automatic write_ok(input int port, input logic [15:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    longint unsigned accept;
-    axi_write(port, addr, data, resp, accept);
-    check(resp == OKAY, $sformatf("write 0x%04h from port %0d got %0d", addr, port, resp));
+    axi_write(port, addr, data);
+    check(last_resp[port] == OKAY, $sformatf(
+          "write 0x%04h from port %0d got %0d", addr, port, last_resp[port]));
   endtask
 
   task automatic write_expect(input int port, input logic [15:0] addr, input logic [31:0] data,
                               input logic [1:0] expected);
-    logic [1:0] resp;
-    longint unsigned accept;
-    axi_write(port, addr, data, resp, accept);
-    check(resp == expected, $sformatf(
-          "write 0x%04h from port %0d: resp %0d, expected %0d", addr, port, resp, expected));
+    axi_write(port, addr, data);
+    check(
+        last_resp[port] == expected, $sformatf(
+        "write 0x%04h from port %0d: resp %0d, expected %0d", addr, port, last_resp[port], expected
+        ));
   endtask
 
   task automatic read_expect(input int port, input logic [15:0] addr, input logic [31:0] expected,
@@ -392,6 +399,7 @@ module pl_control_tb;
   task automatic watch_scope(input int scope, input longint unsigned limit,
                              output longint unsigned seen);
     logic [NUM_SCOPES-1:0] tripped;
+    if (scope < 0 || scope >= NUM_SCOPES) $fatal(1, "watch_scope: no scope %0d", scope);
     seen = 0;
     for (longint unsigned i = 0; i < limit; i++) begin
       tripped = {
@@ -411,6 +419,8 @@ module pl_control_tb;
   // Compare every scope state and the nonce with the model
   task automatic check_states(string where);
     logic [31:0] word;
+    logic [NUM_SCOPES-1:0] tripped;
+    logic [NUM_SCOPES-1:0] cancel_only;
     read_expect(SAFETY, REG_NONCE, model_nonce);
     for (int k = 0; k < 4; k++) begin
       logic [31:0] expected = '0;
@@ -420,6 +430,23 @@ module pl_control_tb;
       read_word(DESK, REG_SCOPE_STATE + 16'(4 * k), word);
       check(word == expected, $sformatf(
             "%s: scope state word %0d 0x%08h, expected 0x%08h", where, k, word, expected));
+    end
+    // The kill state has settled by the time the register reads return
+    tripped = {
+      kill_state.global_tripped,
+      kill_state.session_tripped,
+      kill_state.account_tripped,
+      kill_state.port_tripped
+    };
+    cancel_only = {
+      kill_state.global_cancel_only,
+      kill_state.session_cancel_only,
+      kill_state.account_cancel_only,
+      kill_state.port_cancel_only
+    };
+    for (int i = 0; i < NUM_SCOPES; i++) begin
+      check(tripped[i] == (model_state[i] == 1) && cancel_only[i] == (model_state[i] == 2),
+            $sformatf("%s: kill state of scope %0d, expected state %0d", where, i, model_state[i]));
     end
   endtask
 
@@ -462,6 +489,7 @@ module pl_control_tb;
 
   // Two-key reset helper: both keys, one after the other
   task automatic send_keys(int scope, int unsigned nonce, int gap);
+    if (scope < 0 || scope > 255 || nonce >= 32'h100_0000) $fatal(1, "send_keys: bad key");
     write_ok(DESK, REG_RESET_KEY, {8'(scope), 24'(nonce)});
     wait_cycles(gap);
     write_ok(SAFETY, REG_RESET_KEY, {8'(scope), 24'(nonce)});
@@ -470,19 +498,18 @@ module pl_control_tb;
 
   // Keys whose accept cycles are exactly gap cycles apart
   task automatic keys_apart(int scope, int gap);
-    logic [1:0] resp_desk;
-    logic [1:0] resp_safety;
-    longint unsigned accept_desk;
-    longint unsigned accept_safety;
+    if (scope < 0 || scope > 255) $fatal(1, "keys_apart: bad scope %0d", scope);
     fork
-      axi_write(DESK, REG_RESET_KEY, {8'(scope), 24'(model_nonce)}, resp_desk, accept_desk);
+      axi_write(DESK, REG_RESET_KEY, {8'(scope), 24'(model_nonce)});
       begin
         wait_cycles(gap);
-        axi_write(SAFETY, REG_RESET_KEY, {8'(scope), 24'(model_nonce)}, resp_safety, accept_safety);
+        axi_write(SAFETY, REG_RESET_KEY, {8'(scope), 24'(model_nonce)});
       end
     join
-    check(accept_safety == accept_desk + longint'(gap), $sformatf(
-          "keys accepted %0d cycles apart, wanted %0d", accept_safety - accept_desk, gap));
+    check(last_resp[DESK] == OKAY && last_resp[SAFETY] == OKAY, "key write refused");
+    check(last_accept[SAFETY] == last_accept[DESK] + longint'(gap), $sformatf(
+          "keys accepted %0d cycles apart, wanted %0d", last_accept[SAFETY] - last_accept[DESK], gap
+          ));
     wait_cycles(4);
   endtask
 
@@ -512,25 +539,30 @@ module pl_control_tb;
   endfunction
 
   // Ready for this cycle is chosen first, so the take below matches the unit's handshake
-  always @(negedge clk) begin
+  initial begin
+    lane_reg_req_ready = 1'b0;
     lane_reg_rsp_valid = 1'b0;
-    if (rst_n) begin
-      lane_reg_req_ready = lane_random_ready ? 1'($urandom_range(0, 1)) : 1'b1;
-      if (reg_lane_req_valid && lane_reg_req_ready) begin
-        lane_job_t job;
-        job.due = cycle + longint'(lane_delay) + longint'($urandom_range(0, 12));
-        job.request = reg_lane_req;
-        lane_jobs.push_back(job);
-        lane_seen.push_back(reg_lane_req);
-      end
-      if (lane_jobs.size() != 0 && lane_jobs[0].due <= cycle) begin
-        lane_job_t job;
-        job = lane_jobs.pop_front();
-        lane_reg_rsp_valid = 1'b1;
-        lane_reg_rsp.requester = job.request.requester;
-        lane_reg_rsp.error = 32'(job.request.index) >= table_depth(job.request.table_id);
-        lane_reg_rsp.rdata = job.request.write ? '0 :
-            table_pattern(job.request.table_id, job.request.index);
+    forever begin
+      @(negedge clk);
+      lane_reg_rsp_valid = 1'b0;
+      if (rst_n) begin
+        lane_reg_req_ready = lane_random_ready ? 1'($urandom_range(0, 1)) : 1'b1;
+        if (reg_lane_req_valid && lane_reg_req_ready) begin
+          lane_job_t job;
+          job.due = cycle + longint'(lane_delay) + longint'($urandom_range(0, 12));
+          job.request = reg_lane_req;
+          lane_jobs.push_back(job);
+          lane_seen.push_back(reg_lane_req);
+        end
+        if (lane_jobs.size() != 0 && lane_jobs[0].due <= cycle) begin
+          lane_job_t job;
+          job = lane_jobs.pop_front();
+          lane_reg_rsp_valid = 1'b1;
+          lane_reg_rsp.requester = job.request.requester;
+          lane_reg_rsp.error = 32'(job.request.index) >= table_depth(int'(job.request.table_id));
+          lane_reg_rsp.rdata = job.request.write ? '0 :
+              table_pattern(int'(job.request.table_id), int'(job.request.index));
+        end
       end
     end
   end
@@ -610,9 +642,9 @@ module pl_control_tb;
     // Timeouts
     for (int r = 0; r < 4; r++) begin
       logic [15:0] addr = REG_RESET_WINDOW + 16'(4 * r);
-      logic [31:0] value = $urandom();
-      write_ok(DESK, addr, value);
-      read_expect(SAFETY, addr, value);
+      logic [31:0] timeout_value = $urandom();
+      write_ok(DESK, addr, timeout_value);
+      read_expect(SAFETY, addr, timeout_value);
     end
     check(cfg.reset_window != 0 || cfg.echo_timeout != 0, "timeouts not written");
     write_ok(DESK, REG_RESET_WINDOW, 32'd0);
@@ -655,16 +687,16 @@ module pl_control_tb;
     read_expect(DESK, REG_ACCOUNT_BASE + 16'h38, 0, SLVERR);
     read_expect(DESK, REG_WATCHDOG_BASE + 16'h60, 0, SLVERR);
     begin
-      logic [1:0] resp;
-      longint unsigned accept;
       logic [31:0] old;
       read_word(SAFETY, REG_PORT_BASE + 16'h4, old);
-      axi_write(DESK, REG_PORT_BASE + 16'h4, 32'h1FFFF, resp, accept, 4'h3);
-      check(resp == SLVERR, "partial strobe accepted");
+      axi_write(DESK, REG_PORT_BASE + 16'h4, 32'h1FFFF, 4'h3);
+      check(last_resp[DESK] == SLVERR, "partial strobe accepted");
       read_expect(DESK, REG_PORT_BASE + 16'h4, old);
-      // Data ahead of address, and data late
-      axi_write(DESK, REG_PORT_BASE + 16'h8, 32'h0000_BEEF, resp, accept, 4'hF, 3);
-      check(resp == OKAY && cfg.port_depth[0] == 16'hBEEF, "late write data");
+      // Data late, then address late
+      axi_write(DESK, REG_PORT_BASE + 16'h8, 32'h0000_BEEF, 4'hF, 3);
+      check(last_resp[DESK] == OKAY && cfg.port_depth[0] == 16'hBEEF, "late write data");
+      axi_write(DESK, REG_PORT_BASE + 16'h8, 32'h0000_CAFE, 4'hF, 0, 2);
+      check(last_resp[DESK] == OKAY && cfg.port_depth[0] == 16'hCAFE, "late write address");
     end
     write_expect(DESK, REG_TRIP, 32'd53, SLVERR);
     write_expect(SAFETY, REG_RESET_KEY, {8'd60, 24'd0}, SLVERR);
@@ -694,18 +726,16 @@ module pl_control_tb;
   endtask
 
   task automatic test_manual_trip();
-    logic [1:0] resp;
-    longint unsigned accept;
     longint unsigned seen;
     $display("[%0d] test: manual trip timing and record", cycle);
     fork
-      axi_write(DESK, REG_TRIP, 32'd5, resp, accept);
+      axi_write(DESK, REG_TRIP, 32'd5);
       watch_scope(5, 40, seen);
     join
-    check(resp == OKAY, "trip write refused");
-    check(seen == accept + MANUAL_TO_STATE, $sformatf(
-          "port scope 5 closed at cycle %0d, write accepted at %0d", seen, accept));
-    model_trip(5, CAUSE_MANUAL_DESK, 0, accept + 2);
+    check(last_resp[DESK] == OKAY, "trip write refused");
+    check(seen == last_accept[DESK] + MANUAL_TO_STATE, $sformatf(
+          "port scope 5 closed at cycle %0d, write accepted at %0d", seen, last_accept[DESK]));
+    model_trip(5, CAUSE_MANUAL_DESK, 0, last_accept[DESK] + 2);
     model_nonce++;
     read_expect(SAFETY, REG_STATUS, 32'h3);
     check_states("manual trip");
@@ -716,27 +746,26 @@ module pl_control_tb;
     for (int w = 0; w < 4; w++) read_expect(DESK, REG_RING_BASE + 16'h10 + 16'(4 * w), 0);
     // A trip from the safety port, of an account scope
     fork
-      axi_write(SAFETY, REG_TRIP, 32'(SCOPE_ACCOUNT_BASE + 7), resp, accept);
+      axi_write(SAFETY, REG_TRIP, 32'(SCOPE_ACCOUNT_BASE + 7));
       watch_scope(SCOPE_ACCOUNT_BASE + 7, 40, seen);
     join
-    check(seen == accept + MANUAL_TO_STATE, "account scope closed late");
-    model_trip(SCOPE_ACCOUNT_BASE + 7, CAUSE_MANUAL_SAFETY, 0, accept + 2);
+    check(seen == last_accept[SAFETY] + MANUAL_TO_STATE, "account scope closed late");
+    model_trip(SCOPE_ACCOUNT_BASE + 7, CAUSE_MANUAL_SAFETY, 0, last_accept[SAFETY] + 2);
     model_nonce++;
     check_states("safety trip");
     check_record(DESK, 1);
     // Both ports in the same cycle: both applied, one nonce step, desk record first
     begin
-      logic [1:0] resp_desk;
-      logic [1:0] resp_safety;
-      longint unsigned accept_desk;
-      longint unsigned accept_safety;
       fork
-        axi_write(DESK, REG_TRIP, 32'(SCOPE_GLOBAL), resp_desk, accept_desk);
-        axi_write(SAFETY, REG_TRIP, 32'd9, resp_safety, accept_safety);
+        axi_write(DESK, REG_TRIP, 32'(SCOPE_GLOBAL));
+        axi_write(SAFETY, REG_TRIP, 32'd9);
       join
-      check(accept_desk == accept_safety, "same-cycle trips not accepted together");
-      model_trip(SCOPE_GLOBAL, CAUSE_MANUAL_DESK, 0, accept_desk + 2);
-      model_trip(9, CAUSE_MANUAL_SAFETY, 0, accept_desk + 2);
+      check(
+          last_accept[DESK] == last_accept[SAFETY] && last_resp[DESK] == OKAY
+          && last_resp[SAFETY] == OKAY,
+          "same-cycle trips not accepted together");
+      model_trip(SCOPE_GLOBAL, CAUSE_MANUAL_DESK, 0, last_accept[DESK] + 2);
+      model_trip(9, CAUSE_MANUAL_SAFETY, 0, last_accept[DESK] + 2);
       model_nonce++;
     end
     wait_cycles(4);
@@ -795,15 +824,14 @@ module pl_control_tb;
     send_keys(9, model_nonce, 0);
     check_states("window 0, keys apart");
     begin
-      logic [1:0] resp_desk;
-      logic [1:0] resp_safety;
-      longint unsigned accept_desk;
-      longint unsigned accept_safety;
       fork
-        axi_write(DESK, REG_RESET_KEY, {8'd9, 24'(model_nonce)}, resp_desk, accept_desk);
-        axi_write(SAFETY, REG_RESET_KEY, {8'd9, 24'(model_nonce)}, resp_safety, accept_safety);
+        axi_write(DESK, REG_RESET_KEY, {8'd9, 24'(model_nonce)});
+        axi_write(SAFETY, REG_RESET_KEY, {8'd9, 24'(model_nonce)});
       join
-      check(accept_desk == accept_safety, "same-cycle keys not accepted together");
+      check(
+          last_accept[DESK] == last_accept[SAFETY] && last_resp[DESK] == OKAY
+          && last_resp[SAFETY] == OKAY,
+          "same-cycle keys not accepted together");
       model_state[9] = 2;
       model_record(KIND_RESET, 9, model_nonce, 0);
       model_nonce++;
@@ -822,18 +850,17 @@ module pl_control_tb;
   endtask
 
   task automatic test_trip_wins();
-    logic [1:0] resp_desk;
-    logic [1:0] resp_safety;
-    longint unsigned accept_desk;
-    longint unsigned accept_safety;
     $display("[%0d] test: a trip in the cycle of the second key", cycle);
     write_ok(SAFETY, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)});
     fork
-      axi_write(DESK, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)}, resp_desk, accept_desk);
-      axi_write(SAFETY, REG_TRIP, 32'd20, resp_safety, accept_safety);
+      axi_write(DESK, REG_RESET_KEY, {8'(SCOPE_GLOBAL), 24'(model_nonce)});
+      axi_write(SAFETY, REG_TRIP, 32'd20);
     join
-    check(accept_desk == accept_safety, "key and trip not accepted together");
-    model_trip(20, CAUSE_MANUAL_SAFETY, 0, accept_desk + 2);
+    check(
+        last_accept[DESK] == last_accept[SAFETY] && last_resp[DESK] == OKAY
+          && last_resp[SAFETY] == OKAY,
+        "key and trip not accepted together");
+    model_trip(20, CAUSE_MANUAL_SAFETY, 0, last_accept[DESK] + 2);
     model_nonce++;
     wait_cycles(3);
     check_states("trip wins");
@@ -856,21 +883,31 @@ module pl_control_tb;
 
   // Drive one lane trip and update the model
   task automatic lane_trip_at(int scope, pl_cause_e cause, logic [31:0] detail);
+    longint unsigned start;
+    longint unsigned seen;
+    bit was_tripped;
     @(negedge clk);
-    lane_kill_trip_valid  = 1'b1;
-    lane_kill_trip.scope  = SCOPE_W'(scope);
-    lane_kill_trip.cause  = cause;
+    lane_kill_trip_valid = 1'b1;
+    lane_kill_trip.scope = SCOPE_W'(scope);
+    lane_kill_trip.cause = cause;
     lane_kill_trip.detail = detail;
+    was_tripped = model_state[scope] == 1;
     model_trip(scope, cause, detail, cycle + 1);
     model_nonce++;
+    start = cycle;
     @(negedge clk);
     lane_kill_trip_valid = 1'b0;
+    if (!was_tripped) begin
+      watch_scope(scope, 10, seen);
+      check(seen == start + INPUT_TO_STATE, $sformatf(
+            "lane trip of scope %0d at cycle %0d closed it at %0d", scope, start, seen));
+    end
   endtask
 
   task automatic test_causes();
     longint unsigned start;
     longint unsigned seen;
-    int timeout;
+    longint unsigned timeout;
     $display("[%0d] test: watchdog and echo causes", cycle);
     // Port watchdog: heartbeat in the expiry cycle prevents it
     timeout = 10;
@@ -880,7 +917,7 @@ module pl_control_tb;
     start = cycle;
     @(negedge clk);
     port_heartbeat[2] = 1'b0;
-    wait_cycles(timeout);
+    wait_cycles(int'(timeout));
     check(cycle == start + timeout + 1, "bench timing");
     port_heartbeat[2] = 1'b1;
     @(negedge clk);
@@ -906,13 +943,14 @@ module pl_control_tb;
     // Safety watchdog closes the global scope, the heartbeat register clears it
     write_ok(DESK, REG_WATCHDOG_BASE + 16'(4 * 17), 32'd30);
     begin
-      logic [1:0] resp;
-      longint unsigned accept;
-      axi_write(SAFETY, REG_HEARTBEAT, 32'd0, resp, accept);
+      axi_write(SAFETY, REG_HEARTBEAT, 32'd0);
       watch_scope(SCOPE_GLOBAL, 100, seen);
-      check(seen == accept + 1 + 30 + 1 + 1 + EXPIRE_TO_STATE, $sformatf(
-            "safety watchdog closed global at %0d, heartbeat write accepted at %0d", seen, accept));
-      model_trip(SCOPE_GLOBAL, CAUSE_WDOG_SAFETY, 17, accept + 1 + 30 + 1 + 2);
+      check(seen == last_accept[SAFETY] + 1 + 30 + 1 + 1 + EXPIRE_TO_STATE, $sformatf(
+            "safety watchdog closed global at %0d, heartbeat write accepted at %0d",
+            seen,
+            last_accept[SAFETY]
+            ));
+      model_trip(SCOPE_GLOBAL, CAUSE_WDOG_SAFETY, 17, last_accept[SAFETY] + 1 + 30 + 1 + 2);
       model_nonce++;
     end
     wait_cycles(3);
@@ -960,23 +998,19 @@ module pl_control_tb;
 
   task automatic test_burst();
     int first;
-    logic [1:0] resp_desk;
-    logic [1:0] resp_safety;
-    longint unsigned accept_desk;
-    longint unsigned accept_safety;
     $display("[%0d] test: many records in one cycle", cycle);
     first = model_records.size();
     // Both manual trips, every echo and the lane in one cycle, then four more busy cycles
     fork
-      axi_write(DESK, REG_TRIP, 32'd30, resp_desk, accept_desk);
-      axi_write(SAFETY, REG_TRIP, 32'd31, resp_safety, accept_safety);
+      axi_write(DESK, REG_TRIP, 32'd30);
+      axi_write(SAFETY, REG_TRIP, 32'd31);
       begin
         while (reg_kill_trip_valid != 2'b11) @(negedge clk);
         for (int c = 0; c < 5; c++) begin
           for (int s = 0; s < NUM_SESSIONS; s++) begin
             echo_kill_trip_valid[s] = 1'b1;
             echo_kill_trip[s].scope = SCOPE_W'(SCOPE_SESSION_BASE + s);
-            echo_kill_trip[s].cause = pl_cause_e'(CAUSE_ECHO_MISMATCH + (c + s) % 3);
+            echo_kill_trip[s].cause = pl_cause_e'(32'(CAUSE_ECHO_MISMATCH) + (c + s) % 3);
             echo_kill_trip[s].detail = 32'(c * 16 + s);
             echo_kill_clear[s] = 1'b0;
           end
@@ -989,8 +1023,8 @@ module pl_control_tb;
             model_trip(31, CAUSE_MANUAL_SAFETY, 0, cycle + 1);
           end
           for (int s = 0; s < NUM_SESSIONS; s++) begin
-            model_trip(SCOPE_SESSION_BASE + s, CAUSE_ECHO_MISMATCH + (c + s) % 3, c * 16 + s,
-                       cycle + 1);
+            model_trip(SCOPE_SESSION_BASE + s, pl_cause_e'(32'(CAUSE_ECHO_MISMATCH) + (c + s) % 3),
+                       c * 16 + s, cycle + 1);
           end
           model_trip(SCOPE_ACCOUNT_BASE + c, CAUSE_DC_OVERFILL, 1000 + c, cycle + 1);
           model_nonce++;
@@ -1008,9 +1042,7 @@ module pl_control_tb;
   endtask
 
   task automatic test_ring_wrap();
-    int first;
     $display("[%0d] test: ring wrap with back-to-back lane trips", cycle);
-    first = model_records.size();
     for (int i = 0; i < 300; i++) begin
       @(negedge clk);
       lane_kill_trip_valid  = 1'b1;
@@ -1055,7 +1087,7 @@ module pl_control_tb;
     check(word[9] == 1'b1, "slot write past the table did not end with error");
     request = lane_seen[lane_seen.size()-1];
     check(
-        request.write && request.table_id == TABLE_SLOT && request.index == 9000
+        request.requester == 1'b0 && request.write && request.table_id == TABLE_SLOT && request.index == 9000
           && request.wdata[63:32] == 32'd4,
         "slot write request fields");
     read_expect(DESK, REG_TABLE_DATA + 16'h4, 32'd4);
@@ -1072,18 +1104,17 @@ module pl_control_tb;
     lane_random_ready = 1'b0;
     lane_delay = 40;
     begin
-      logic [1:0] resp_desk;
-      logic [1:0] resp_safety;
-      longint unsigned accept_desk;
-      longint unsigned accept_safety;
       int seen_before = lane_seen.size();
       write_ok(SAFETY, REG_TABLE_INDEX, 32'd5);
       write_ok(DESK, REG_TABLE_INDEX, 32'd6);
       fork
-        axi_write(DESK, REG_TABLE_CMD, 32'h102, resp_desk, accept_desk);
-        axi_write(SAFETY, REG_TABLE_CMD, 32'h100, resp_safety, accept_safety);
+        axi_write(DESK, REG_TABLE_CMD, 32'h102);
+        axi_write(SAFETY, REG_TABLE_CMD, 32'h100);
       join
-      check(accept_desk == accept_safety, "table commands not accepted together");
+      check(
+          last_accept[DESK] == last_accept[SAFETY] && last_resp[DESK] == OKAY
+          && last_resp[SAFETY] == OKAY,
+          "table commands not accepted together");
       write_expect(SAFETY, REG_TABLE_DATA, 32'h1, SLVERR);
       write_expect(DESK, REG_TABLE_INDEX, 32'h1, SLVERR);
       do read_word(DESK, REG_TABLE_CMD, word); while (word[8]);
@@ -1206,12 +1237,10 @@ module pl_control_tb;
     $display("[%0d] test: stalled responses and reordered address and data", cycle);
     random_ready = 1'b1;
     for (int i = 0; i < NUM_WATCHDOGS; i++) begin
-      logic [1:0] resp;
-      longint unsigned accept;
       expected[i] = $urandom();
-      axi_write(DESK, REG_WATCHDOG_BASE + 16'(4 * i), expected[i], resp, accept, 4'hF,
-                $urandom_range(0, 3), $urandom_range(0, 3));
-      check(resp == OKAY, "stalled write refused");
+      axi_write(DESK, REG_WATCHDOG_BASE + 16'(4 * i), expected[i], 4'hF, $urandom_range(0, 3),
+                $urandom_range(0, 3));
+      check(last_resp[DESK] == OKAY, "stalled write refused");
     end
     fork
       for (int i = 0; i < NUM_WATCHDOGS; i += 2) begin
@@ -1314,10 +1343,8 @@ module pl_control_tb;
     check(session_inhibit == '0, "session_inhibit high after init");
     // The unit works again
     begin
-      logic [1:0] resp;
-      longint unsigned accept;
-      axi_write(DESK, REG_TRIP, 32'd3, resp, accept);
-      model_trip(3, CAUSE_MANUAL_DESK, 0, accept + 2);
+      axi_write(DESK, REG_TRIP, 32'd3);
+      model_trip(3, CAUSE_MANUAL_DESK, 0, last_accept[DESK] + 2);
       model_nonce++;
     end
     check_states("trip after reset");

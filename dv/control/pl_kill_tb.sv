@@ -1,7 +1,5 @@
 // Kill controller random testbench
 
-`timescale 1ns / 1ps
-
 module pl_kill_tb;
   import pl_pkg::*;
 
@@ -13,18 +11,23 @@ module pl_kill_tb;
   localparam int KIND_TRIP = 1;
   localparam int KIND_RESET = 2;
   localparam int KIND_ARM = 3;
-  localparam int SOURCE_COUNT = 2 + NUM_WATCHDOGS + NUM_SESSIONS + 1;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b1;
-  longint unsigned cycle = 0;
+  longint unsigned cycle;
 
-  always #1 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
 
-  always @(posedge clk) cycle <= cycle + 1;
+  initial begin
+    cycle = 0;
+    forever @(posedge clk) cycle <= cycle + 1;
+  end
 
   // Inputs, driven at the falling edge
-  pl_cfg_t cfg = '0;
+  pl_cfg_t cfg;
   logic [1:0] trip_valid = '0;
   logic [1:0][SCOPE_W-1:0] trip_scope = '0;
   logic [1:0] key_valid = '0;
@@ -95,6 +98,10 @@ module pl_kill_tb;
   int state[NUM_SCOPES];
   int unsigned model_nonce = 0;
   int next_window = 6;
+
+  // Scope the keys aim at, and the trip load from 0 (none) to 3
+  int target;
+  int load;
   bit held_valid[2];
   int held_scope[2];
   longint unsigned held_time[2];
@@ -120,7 +127,7 @@ module pl_kill_tb;
     return SCOPE_GLOBAL;
   endfunction
 
-  function automatic int wdog_cause(int w);
+  function automatic pl_cause_e wdog_cause(int w);
     if (w < WDOG_DESK) return CAUSE_WDOG_PORT;
     if (w >= WDOG_ECHO_BASE && w < WDOG_REFPRICE) return CAUSE_WDOG_ECHO;
     if (w == WDOG_DESK) return CAUSE_WDOG_DESK;
@@ -129,12 +136,12 @@ module pl_kill_tb;
     return CAUSE_WDOG_REFPRICE;
   endfunction
 
-  function automatic void add_record(int kind, int cause, int scope, longint unsigned detail);
+  function automatic void add_record(int kind, pl_cause_e cause, int scope, logic [31:0] detail);
     record_t record;
     record.kind = kind;
-    record.cause = cause;
+    record.cause = int'(cause);
     record.scope = scope;
-    record.detail = detail;
+    record.detail = 64'(detail);
     record.tod = cycle + 1;
     records.push_back(record);
   endfunction
@@ -165,29 +172,30 @@ module pl_kill_tb;
     for (int p = 0; p < 2; p++) begin
       if (trip_valid[p]) begin
         hit[trip_scope[p]] = 1;
-        add_record(KIND_TRIP, p == 0 ? CAUSE_MANUAL_DESK : CAUSE_MANUAL_SAFETY, trip_scope[p], 0);
+        add_record(KIND_TRIP, p == 0 ? CAUSE_MANUAL_DESK : CAUSE_MANUAL_SAFETY, int'(trip_scope[p]),
+                   0);
       end
     end
     for (int w = 0; w < NUM_WATCHDOGS; w++) begin
       if (wdog_expire[w]) begin
         hit[wdog_scope(w)] = 1;
-        add_record(KIND_TRIP, wdog_cause(w), wdog_scope(w), w);
+        add_record(KIND_TRIP, wdog_cause(w), wdog_scope(w), 32'(w));
       end
     end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       if (echo_valid[s]) begin
         hit[echo_trip[s].scope] = 1;
-        add_record(KIND_TRIP, echo_trip[s].cause, echo_trip[s].scope, echo_trip[s].detail);
+        add_record(KIND_TRIP, echo_trip[s].cause, int'(echo_trip[s].scope), echo_trip[s].detail);
       end
     end
     if (lane_valid) begin
       hit[lane_trip.scope] = 1;
-      add_record(KIND_TRIP, lane_trip.cause, lane_trip.scope, lane_trip.detail);
+      add_record(KIND_TRIP, lane_trip.cause, int'(lane_trip.scope), lane_trip.detail);
     end
     foreach (hit[i]) trip_any |= hit[i];
     // Keys against the nonce of this cycle, held keys within the window
     for (int p = 0; p < 2; p++) begin
-      key_now[p] = key_valid[p] && key[p][23:0] == 24'(model_nonce) && key[p][31:24] < NUM_SCOPES;
+      key_now[p] = key_valid[p] && key[p][23:0] == 24'(model_nonce) && 32'(key[p][31:24]) < NUM_SCOPES;
       live[p] = held_valid[p] && cycle - held_time[p] <= longint'(next_window);
       scope_of[p] = key_now[p] ? int'(key[p][31:24]) : held_scope[p];
     end
@@ -198,7 +206,7 @@ module pl_kill_tb;
       if (state[pair_scope] == TRIPPED && cause_clear(pair_scope) && !trip_any) begin
         reset = 1;
         resets_done++;
-        add_record(KIND_RESET, 0, pair_scope, model_nonce);
+        add_record(KIND_RESET, CAUSE_NONE, pair_scope, model_nonce);
       end else begin
         resets_refused++;
       end
@@ -215,11 +223,11 @@ module pl_kill_tb;
       end
     end
     // Arm, then the new states
-    if (arm_valid && arm_scope < NUM_SCOPES && state[arm_scope] == CANCEL_ONLY && !hit[arm_scope])
+    if (arm_valid && 32'(arm_scope) < NUM_SCOPES && state[arm_scope] == CANCEL_ONLY && !hit[arm_scope])
     begin
       state[arm_scope] = ARMED;
       arms_done++;
-      add_record(KIND_ARM, 0, arm_scope, 0);
+      add_record(KIND_ARM, CAUSE_NONE, int'(arm_scope), 0);
     end
     if (reset) state[pair_scope] = CANCEL_ONLY;
     foreach (hit[i]) if (hit[i]) state[i] = TRIPPED;
@@ -269,15 +277,20 @@ module pl_kill_tb;
   endtask
 
   // Pick a key that is usually right
-  function automatic logic [31:0] pick_key(int target);
-    int scope = $urandom_range(0, 9) < 8 ? target : $urandom_range(0, NUM_SCOPES - 1);
-    int unsigned value = $urandom_range(0, 9) < 8 ? model_nonce : model_nonce + 1;
-    return {8'(scope), 24'(value)};
+  function automatic logic [31:0] pick_key(logic [7:0] aim);
+    logic [ 7:0] scope;
+    logic [23:0] value;
+    scope = aim;
+    value = 24'(model_nonce);
+    if ($urandom_range(0, 9) >= 8) scope = 8'($urandom_range(0, NUM_SCOPES - 1));
+    if ($urandom_range(0, 9) >= 8) value = value + 1'b1;
+    return {scope, value};
   endfunction
 
   // Random inputs for one cycle
-  task automatic drive(inout int target, input int load);
+  task automatic drive();
     bit quiet = load == 0;
+    if (target < 0 || target >= NUM_SCOPES) $fatal(1, "drive: no scope %0d", target);
     trip_valid  = '0;
     key_valid   = '0;
     arm_valid   = 1'b0;
@@ -291,7 +304,7 @@ module pl_kill_tb;
       end
       if ($urandom_range(0, 99) < 12) begin
         key_valid[p] = 1'b1;
-        key[p] = pick_key(target);
+        key[p] = pick_key(8'(target));
       end
     end
     if ($urandom_range(0, 99) < 10) begin
@@ -302,7 +315,7 @@ module pl_kill_tb;
       if (!quiet && $urandom_range(0, 999) < 5) begin
         echo_valid[s] = 1'b1;
         echo_trip[s].scope = SCOPE_W'(SCOPE_SESSION_BASE + s);
-        echo_trip[s].cause = pl_cause_e'(CAUSE_ECHO_MISMATCH + $urandom_range(0, 2));
+        echo_trip[s].cause = pl_cause_e'(32'(CAUSE_ECHO_MISMATCH) + $urandom_range(0, 2));
         echo_trip[s].detail = $urandom();
         echo_clear[s] = 1'b0;
         if ($urandom_range(0, 1) == 0) target = SCOPE_SESSION_BASE + s;
@@ -314,7 +327,8 @@ module pl_kill_tb;
       lane_valid = 1'b1;
       lane_trip.scope = $urandom_range(0, 1) == 0 ? SCOPE_W'(target) :
           SCOPE_W'($urandom_range(0, NUM_SCOPES - 1));
-      lane_trip.cause = pl_cause_e'($urandom_range(CAUSE_DC_UNKNOWN_TOKEN, CAUSE_DC_ACK_DEADLINE));
+      lane_trip.cause =
+          pl_cause_e'($urandom_range(32'(CAUSE_DC_UNKNOWN_TOKEN), 32'(CAUSE_DC_ACK_DEADLINE)));
       lane_trip.detail = $urandom();
     end
     for (int w = 0; w < NUM_WATCHDOGS; w++) begin
@@ -332,7 +346,7 @@ module pl_kill_tb;
   endtask
 
   // Read one ring entry through the read port
-  task automatic read_ring(int index, output pl_event_t record);
+  task automatic read_ring(logic [7:0] index, output pl_event_t record);
     @(negedge clk);
     ring_read   = 1'b1;
     ring_select = 8'(index);
@@ -344,8 +358,7 @@ module pl_kill_tb;
   int seed = 1;
 
   initial begin
-    int target;
-    int load;
+    cfg = pl_cfg_t'('0);
     foreach (state[i]) state[i] = ARMED;
     held_valid[0] = 0;
     held_valid[1] = 0;
@@ -368,7 +381,7 @@ module pl_kill_tb;
       // Focus the keys on a tripped scope now and then, and vary the load
       if ($urandom_range(0, 63) == 0) target = $urandom_range(0, NUM_SCOPES - 1);
       if ($urandom_range(0, 255) == 0) load = $urandom_range(0, 3);
-      drive(target, load);
+      drive();
       model_step();
       if (history.size() > LATENCY) compare(history.pop_front());
       @(negedge clk);
@@ -390,9 +403,9 @@ module pl_kill_tb;
     for (int n = records.size() - 256; n < records.size(); n++) begin
       pl_event_t record;
       if (n < 0) continue;
-      read_ring(n % 256, record);
+      read_ring(8'(n), record);
       check(
-          record.serial == 8'(n) && record.kind == 8'(records[n].kind)
+          record.serial == 8'(n) && record.reserved == '0 && record.kind == 8'(records[n].kind)
             && record.cause == pl_cause_e'(records[n].cause) && record.scope == SCOPE_W'(records[n].scope)
             && record.detail == 32'(records[n].detail) && record.time_of_day == records[n].tod,
           $sformatf(

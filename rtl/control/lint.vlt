@@ -24,3 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_stats.sv" -match "*'reg_stats
 
 // Checkers take whole structs and buses and look at the fields their rules need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/control/checkers/*.sv"
+
+// The kill controller bench clears the whole configuration struct, which is wider than the replication limit.
+lint_off -rule WIDTHCONCAT -file "*dv/control/pl_kill_tb.sv"
