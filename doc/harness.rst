@@ -103,6 +103,9 @@ watchdogs        Control port, price, drop-copy and echo watchdogs, with a
                  reset refused until the source's heartbeat
 dc-timing        Measures where a drop-copy record falls among strategy
                  decisions, from its last beat
+fill-during-replace
+                 Fills while a replace is pending, buy and sell, at the
+                 edges of the price and quantity rules
 pairs            Back-to-back messages on one slot where the first is
                  rejected, and replaces at an account's notional limit
 ================ ==============================================================

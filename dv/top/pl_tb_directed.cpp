@@ -1226,6 +1226,48 @@ void scenario_dc_timing(Env& env) {
   finish_with_ring(env);
 }
 
+// Fills while a replace is pending, at the edges of the price and quantity rules
+
+void scenario_fill_during_replace(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  struct Case {
+    int side;
+    int new_price_offset;
+    uint32_t new_qty;
+    int fill_price_offset;
+    uint32_t fill_qty;
+    const char* what;
+  } cases[] = {
+      {1, 2, 10, 0, 1, "sell, replace up in price, fill at the old price"},
+      {1, -2, 20, -2, 1, "sell, replace down in price, fill at the new price"},
+      {0, 2, 10, 2, 1, "buy, replace up in price, fill at the new price"},
+      {0, -2, 20, 0, 1, "buy, replace down in price, fill at the old price"},
+      {1, 0, 10, 0, 16, "sell, replace down in quantity, fill above the new quantity"},
+      {0, 0, 30, 0, 25, "buy, replace up in quantity, fill above the old quantity"},
+  };
+  // Each case has a slot, account and port of its own, so one trip does not hide the next case
+  int slot = 26;
+  for (const auto& c : cases) {
+    report.info("%s", c.what);
+    int port = slot - 16;
+    Msg o = new_order(slot, c.side, 16);
+    uint64_t t = place(env, port, o, "order");
+    dc(env, DC_ACK, o, t, o.price, o.qty);
+    expect(env, port, replace_of(o, t, o.price + c.new_price_offset, c.new_qty), RSN_NONE, "replace");
+    dc(env, DC_FILL, o, t, o.price + c.fill_price_offset, c.fill_qty, c.fill_qty);
+    readback(env, t, slot);
+    expect_scope(env, scope_of_account(slot_account(slot)), SCOPE_ARMED, "no anomaly");
+    dc(env, DC_REPLACE_REJECT, o, t, o.price + c.new_price_offset, c.new_qty);
+    if (c.fill_qty < o.qty) dc(env, DC_CANCELLED, o, t, o.price, o.qty, 0, 0);
+    readback(env, t, slot);
+    slot++;
+  }
+  finish_with_ring(env);
+}
+
 }  // namespace
 
 void directed_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1246,6 +1288,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"pairs", scenario_pairs});
   list.push_back({"watchdogs", scenario_watchdogs});
   list.push_back({"dc-timing", scenario_dc_timing});
+  list.push_back({"fill-during-replace", scenario_fill_during_replace});
 }
 
 }  // namespace pl

@@ -1213,9 +1213,10 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
       break;
     case DC_CANCEL_REJECT: o.cancel_pending = false; o.cancel_expired = false; break;
     case DC_REPLACE_REJECT:
+      // Fills above the kept quantity can arrive while the replace was pending; such an order is done too
       o.request = REQ_NONE;
       o.request_expired = false;
-      if (o.filled == o.qty) o.state = ORDER_FINISHED;
+      if (o.filled >= o.qty) o.state = ORDER_FINISHED;
       break;
   }
   set_held(o);

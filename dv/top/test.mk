@@ -60,7 +60,8 @@ TOP_TESTS := \
   registers@--scenario=registers \
   pairs@--scenario=pairs \
   watchdogs@--scenario=watchdogs \
-  dc-timing@--scenario=dc-timing
+  dc-timing@--scenario=dc-timing \
+  fill-during-replace@--scenario=fill-during-replace
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
