@@ -417,6 +417,23 @@ void scenario_kill(Env& env) {
   env.wait_quiet(40000);
   env.model->check_kill_bound(env.cycle);
   expect_scope(env, scope, SCOPE_TRIPPED, "after the trip");
+
+  // Report the latest start of a message of the scope after the cause
+  int64_t latest = -1;
+  for (const auto& rec : env.model->egress_log) {
+    if (rec.sent_id < 0 || rec.start < trip->accept_cycle) continue;
+    const Sent& m = env.model->sent[rec.sent_id];
+    int account = m.intent.type == MSG_CANCEL ? m.cancel_account : m.intent.account;
+    bool in = scope == kScopeGlobal || scope == scope_of_port(m.port) ||
+              scope == scope_of_session(rec.session) || (account >= 0 && scope == scope_of_account(account));
+    if (in && !(m.intent.type == MSG_CANCEL && env.model->scope_state(scope) == SCOPE_CANCEL_ONLY))
+      latest = std::max<int64_t>(latest, int64_t(rec.start - trip->accept_cycle));
+  }
+  if (latest < 0)
+    report.info("no message of %s started after the cause cycle", scope_name(scope).c_str());
+  else
+    report.info("latest start of a %s message: cause + %lld cycles (bound 8)", scope_name(scope).c_str(),
+                (long long)latest);
   if (!walk)
     for (int k = 0; k < kSessions; k++) {
       bool want = scope == kScopeGlobal || scope == scope_of_session(k);
