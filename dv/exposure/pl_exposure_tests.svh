@@ -496,6 +496,28 @@ task automatic test_limit_changes();
     $display("  limit lowered %0d cycles after the release: %0d errors so far", offset + 1, errors);
   end
 
+  $display("test limit changes: a lowered limit in the cycle after a request, with open notional");
+  reset_all();
+  for (int offset = 0; offset < 4; offset++) begin
+    int unsigned account;
+    int unsigned slot;
+    account = 12 + offset;
+    slot = 3 + offset;
+    set_account_limits(account, 1000000, 1000000);
+    queue_write(slot, account, slot, 100000, 100000, 0);
+    queue_idle(2);
+    queue_new(20 + 5 * offset, slot, account, 0, slot, 5000, 100, 1'b1, 1);
+    queue_idle(6);
+    queue_new(21 + 5 * offset, slot, account, 0, slot, 10, 100, 1'b1, (offset == 0) ? 0 : 1);
+    queue_idle(offset);
+    queue_limits(account, 300000, 1000000);
+    queue_idle(8);
+    queue_new(22 + 5 * offset, slot, account, 0, slot, 1, 1, 1'b1, 0);
+    queue_new(23 + 5 * offset, slot, account, 0, slot, 10, 100, 1'b1, 0);
+    wait_drained();
+    $display("  limit lowered %0d cycles after the request: %0d errors so far", offset + 1, errors);
+  end
+
   $display("test limit changes: a release and an increase across a lowered limit");
   reset_all();
   for (int offset = 0; offset < 4; offset++) begin
