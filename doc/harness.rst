@@ -53,62 +53,64 @@ does not drain.
 Scenarios
 =========
 
-================ ==============================================================
-Scenario         What it does
-================ ==============================================================
-idle-latency     Measures a passing order from first ingress beat to first
-                 egress beat, and a lane and a framer reject to their first
-                 response beat, on an idle gate (limit 32 cycles)
-one-port         One order through ack, partial fill, replace and cancel,
-                 with table readbacks after each step
-random           Random traffic on every port and session, with malformed
-                 messages, exchange fills and cancels, and backpressure on
-                 every stream
-faults           Random traffic with echo faults, exchange overfills and
-                 manual trips, each round followed by two-key resets
-reset            Reset in mid-traffic, with a transfer presented on every
-                 input and control port in the first cycle after release
-reset-idle       Reset with nothing in flight, then trade again. With
-                 ``--fault=stale-token`` the exchange then fills an order
-                 from before the reset, which must name an unknown token
-flood            One port floods orders and cancels at line rate. Prints
-                 each port's egress share and 99th-percentile gate latency
-                 and every event ring record, and checks the others keep
-                 96 cycles and see no reject a neighbour could cause
-kill             Trips one scope under traffic, lists the gate cancels, then
-                 runs the two-key reset and ARM
-reasons          Every framer and lane reject reason
-lifecycle        Acks, fills, cancels, replaces, exchange rejects and the
-                 crossings of cancels and replaces with fills
-dc-anomaly       One drop-copy anomaly (``--fault``: overfill, mismatch,
-                 unknown-token, stale-generation, epoch), then the reset
-table-full       Fills the order table while one port sits at its quota, and
-                 with ``--expect-walk`` runs a mass cancel on the full table
-price-gap        A sequence gap in the price feed fails closed
-rate-edge        Port and account buckets at their edges
-echo             One echo fault (``--fault``: lost, corrupt, duplicate,
-                 extra, delayed), then the reset and clean traffic
-kill-bound       Manual, echo, drop-copy and watchdog trips under traffic
-same-cycle       Requests that meet in one cycle: two TRIPs, a reset key and
-                 a trip, ARM and TRIP, one register from both ports, two
-                 table commands
-session-modes    Live, cancel-only, inhibited and mode 3
-backpressure     Heavy backpressure everywhere, and one port whose response
-                 stream stalls
-fairness         16 backlogged ports at weights 1 to 8 on one session, every
-                 4,096-message window within 2 percent of its weighted share
-ack-deadline     Missed ack deadlines, a late answer and the release command
-registers        Access rules, tenant windows and table command errors
-watchdogs        Control port, price, drop-copy and echo watchdogs, with a
-                 reset refused until the source's heartbeat
-dc-timing        Measures where a drop-copy record falls among strategy
-                 decisions, from its last beat
-fill-during-replace
-                 Fills while a replace is pending, buy and sell, at the
-                 edges of the price and quantity rules
-pairs            Back-to-back messages on one slot where the first is
-                 rejected, and replaces at an account's notional limit
-================ ==============================================================
+==================== ==========================================================
+Scenario             What it does
+==================== ==========================================================
+idle-latency         Measures a passing order from first ingress beat to first
+                     egress beat, and a lane and a framer reject to their first
+                     response beat, on an idle gate (limit 32 cycles)
+one-port             One order through ack, partial fill, replace and cancel,
+                     with table readbacks after each step
+random               Random traffic on every port and session, with malformed
+                     messages, exchange fills and cancels, and backpressure on
+                     every stream
+faults               Random traffic with echo faults, exchange overfills and
+                     manual trips, each round followed by two-key resets
+reset                Reset in mid-traffic, with a transfer presented on every
+                     input and control port in the first cycle after release
+reset-idle           Reset with nothing in flight, then trade again. With
+                     ``--fault=stale-token`` the exchange then fills an order
+                     from before the reset, which must name an unknown token
+flood                One port floods orders and cancels at line rate. Prints
+                     each port's egress share and 99th-percentile gate latency
+                     and every event ring record, and checks the others keep 96
+                     cycles and see no reject a neighbour could cause
+kill                 Trips one scope under traffic, lists the gate cancels,
+                     then runs the two-key reset and ARM
+reasons              Every framer and lane reject reason
+lifecycle            Acks, fills, cancels, replaces, exchange rejects and the
+                     crossings of cancels and replaces with fills
+dc-anomaly           One drop-copy anomaly (``--fault``: overfill, mismatch,
+                     unknown-token, stale-generation, epoch), then the reset
+table-full           Fills the order table while one port sits at its quota,
+                     and with ``--expect-walk`` runs a mass cancel on the full
+                     table
+price-gap            A sequence gap in the price feed fails closed
+rate-edge            Port and account buckets at their edges
+echo                 One echo fault (``--fault``: lost, corrupt, duplicate,
+                     extra, delayed), then the reset and clean traffic
+kill-bound           Manual, echo, drop-copy and watchdog trips under traffic
+same-cycle           Requests that meet in one cycle: two TRIPs, a reset key
+                     and a trip, ARM and TRIP, one register from both ports,
+                     two table commands
+session-modes        Live, cancel-only, inhibited and mode 3
+backpressure         Heavy backpressure everywhere, and one port whose response
+                     stream stalls
+fairness             16 backlogged ports at weights 1 to 8 on one session,
+                     every 4,096-message window within 2 percent of its
+                     weighted share
+ack-deadline         Missed ack deadlines, a late answer and the release
+                     command
+registers            Access rules, tenant windows and table command errors
+watchdogs            Control port, price, drop-copy and echo watchdogs, with a
+                     reset refused until the source's heartbeat
+dc-timing            Measures where a drop-copy record falls among strategy
+                     decisions, from its last beat
+fill-during-repla    ce Fills while a replace is pending, buy and sell, at the
+                     edges of the price and quantity rules
+pairs                Back-to-back messages on one slot where the first is
+                     rejected, and replaces at an account's notional limit
+==================== ==========================================================
 
 What the model checks
 =====================
