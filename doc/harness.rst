@@ -62,8 +62,9 @@ idle-latency         Measures a passing order from first ingress beat to first
 one-port             One order through ack, partial fill, replace and cancel,
                      with table readbacks after each step
 random               Random traffic on every port and session, with malformed
-                     messages, exchange fills and cancels, and backpressure on
-                     every stream
+                     messages, exchange fills, cancels and lost acks, MAC
+                     stalls, price moves and backpressure on every stream. It
+                     ends by reading back every order entry used
 faults               Random traffic with echo faults, exchange overfills and
                      manual trips, each round followed by two-key resets
 reset                Reset in mid-traffic, with a transfer presented on every
