@@ -103,7 +103,7 @@ The first row was measured by ``make synth`` and the others by
 ================  ========  ==========  =====  ======================================  =======
 Unit              Slack     Unrepaired  Depth  Worst path                              Cells
 ================  ========  ==========  =====  ======================================  =======
-pl_top            58.4      -283.8      24     Lane band check, carry to partial       590,193
+pl_top            31.2      -411.0      34     Lane operation to notional partial      555,234
 pl_arb_sorter     0.4       -189.6      32     Sort stage 3 to stage 4 words           14,443
 pl_arb_merger     17.9      -232.3      24     Sorted words in to merge stage 0        7,469
 pl_arb_grant      14.2      57.8        19     Merged words in to bucket refund out    3,736
@@ -113,7 +113,7 @@ pl_lane_decision  24.7      23.7        18     Operation in to consume out      
 pl_exposure       58.3      -367.2      32     Held quantity in to notional partial    46,281
 pl_order_table    9.8       -209.3      13     Entry RAM bank select to entry out      20,043
 pl_symbol_table   104.8     67.1        7      Price RAM read to price out             16,983
-pl_lane           -8.3      -416.6      29     Exposure request to long headroom base  129,848
+pl_lane           31.7      -380.1      31     Commit to exposure slot check           130,026
 pl_egress         7.6       14.1        17     Session read index to killed queue      52,211
 pl_response       13.4      -211.4      13     Egress response valid in to ready out   60,767
 pl_echo           67.2      -47.9       31     Cycle counter to age limit              69,666
@@ -123,20 +123,16 @@ pl_watchdog       307.0     226.7       32     Timer count increment            
 pl_stats          370.9     311.7       31     Counter increment                       10,267
 ================  ========  ==========  =====  ======================================  =======
 
-The full design has 134,342 registers and 354,555 um2 of cells and macros. Its worst
-unrepaired path runs from an admission queue pointer in the arbiter through the lane's
-select stage to the read enables of the order-entry macros, which the read address
-reaches at a fan-out of 512. It meets once that net is buffered, but it is the path to
-watch in the layout at full size.
+The full design has 125,982 registers and 349,441 um2 of cells and macros. Its worst
+unrepaired paths end at wide unbuffered nets, such as a framer's queue index that
+selects every bit of its cancel queue, and the read address of the order-entry macros,
+which reaches 512 macros. They meet once those nets are buffered, but the macro address
+is the path to watch in a layout at full size.
 
-The lane misses by 8.3 ps in its own run, on a chain of 23 full adders from the
-exposure request register to the long headroom base. The same path meets in the runs of
-``pl_exposure`` alone and of the full design, so it sits inside the spread of the
-estimate with no margin, and it is to be shortened in the RTL.
-
-The lane holds 960 ``fakeregfile_128x64`` macros at full size (512 for order entries,
-128 for the free list, 256 for the slot table and 64 for the symbol table), and the
-kill controller 4 ``fakeram7_256x32`` macros for the event ring.
+An earlier run of the lane missed by 8.3 ps on a chain of 23 full adders from the
+exposure request register to the long headroom base, which met in the runs of
+``pl_exposure`` alone and of the full design. The path sits inside the spread of the
+estimate with no margin and is to be shortened in the RTL.
 
 Layout
 ------
