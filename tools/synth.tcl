@@ -1,17 +1,5 @@
 # Synthesis of one top at one corner, with a timing and area summary
 #
-# Settings come from the environment, as tools/synth.mk sets them:
-#   SYN_TOP       top module
-#   SYN_FILELIST  file list (.f, paths from the repository root, -f nests)
-#   SYN_SDC       constraints
-#   SYN_OUT       output folder
-#   SYN_LIBS      Liberty files, standard cells first (they set the units)
-#   SYN_LEFS      LEF files, technology first
-#   SYN_DONT_USE  library cell patterns to leave out
-#   SYN_DEFINES   macros to define
-#   SYN_PARAMS    top-level parameters as NAME=VALUE
-#   SYN_THREADS   threads
-
 proc setting {name {default ""}} {
   if {[info exists ::env($name)]} {
     return $::env($name)
@@ -68,6 +56,7 @@ proc read_lines {path} {
   return $lines
 }
 
+# Settings from the environment, as tools/synth.mk sets them
 set top [setting SYN_TOP]
 set out [setting SYN_OUT]
 set sdc [setting SYN_SDC]
