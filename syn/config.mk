@@ -1,8 +1,6 @@
 # Layout settings for the OpenROAD flow on ASAP7
-#
-# The flow starts from the synthesized netlist. PL_TOP names the block (pl_top, or a
-# unit laid out on its own), PL_NETLIST its netlist and PL_ROOT the repository.
 
+# Block, its synthesized netlist (PL_NETLIST) and the repository (PL_ROOT)
 PL_TOP ?= pl_top
 
 export PLATFORM = asap7
