@@ -1,5 +1,5 @@
 # Synthesis of one top at one corner, with a timing and area summary
-#
+
 proc setting {name {default ""}} {
   if {[info exists ::env($name)]} {
     return $::env($name)
