@@ -1,0 +1,46 @@
+# Formal proofs: each proof has a prove task and a cover task, and its properties also run
+# as concurrent assertions in a simulation of the same harness
+
+FORMAL_BUILD := build/formal
+FORMAL_PROOFS := kill arb_grant
+FORMAL_SIM_SEED ?= 1
+
+FORMAL_kill_SOURCES := rtl/pl_pkg.sv rtl/control/pl_control_pkg.sv rtl/common/pl_fifo.sv \
+  rtl/common/pl_ram_1rw.sv rtl/control/pl_kill_reset.sv rtl/control/pl_kill_ring.sv \
+  rtl/control/pl_kill.sv formal/kill/pl_kill_formal.sv formal/kill/pl_kill_formal_tb.sv
+FORMAL_arb_grant_SOURCES := rtl/pl_pkg.sv rtl/ingress/pl_ingress_pkg.sv \
+  rtl/ingress/pl_arb_grant.sv rtl/ingress/pl_arb_credits.sv \
+  formal/arb_grant/pl_arb_grant_formal.sv formal/arb_grant/pl_arb_grant_formal_tb.sv
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
+
+# Run one task of a proof and pass only on PASS. Arguments: proof, task.
+define FORMAL_TASK
+mkdir -p $(FORMAL_BUILD)
+echo "formal: $(1) $(2), depth $$(sed -n 's/^$(2): depth //p' formal/$(1)/$(1).sby)"
+start=$$(date +%s); \
+sby -f -d $(FORMAL_BUILD)/$(1)_$(2) formal/$(1)/$(1).sby $(2) >$(FORMAL_BUILD)/$(1)_$(2).log 2>&1; \
+status=$$?; \
+grep -h 'summary: \(engine_0 (\|successful\|failed\|unreached\)' $(FORMAL_BUILD)/$(1)_$(2).log | \
+  sed 's/^SBY [0-9:]* \[[^]]*\] summary: /  /'; \
+if [ $(2) = cover ]; then \
+  echo "  $$(grep -c 'Reached cover statement' $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt) covers reached"; \
+fi; \
+echo "formal: $(1) $(2) $$(cut -d' ' -f1 $(FORMAL_BUILD)/$(1)_$(2)/status 2>/dev/null || echo ERROR)" \
+  "in $$(( $$(date +%s) - start )) s"; \
+exit $$status
+endef
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@$(call FORMAL_TASK,$*,prove)
+	@$(call FORMAL_TASK,$*,cover)
+
+$(FORMAL_BUILD)/%_sim.f: formal/formal.mk
+	@mkdir -p $(@D)
+	@printf '%s\n' $(FORMAL_$*_SOURCES) >$@
+
+$(addprefix formal-sim-,$(FORMAL_PROOFS)): formal-sim-%: $(FORMAL_BUILD)/%_sim.f
+	@echo "formal: $* properties in simulation, seed $(FORMAL_SIM_SEED)"
+	@$(call SIM4_RUN_CMD,$<,pl_$*_formal_tb,$(FORMAL_SIM_SEED))
