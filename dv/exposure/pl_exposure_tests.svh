@@ -518,6 +518,46 @@ task automatic test_limit_changes();
     $display("  limit lowered %0d cycles after the request: %0d errors so far", offset + 1, errors);
   end
 
+  $display("test limit changes: both limits lowered in the cycle of a commit on one side");
+  reset_all();
+  for (int offset = 0; offset < 6; offset++) begin
+    int unsigned account;
+    int unsigned slot;
+    account = 12 + offset;
+    slot = 3 + offset;
+    set_account_limits(account, 1000000, 1000000);
+    queue_write(slot, account, slot, 100000, 100000, 0);
+    queue_idle(2);
+    queue_new(20 + 6 * offset, slot, account, 0, slot, 5000, 100, 1'b1, 1);
+    queue_new(21 + 6 * offset, slot, account, 1, slot, 5000, 100, 1'b1, 1);
+    queue_idle(6);
+    queue_op(KIND_REPLACE, 20 + 6 * offset, 5000, 100, 1'b1, 1);
+    queue_idle(offset);
+    queue_limits(account, 300000, 300000);
+    queue_idle(8);
+    queue_new(22 + 6 * offset, slot, account, 0, slot, 1, 1, 1'b1, 0);
+    queue_new(23 + 6 * offset, slot, account, 1, slot, 1, 1, 1'b1, 0);
+    wait_drained();
+    $display("  limits lowered %0d cycles after a buy commit with no rise: %0d errors so far",
+             offset, errors);
+  end
+
+  $display("test limit changes: probes in every cycle after a lowered limit, on every account");
+  reset_all();
+  for (int account = 0; account < NUM_ACCOUNTS; account++) begin
+    set_account_limits(account, 1000000, 1000000);
+    queue_write(account, account, account, 100000, 100000, 0);
+    queue_new(200 + account, account, account, 0, account, 5000, 100, 1'b1, 1);
+  end
+  wait_drained();
+  for (int account = 0; account < NUM_ACCOUNTS; account++) begin
+    queue_limits(account, 300000, 1000000);
+    for (int k = 0; k < 40; k++)
+    queue_new(300 + k, account, account, 0, account, 1, 1, 1'b1, (k == 0) ? -1 : 0);
+    wait_drained();
+  end
+  $display("  probes after lowered limits: %0d errors so far", errors);
+
   $display("test limit changes: a release and an increase across a lowered limit");
   reset_all();
   for (int offset = 0; offset < 4; offset++) begin
