@@ -151,6 +151,14 @@ one cycle, an eligible word refused for want of a credit, and a gate cancel
 that takes the last credit. Two more cover a refund in a grant cycle and grants
 in all four sessions at once.
 
+A bounded check of the whole arbiter was also tried, with four active ports of
+equal weight, orders only, and one credit returned per cycle. Stale words of
+the lower-numbered ports, which carry tags up to 10 grants old, win ties for
+several cycles, so the last port's wait grew by one cycle with every step of
+depth up to 18. With three ports ahead and up to 10 stale grants each, a
+bound would take well over 40 steps to reach, and a step already took about 20
+seconds at depth 33, so the check is not part of ``make formal``.
+
 Checking the proofs
 ===================
 
