@@ -45,12 +45,15 @@ The times were measured on a two-core machine.
 ================ ============================ ======== ========== ==============
 Proof            Engine                       Depth    Result     Time
 ================ ============================ ======== ========== ==============
-``kill``         k-induction, yices           3        Unbounded  20 s
-``kill`` covers  BMC, yices                   12       110 of 110 97 s
-``arb_grant``    k-induction, bitwuzla        2        Unbounded  11 s
-``arb_grant``    BMC, bitwuzla                12       22 of 22   47 s
+``kill``         k-induction, yices           3        Unbounded  19 to 22 s
+``kill`` covers  BMC, yices                   12       110 of 110 97 to 154 s
+``arb_grant``    k-induction, bitwuzla        2        Unbounded  9 to 11 s
+``arb_grant``    BMC, bitwuzla                12       22 of 22   46 to 50 s
 covers
 ================ ============================ ======== ========== ==============
+
+Each simulation run takes under a second. The whole of ``make formal`` took
+about 4 minutes.
 
 The grant proof needs bitwuzla because yices had not closed the induction step
 after 8 minutes. ABC's property-directed reachability engine gave no answer on
