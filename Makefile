@@ -10,6 +10,7 @@ SLANG ?= slang
 TEST_TIMEOUT ?= 900
 
 include tools/tools.mk
+include formal/formal.mk
 
 # Use the full design once the top level exists, else the package and common blocks
 ifneq ($(wildcard rtl/pl_top.f),)
