@@ -557,6 +557,9 @@ module pl_exposure_tb;
         end
         in_flight[slot_index] = request;
         lane_exp_commit_s7 <= request.commit;
+        if (trace)
+          $display("trace %0d: decided %s commit %0b", cycle, describe(request, cycle - 3),
+                   request.commit);
       end else begin
         lane_exp_commit_s7 <= 1'b0;
       end

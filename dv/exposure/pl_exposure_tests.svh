@@ -558,6 +558,32 @@ task automatic test_limit_changes();
   end
   $display("  probes after lowered limits: %0d errors so far", errors);
 
+  $display("test limit changes: a check right behind a commit on the other side");
+  reset_all();
+  for (int variant = 0; variant < 4; variant++) begin
+    int unsigned account;
+    int unsigned slot;
+    account = 20 + variant;
+    slot = 20 + variant;
+    set_account_limits(account, 1000000, 1000000);
+    queue_write(slot, account, slot, 100000, 100000, 0);
+    queue_idle(2);
+    queue_new(60 + 6 * variant, slot, account, 1, slot, 5000, 100, 1'b1, 1);
+    wait_drained();
+
+    // The sell side is over its lowered limit, or exactly at an unchanged one
+    if (variant < 2) set_account_limits(account, 1000000, 300000);
+    else set_account_limits(account, 1000000, 500000);
+    queue_idle(20);
+    queue_new(61 + 6 * variant, slot, account, 0, slot, 10, 10, 1'b1, 1);
+    queue_new(62 + 6 * variant, slot, account, 1, slot, 1, 1, 1'b1, 0);
+    queue_new(63 + 6 * variant, slot, account, variant % 2, slot, 10, 10, 1'b1,
+              (variant % 2 == 0) ? 1 : 0);
+    queue_new(64 + 6 * variant, slot, account, 1, slot, 1, 1, 1'b1, 0);
+    wait_drained();
+    $display("  variant %0d: %0d errors so far", variant, errors);
+  end
+
   $display("test limit changes: a release and an increase across a lowered limit");
   reset_all();
   for (int offset = 0; offset < 4; offset++) begin
