@@ -466,11 +466,13 @@ The cancel bucket holds a count of whole tokens, capped at
 ``port_cancel_depth``, and a 16-bit fraction. Every cycle
 ``port_cancel_rate`` is added to the fraction, and the whole tokens carried
 out of it are added to the count one cycle later. While the count is at the
-depth the fraction is held at 0. The bucket is empty after reset. A priority
+depth the fraction is held at 0. The bucket is empty after reset and starts
+filling in the first cycle after the internal reset is released. A priority
 offer needs a count of at least 1 in the cycle the word is formed and takes
 one token at the end of that cycle. A priority word that is not granted,
 including one skipped at the grant stage, gives its token back at the end of
-the cycle after the grant stage. A port therefore never has more priority
+the cycle after the grant stage, and a word formed in the next cycle can use
+it. A port therefore never has more priority
 words in flight than tokens.
 
 The word is compared, most significant field first, on: inactive flag,
@@ -493,6 +495,10 @@ has a virtual time ``V[s]``. Tags are 24 bits and wrap.
 * When a grant lands, ``V[s]`` becomes the winning word's start tag unless
   that is behind ``V[s]`` (virtual time never moves back), and ``F[p][s]``
   becomes ``max(V[s], F[p][s]) + charge``, computed from the tags at landing.
+
+A word formed in the cycle in which a grant of the same port lands names the
+effective head (the message behind the one popped), but it carries tags from
+before that landing's charge.
 
 Comparisons use offsets from ``V[s]`` modulo 2^24. An offset of 2^23 or more
 means the tag is behind ``V[s]``, and the start tag is then ``V[s]``. A sweep
