@@ -198,27 +198,27 @@ module pl_exposure
   // S3: slot read, partial products, quantity change
   // ---------------------------------------------------------------------------
 
-  pl_slot_entry_t                     ram_read_data;
-  logic                               ram_write_enable;
-  logic             [SLOT_ADDR_W-1:0] ram_write_addr;
-  pl_slot_entry_t                     ram_write_data;
+  pl_slot_entry_t                   ram_read_data;
+  logic                             ram_write_enable;
+  logic           [SLOT_ADDR_W-1:0] ram_write_addr;
+  pl_slot_entry_t                   ram_write_data;
 
-  logic             [ NOTIONAL_W-1:0] open_q              [NUM_ACCOUNTS][SIDES];
-  logic             [ NOTIONAL_W-1:0] open_s3;
-  logic             [ NOTIONAL_W-1:0] open_s4_q;
-  logic             [ NOTIONAL_W-1:0] limit_s3;
-  logic             [ NOTIONAL_W-1:0] limit_s4_q;
-  pl_account_side_t                   account_after_s7;
-  pl_slot_entry_t                     slot_after_s7;
-  pl_slot_entry_t                     slot_after_s8_q;
+  logic           [ NOTIONAL_W-1:0] open_q              [NUM_ACCOUNTS][SIDES];
+  logic           [ NOTIONAL_W-1:0] open_s3;
+  logic           [ NOTIONAL_W-1:0] open_s4_q;
+  logic           [ NOTIONAL_W-1:0] limit_s4;
+  logic           [ NOTIONAL_W-1:0] limit_s5_q;
+  logic           [ NOTIONAL_W-1:0] account_after_s7;
+  pl_slot_entry_t                   slot_after_s7;
+  pl_slot_entry_t                   slot_after_s8_q;
 
-  partial_t         [            3:0] after_partial_s4_q;
-  partial_t         [            3:0] before_partial_s4_q;
-  partial_t         [            3:0] after_partial_s3;
-  partial_t         [            3:0] before_partial_s3;
-  logic signed      [       DQ_W-1:0] dq_s3;
-  logic signed      [       DQ_W-1:0] dq_s4_q;
-  logic             [      QTY_W-1:0] fill_s4_q;
+  partial_t       [            3:0] after_partial_s4_q;
+  partial_t       [            3:0] before_partial_s4_q;
+  partial_t       [            3:0] after_partial_s3;
+  partial_t       [            3:0] before_partial_s3;
+  logic signed    [       DQ_W-1:0] dq_s3;
+  logic signed    [       DQ_W-1:0] dq_s4_q;
+  logic           [      QTY_W-1:0] fill_s4_q;
 
   pl_ram_1r1w #(
       .WIDTH($bits(pl_slot_entry_t)),
@@ -252,10 +252,8 @@ module pl_exposure
       {1'b0, lane_exp_held_qty_before_s3}
   );
 
-  // Select the account side, with the result resolving in S7
-  assign limit_s3 = lane_exp_side_s3 ? cfg.account_sell_limit[lane_exp_account_s3] :
-      cfg.account_buy_limit[lane_exp_account_s3];
-  assign open_s3 = account_hit_s7_for_s3 ? account_after_s7.open :
+  // Open notional of the account side, with the result resolving in S7
+  assign open_s3 = account_hit_s7_for_s3 ? account_after_s7 :
       open_q[lane_exp_account_s3][lane_exp_side_s3];
 
   always_ff @(posedge clk) begin
@@ -265,7 +263,6 @@ module pl_exposure
       dq_s4_q             <= dq_s3;
       fill_s4_q           <= lane_exp_fill_s3;
       open_s4_q           <= open_s3;
-      limit_s4_q          <= limit_s3;
     end
   end
 
@@ -273,27 +270,26 @@ module pl_exposure
   // S4: products, slot forwarding, deltas
   // ---------------------------------------------------------------------------
 
-  logic             [PRODUCT_W-1:0] after_product_s4;
-  logic             [PRODUCT_W-1:0] before_product_s4;
-  logic             [PRODUCT_W-1:0] after_product_s5_q;
-  logic             [PRODUCT_W-1:0] before_product_s5_q;
-  pl_slot_entry_t                   slot_s4;
-  pl_slot_entry_t                   slot_s5_q;
-  pl_account_side_t                 account_base_s4;
-  pl_account_side_t                 account_s4;
-  pl_account_side_t                 account_s5_q;
-  pl_slot_delta_t                   delta_s4;
-  pl_slot_delta_t                   delta_s5_q;
-  logic signed      [  DELTA_W-1:0] fill_signed_s4;
-  logic signed      [  DELTA_W-1:0] dq_wide_s4;
-  logic signed      [   ROOM_W-1:0] long_base_s4;
-  logic signed      [   ROOM_W-1:0] short_base_s4;
-  logic signed      [   ROOM_W-1:0] long_base_s5_q;
-  logic signed      [   ROOM_W-1:0] short_base_s5_q;
-  logic             [         31:0] long_cap_s4;
-  logic             [         31:0] short_cap_s4;
-  logic                             dq_positive_s5_q;
-  logic                             is_write_s4;
+  logic           [ PRODUCT_W-1:0] after_product_s4;
+  logic           [ PRODUCT_W-1:0] before_product_s4;
+  logic           [ PRODUCT_W-1:0] after_product_s5_q;
+  logic           [ PRODUCT_W-1:0] before_product_s5_q;
+  pl_slot_entry_t                  slot_s4;
+  pl_slot_entry_t                  slot_s5_q;
+  logic           [NOTIONAL_W-1:0] account_s4;
+  logic           [NOTIONAL_W-1:0] account_s5_q;
+  pl_slot_delta_t                  delta_s4;
+  pl_slot_delta_t                  delta_s5_q;
+  logic signed    [   DELTA_W-1:0] fill_signed_s4;
+  logic signed    [   DELTA_W-1:0] dq_wide_s4;
+  logic signed    [    ROOM_W-1:0] long_base_s4;
+  logic signed    [    ROOM_W-1:0] short_base_s4;
+  logic signed    [    ROOM_W-1:0] long_base_s5_q;
+  logic signed    [    ROOM_W-1:0] short_base_s5_q;
+  logic           [          31:0] long_cap_s4;
+  logic           [          31:0] short_cap_s4;
+  logic                            dq_positive_s5_q;
+  logic                            is_write_s4;
 
   // Sum the partial products
   function automatic logic [PRODUCT_W-1:0] product(logic [3:0][2*HALF_W-1:0] part);
@@ -316,9 +312,11 @@ module pl_exposure
   end
 
   // Headroom of the account side from the flops, unless S7 holds a newer result
-  assign account_base_s4.open = open_s4_q;
-  assign account_base_s4.head = {2'b00, limit_s4_q} - {2'b00, open_s4_q};
-  assign account_s4 = account_hit_s7_for_s4 ? account_after_s7 : account_base_s4;
+  // Sample the account limit of the side in the cycle after the request
+  assign limit_s4 = request_s4_q.side ? cfg.account_sell_limit[request_s4_q.account] :
+      cfg.account_buy_limit[request_s4_q.account];
+
+  assign account_s4 = account_hit_s7_for_s4 ? account_after_s7 : open_s4_q;
 
   // Form the slot delta; table operations move nothing
   assign is_write_s4 = request_s4_q.op == EXP_WRITE;
@@ -365,6 +363,7 @@ module pl_exposure
       before_product_s5_q <= before_product_s4;
       slot_s5_q           <= slot_s4;
       account_s5_q        <= account_s4;
+      limit_s5_q          <= limit_s4;
       delta_s5_q          <= delta_s4;
       dq_positive_s5_q    <= !dq_s4_q[DQ_W-1] && dq_s4_q != '0;
       long_base_s5_q      <= is_write_s4 ? long_base_s4 : '0;
@@ -376,33 +375,35 @@ module pl_exposure
   // S5: candidates with and without the operation ahead
   // ---------------------------------------------------------------------------
 
-  pl_slot_entry_t                slot_s5;
-  pl_slot_entry_t                slot_ahead_s5;
-  pl_slot_entry_t                slot_alone_s5;
-  pl_slot_entry_t                slot_behind_s5;
-  pl_slot_entry_t                slot_alone_s6_q;
-  pl_slot_entry_t                slot_behind_s6_q;
-  pl_slot_entry_t                slot_base_s6_q;
-  pl_account_side_t              account_s5;
-  pl_account_side_t              account_ahead_s5;
-  pl_account_side_t              account_alone_s5;
-  pl_account_side_t              account_behind_s5;
-  pl_account_side_t              account_alone_s6_q;
-  pl_account_side_t              account_behind_s6_q;
-  pl_account_side_t              account_base_s6_q;
-  logic                          owner_ok_s6_q;
-  logic                          dq_positive_s6_q;
-  logic                          dn_positive_s6_q;
-  logic                          slot_hit_ahead_s6_q;
-  logic                          account_hit_ahead_s6_q;
-  logic                          slot_pass_alone_s6_q;
-  logic                          slot_pass_behind_s6_q;
-  logic                          account_pass_alone_s6_q;
-  logic                          account_pass_behind_s6_q;
-  logic             [HEAD_W-1:0] after_wide_s5;
-  logic             [HEAD_W-1:0] before_wide_s5;
-  pl_slot_entry_t                slot_candidate_s6;
-  pl_account_side_t              account_candidate_s6;
+  pl_slot_entry_t                  slot_s5;
+  pl_slot_entry_t                  slot_ahead_s5;
+  pl_slot_entry_t                  slot_alone_s5;
+  pl_slot_entry_t                  slot_behind_s5;
+  pl_slot_entry_t                  slot_alone_s6_q;
+  pl_slot_entry_t                  slot_behind_s6_q;
+  pl_slot_entry_t                  slot_base_s6_q;
+  logic           [NOTIONAL_W-1:0] account_s5;
+  logic           [NOTIONAL_W-1:0] account_ahead_s5;
+  logic           [NOTIONAL_W-1:0] account_alone_s5;
+  logic           [NOTIONAL_W-1:0] account_behind_s5;
+  logic           [NOTIONAL_W-1:0] account_alone_s6_q;
+  logic           [NOTIONAL_W-1:0] account_behind_s6_q;
+  logic           [NOTIONAL_W-1:0] account_base_s6_q;
+  logic                            owner_ok_s6_q;
+  logic                            dq_positive_s6_q;
+  logic                            dn_positive_s6_q;
+  logic                            slot_hit_ahead_s6_q;
+  logic                            account_hit_ahead_s6_q;
+  logic                            slot_pass_alone_s6_q;
+  logic                            slot_pass_behind_s6_q;
+  logic                            account_pass_alone_s6_q;
+  logic                            account_pass_behind_s6_q;
+  logic           [    HEAD_W-1:0] after_wide_s5;
+  logic           [    HEAD_W-1:0] head_alone_s5;
+  logic           [    HEAD_W-1:0] head_behind_s5;
+  logic           [    HEAD_W-1:0] before_wide_s5;
+  pl_slot_entry_t                  slot_candidate_s6;
+  logic           [NOTIONAL_W-1:0] account_candidate_s6;
 
   // Newest copy including the operation two ahead, now resolving in S7
   assign slot_s5    = slot_hit_s7_for_s5 ? slot_after_s7 : slot_s5_q;
@@ -452,12 +453,15 @@ module pl_exposure
   assign after_wide_s5 = {2'b00, after_product_s5_q};
   assign before_wide_s5 = {2'b00, before_product_s5_q};
 
-  assign account_alone_s5.open = NOTIONAL_W'({2'b00, account_s5.open} + after_wide_s5 -
-                                             before_wide_s5);
-  assign account_alone_s5.head = account_s5.head - after_wide_s5 + before_wide_s5;
-  assign account_behind_s5.open = NOTIONAL_W'({2'b00, account_ahead_s5.open} +
-                                              after_wide_s5 - before_wide_s5);
-  assign account_behind_s5.head = account_ahead_s5.head - after_wide_s5 + before_wide_s5;
+  assign account_alone_s5 = NOTIONAL_W'({2'b00, account_s5} + after_wide_s5 - before_wide_s5);
+  assign account_behind_s5 = NOTIONAL_W'({2'b00, account_ahead_s5} + after_wide_s5 -
+                                         before_wide_s5);
+
+  // Headroom left under this operation's own limit, so a limit change between two
+  // operations on one account never mixes old and new limits
+  assign head_alone_s5 = {2'b00, limit_s5_q} - {2'b00, account_s5} - after_wide_s5 + before_wide_s5;
+  assign head_behind_s5 = {2'b00, limit_s5_q} - {2'b00, account_ahead_s5} - after_wide_s5 +
+      before_wide_s5;
 
   always_ff @(posedge clk) begin
     if (valid_s5_q) begin
@@ -475,8 +479,8 @@ module pl_exposure
       account_hit_ahead_s6_q <= account_hit_s6_for_s5;
       slot_pass_alone_s6_q <= room_left(slot_alone_s5, request_s5_q.side);
       slot_pass_behind_s6_q <= room_left(slot_behind_s5, request_s5_q.side);
-      account_pass_alone_s6_q <= !account_alone_s5.head[HEAD_W-1];
-      account_pass_behind_s6_q <= !account_behind_s5.head[HEAD_W-1];
+      account_pass_alone_s6_q <= !head_alone_s5[HEAD_W-1];
+      account_pass_behind_s6_q <= !head_behind_s5[HEAD_W-1];
     end
   end
 
@@ -484,14 +488,14 @@ module pl_exposure
   // S6: resolve against the operation ahead
   // ---------------------------------------------------------------------------
 
-  logic             slot_after_ahead_s6;
-  logic             account_after_ahead_s6;
-  pl_slot_entry_t   slot_base_s6;
-  pl_account_side_t account_base_s6;
-  pl_slot_entry_t   slot_candidate_s7_q;
-  pl_slot_entry_t   slot_base_s7_q;
-  pl_account_side_t account_candidate_s7_q;
-  pl_account_side_t account_base_s7_q;
+  logic                            slot_after_ahead_s6;
+  logic                            account_after_ahead_s6;
+  pl_slot_entry_t                  slot_base_s6;
+  logic           [NOTIONAL_W-1:0] account_base_s6;
+  pl_slot_entry_t                  slot_candidate_s7_q;
+  pl_slot_entry_t                  slot_base_s7_q;
+  logic           [NOTIONAL_W-1:0] account_candidate_s7_q;
+  logic           [NOTIONAL_W-1:0] account_base_s7_q;
 
   // The operation ahead commits in S7 this cycle
   assign slot_after_ahead_s6 = slot_hit_ahead_s6_q && commit_s7;
@@ -557,7 +561,7 @@ module pl_exposure
         if (!rst_n) begin
           open_q[a][s] <= '0;
         end else if (open_enable) begin
-          open_q[a][s] <= account_candidate_s7_q.open;
+          open_q[a][s] <= account_candidate_s7_q;
         end
       end
     end

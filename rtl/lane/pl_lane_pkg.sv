@@ -56,11 +56,6 @@ package pl_lane_pkg;
     logic [DELTA_W-1:0] short_room;
   } pl_slot_delta_t;
 
-  // Open notional of one account side with its headroom under the limit
-  typedef struct packed {
-    logic [NOTIONAL_W-1:0] open;
-    logic [HEAD_W-1:0]     head;
-  } pl_account_side_t;
 
   // Order entry states and requests
   typedef enum logic [1:0] {
