@@ -2140,7 +2140,8 @@ The operations are:
 A commit of CHECK or APPLY adds ``dq`` to the side's open quantity, moves the
 position by the fill (up for a buy, down for a sell) and adds ``dn`` to the
 account's open notional of the side. The account limits are sampled from the
-configuration in cycle *t*. The open notional outputs are registered, so a
+configuration in cycle *t* + 1, and each request is checked against the
+limits it sampled, so a limit change under traffic is exact. The open notional outputs are registered, so a
 commit in cycle *t* + 4 shows from cycle *t* + 5.
 
 The driver presents at most one request per cycle, leaves the cycle after a
