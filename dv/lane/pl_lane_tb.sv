@@ -627,6 +627,10 @@ module pl_lane_tb;
   x_order_t exch[int];
   int unsigned px_seq;
 
+  // Order entries to read back once a drop-copy record that ends a replace has landed
+  int readback_handle[$];
+  longint unsigned readback_due[$];
+
   function automatic void push_dc(pl_dc_rec_t r, bit short_record);
     logic [63:0] b0, b1, b2, b3;
     b0 = '0;
@@ -780,6 +784,8 @@ module pl_lane_tb;
         if (o.f >= o.q) o.done = 1;
       end
       o.replace_open = 0;
+      readback_handle.push_back(int'(o.token[HANDLE_W-1:0]));
+      readback_due.push_back(cycle + 64);
     end else if (!o.done) begin
       longint unsigned rest, qty;
       rest = o.q - o.f;
@@ -890,6 +896,11 @@ module pl_lane_tb;
         if ($urandom_range(0, 9) == 0) px_seq += 3;
         push_price($urandom_range(0, N_SYMBOLS - 1), 1000 + $urandom_range(0, 300), px_seq);
         px_seq++;
+      end
+      // Read back an entry after its replace has ended
+      if (readback_due.size() != 0 && readback_due[0] <= cycle && table_reqs.size() < 2) begin
+        void'(readback_due.pop_front());
+        push_table(0, TABLE_ORDER, 0, readback_handle.pop_front(), '0);
       end
       if ($urandom_range(0, 999) < 4 && table_reqs.size() < 2) begin
         int which;
