@@ -4,7 +4,9 @@
 # Usage: run.sh [--units FILE] [--record] [ID...]
 # Each row is applied to its own copy of the tree in build/mutants/<id>/. A mutant is
 # killed when its test fails. A build error, a time-out or a line that no longer reads
-# as the row says is not a kill. The run fails unless every row is killed or waived.
+# as the row says is not a kill. Rows whose status begins "equivalent:" were proved equal to
+# the design by prove.sh and are not run. The run fails unless every other row is killed or
+# waived.
 set -uo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -74,8 +76,14 @@ run_row() {
 export -f run_row
 export OUT=$out ROOT=$root
 
-select_rows >"$out/selected.tsv"
+select_rows >"$out/rows.tsv"
+awk -F'\t' '$8 ~ /^equivalent:/' "$out/rows.tsv" >"$out/equivalent.tsv"
+awk -F'\t' '$8 !~ /^equivalent:/' "$out/rows.tsv" >"$out/selected.tsv"
 total=$(wc -l <"$out/selected.tsv")
+equivalent=$(wc -l <"$out/equivalent.tsv")
+if [ "$equivalent" -gt 0 ]; then
+  echo "mutants: $equivalent rows proved equivalent are not run: $(cut -f1 "$out/equivalent.tsv" | xargs)"
+fi
 echo "mutants: running $total rows, $jobs at a time, logs in build/mutants"
 if [ "$total" -eq 0 ]; then
   echo "mutants: no rows selected"
@@ -107,7 +115,7 @@ done <"$out/selected.tsv"
 if [ $record -eq 1 ]; then
   cat "$out"/*.status >"$out/results.tsv"
   awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $2; next }
-      ($1 in result) && $8 !~ /^waived:/ { $8 = result[$1] } { print }' \
+      ($1 in result) && $8 !~ /^(waived|equivalent):/ { $8 = result[$1] } { print }' \
     "$out/results.tsv" "$table" >"$out/table.tsv"
   cp "$out/table.tsv" "$table"
   echo "mutants: results written to $table"
@@ -120,5 +128,5 @@ if [ "$waivers" -gt 2 ]; then
   bad=$((bad + 1))
 fi
 
-echo "mutants: $killed killed, $waived waived, $bad not killed"
+echo "mutants: $killed killed, $equivalent equivalent, $waived waived, $bad not killed"
 [ $bad -eq 0 ]
