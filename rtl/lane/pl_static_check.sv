@@ -36,9 +36,9 @@ module pl_static_check
   } carry_t;
 
   logic   [5:3] valid_q;
-  carry_t       carry_s2_q;
   carry_t       carry_s3_q;
   carry_t       carry_s4_q;
+  carry_t       carry_s5_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,20 +52,20 @@ module pl_static_check
   // S2: notional partial products and the quantity check; symbol data registered
   // ---------------------------------------------------------------------------
 
-  partial_t [       3:0] notional_partial_s2_q;
-  logic     [BAND_W-1:0] band_s2_q;
+  partial_t [       3:0] notional_partial_s3_q;
+  logic     [BAND_W-1:0] band_s3_q;
 
   always_ff @(posedge clk) begin
     if (lane_static_valid_s2) begin
-      notional_partial_s2_q[0] <= lane_static_price_s2[HALF_W-1:0] * lane_static_qty_s2[HALF_W-1:0];
-      notional_partial_s2_q[1] <= lane_static_price_s2[HALF_W-1:0] *
+      notional_partial_s3_q[0] <= lane_static_price_s2[HALF_W-1:0] * lane_static_qty_s2[HALF_W-1:0];
+      notional_partial_s3_q[1] <= lane_static_price_s2[HALF_W-1:0] *
           lane_static_qty_s2[QTY_W-1:HALF_W];
-      notional_partial_s2_q[2] <= lane_static_price_s2[PRICE_W-1:HALF_W] *
+      notional_partial_s3_q[2] <= lane_static_price_s2[PRICE_W-1:HALF_W] *
           lane_static_qty_s2[HALF_W-1:0];
-      notional_partial_s2_q[3] <= lane_static_price_s2[PRICE_W-1:HALF_W] *
+      notional_partial_s3_q[3] <= lane_static_price_s2[PRICE_W-1:HALF_W] *
           lane_static_qty_s2[QTY_W-1:HALF_W];
-      band_s2_q <= sym_static_band_s2;
-      carry_s2_q <= '{
+      band_s3_q <= sym_static_band_s2;
+      carry_s3_q <= '{
           order: lane_static_order_s2,
           price: lane_static_price_s2,
           ref_price: sym_static_price_s2,
@@ -82,19 +82,19 @@ module pl_static_check
   // ---------------------------------------------------------------------------
 
   logic     [PRODUCT_W-1:0] notional_s3;
-  logic     [PRODUCT_W-1:0] notional_s3_q;
-  partial_t [          1:0] band_partial_s3_q;
+  logic     [PRODUCT_W-1:0] notional_s4_q;
+  partial_t [          1:0] band_partial_s4_q;
 
-  assign notional_s3 = {notional_partial_s2_q[3], notional_partial_s2_q[0]} +
-      {{HALF_W{1'b0}}, notional_partial_s2_q[1], {HALF_W{1'b0}}} +
-      {{HALF_W{1'b0}}, notional_partial_s2_q[2], {HALF_W{1'b0}}};
+  assign notional_s3 = {notional_partial_s3_q[3], notional_partial_s3_q[0]} +
+      {{HALF_W{1'b0}}, notional_partial_s3_q[1], {HALF_W{1'b0}}} +
+      {{HALF_W{1'b0}}, notional_partial_s3_q[2], {HALF_W{1'b0}}};
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      notional_s3_q <= notional_s3;
-      band_partial_s3_q[0] <= carry_s2_q.ref_price[HALF_W-1:0] * band_s2_q;
-      band_partial_s3_q[1] <= carry_s2_q.ref_price[PRICE_W-1:HALF_W] * band_s2_q;
-      carry_s3_q <= carry_s2_q;
+      notional_s4_q <= notional_s3;
+      band_partial_s4_q[0] <= carry_s3_q.ref_price[HALF_W-1:0] * band_s3_q;
+      band_partial_s4_q[1] <= carry_s3_q.ref_price[PRICE_W-1:HALF_W] * band_s3_q;
+      carry_s4_q <= carry_s3_q;
     end
   end
 
@@ -103,18 +103,18 @@ module pl_static_check
   // ---------------------------------------------------------------------------
 
   logic [BAND_PRODUCT_W-1:0] band_product_s4;
-  logic [       PRICE_W-1:0] band_s4_q;
-  logic                      over_notional_s4_q;
+  logic [       PRICE_W-1:0] band_s5_q;
+  logic                      over_notional_s5_q;
 
   // Band = ref_price * fraction / 65536
-  assign band_product_s4 = {band_partial_s3_q[1], {HALF_W{1'b0}}} +
-      BAND_PRODUCT_W'(band_partial_s3_q[0]);
+  assign band_product_s4 = {band_partial_s4_q[1], {HALF_W{1'b0}}} +
+      BAND_PRODUCT_W'(band_partial_s4_q[0]);
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      band_s4_q <= band_product_s4[BAND_PRODUCT_W-1:BAND_W];
-      over_notional_s4_q <= notional_s3_q > cfg.account_max_notional[carry_s3_q.account];
-      carry_s4_q <= carry_s3_q;
+      band_s5_q <= band_product_s4[BAND_PRODUCT_W-1:BAND_W];
+      over_notional_s5_q <= notional_s4_q > cfg.account_max_notional[carry_s4_q.account];
+      carry_s5_q <= carry_s4_q;
     end
   end
 
@@ -127,23 +127,23 @@ module pl_static_check
   logic                     outside_collar_s5;
   pl_reason_e               reason_s5;
 
-  assign upper_s5 = BOUND_W'(carry_s4_q.ref_price) + BOUND_W'(band_s4_q);
-  assign lower_s5 = BOUND_W'(carry_s4_q.price) + BOUND_W'(band_s4_q);
-  assign outside_collar_s5 = BOUND_W'(carry_s4_q.price) > upper_s5 ||
-      lower_s5 < BOUND_W'(carry_s4_q.ref_price);
+  assign upper_s5 = BOUND_W'(carry_s5_q.ref_price) + BOUND_W'(band_s5_q);
+  assign lower_s5 = BOUND_W'(carry_s5_q.price) + BOUND_W'(band_s5_q);
+  assign outside_collar_s5 = BOUND_W'(carry_s5_q.price) > upper_s5 ||
+      lower_s5 < BOUND_W'(carry_s5_q.ref_price);
 
   always_comb begin
     reason_s5 = RSN_NONE;
-    if (carry_s4_q.order) begin
-      if (carry_s4_q.restricted) begin
+    if (carry_s5_q.order) begin
+      if (carry_s5_q.restricted) begin
         reason_s5 = RSN_RESTRICTED;
-      end else if (!carry_s4_q.priced) begin
+      end else if (!carry_s5_q.priced) begin
         reason_s5 = RSN_NO_PRICE;
       end else if (outside_collar_s5) begin
         reason_s5 = RSN_COLLAR;
-      end else if (carry_s4_q.over_qty) begin
+      end else if (carry_s5_q.over_qty) begin
         reason_s5 = RSN_MAX_QTY;
-      end else if (over_notional_s4_q) begin
+      end else if (over_notional_s5_q) begin
         reason_s5 = RSN_MAX_NOTIONAL;
       end
     end
