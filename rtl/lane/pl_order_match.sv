@@ -412,8 +412,8 @@ module pl_order_match
       record_s3.side != entry_s3_q.side || record_s3.symbol != entry_s3_q.symbol;
 
   // A sell fill must not be below the lower of the old and new prices
-  assign sell_floor_fails = record_s3.price < entry_s3_q.price ||
-      (request_replace_s3 && record_s3.price < entry_s3_q.new_price);
+  assign sell_floor_fails = record_s3.price < entry_s3_q.price &&
+      (!request_replace_s3 || record_s3.price < entry_s3_q.new_price);
 
   always_comb begin
     type_fails = 1'b0;
