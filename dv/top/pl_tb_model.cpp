@@ -277,7 +277,8 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
     reject_count[port]++;
     reason_count[r.reason]++;
     reject_latency[port].push_back(start - s.first_cycle);
-    uint32_t stamp = uint32_t(s.last_cycle + tod_offset);
+    // Framer stamps are taken in its decision cycle, one after the last beat
+    uint32_t stamp = uint32_t(s.last_cycle + 1 + tod_offset);
     int type = s.beats[0] & 0xF;
     if (r.reason != s.framer_reason || r.type != type || r.seq != s.framer_seq || r.token != s.framer_token ||
         r.stamp != stamp)
@@ -1150,6 +1151,9 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   r.qty = beats[2] >> 32;
   r.cum = uint32_t(beats[3]);
 
+  // Count every record that enters the lane, anomalies included
+  stats.dc_applied++;
+
   uint32_t h = token_handle(r.token);
   Order& o = orders[h];
   bool current = epoch_known && token_epoch(r.token) == epoch && o.allocated && o.state != ORDER_FREE &&
@@ -1191,7 +1195,6 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     return;
   }
   dropcopy_applied++;
-  stats.dc_applied++;
   switch (r.type) {
     case DC_ACK: o.request = REQ_NONE; o.request_expired = false; break;
     case DC_EXCH_REJECT: o.request = REQ_NONE; o.request_expired = false; o.state = ORDER_FINISHED; break;

@@ -10,7 +10,7 @@ namespace pl {
 class Env;
 
 // Drop-copy record from last beat to its lane decision, from the specification
-constexpr int kDcLaneLatency = 8;
+constexpr int kDcLaneLatency = 9;
 
 std::vector<std::string> scenario_names();
 bool run_scenario(Env& env, const std::string& name);
