@@ -21,6 +21,8 @@ $(CONTROL_BUILD)/Vtb: $(CONTROL_BUILD)/files.f rtl/control/lint.vlt
 	  -f $< --top-module pl_control_tb -Mdir $(@D)/obj -o ../Vtb \
 	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
+TEST_BUILDS += $(CONTROL_BUILD)/Vtb $(CONTROL_BUILD)/kill/Vtb
+
 build-test-control-seed1 build-test-control-seed2: $(CONTROL_BUILD)/Vtb
 
 test-control-seed1: build-test-control-seed1

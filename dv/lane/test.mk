@@ -6,6 +6,8 @@ LANE_TB := dv/lane/pl_lane_tb.sv
 TESTS += test-lane-random test-lane-full
 .PHONY: test-lane-random test-lane-full build-test-lane-random build-test-lane-full
 
+TEST_BUILDS += $(LANE_BUILD)/Vtb
+
 build-test-lane-random build-test-lane-full: $(LANE_BUILD)/Vtb
 
 $(LANE_BUILD)/Vtb: rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f rtl/lane/checkers.f) \
