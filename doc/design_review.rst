@@ -24,7 +24,7 @@ plan. The last column names the test or run that covers each row.
      - High
      - The response credit gates only the framer's queueing, never the offer
        to the arbiter.
-     - No test yet
+     - test-top-fairness, test-top-backpressure
    * - DR-2
      - Exposure forwarding passed on undecided results. Two buys on one slot
        in adjacent cycles: the second took the first's open buys, then the
@@ -32,7 +32,7 @@ plan. The last column names the test or run that covers each row.
      - High
      - Every stateless reason is settled before one decision stage that checks
        all shared resources and forwards only final values.
-     - No test yet
+     - test-exposure-directed, test-exposure-random, test-top-pairs
    * - DR-3
      - A replace that raised only the price had no quantity increase, so
        nothing was checked and the account's worst-case notional passed its
@@ -40,7 +40,7 @@ plan. The last column names the test or run that covers each row.
      - High
      - A replace is checked and held on its notional increase for the account
        as well as its quantity increase for the slot.
-     - No test yet
+     - test-exposure-directed, test-top-pairs
    * - DR-4
      - A cancel crossed a full fill, the handle was freed and reissued, and
        the exchange's too-late reject then named a dead token and tripped the
@@ -48,7 +48,7 @@ plan. The last column names the test or run that covers each row.
      - High
      - A handle is freed only when its order is finished and nothing is
        outstanding. Cancels and replaces are timed like new orders.
-     - No test yet
+     - test-top-lifecycle, test-lane-random
    * - DR-5
      - Handles were freed only at a wheel visit after the ack timeout, so a
        port sending order and cancel pairs held every handle and other ports
@@ -56,14 +56,16 @@ plan. The last column names the test or run that covers each row.
      - High
      - The wheel is a doubly linked list and an answer unlinks at once. The
        port quota counts every handle not yet freed.
-     - No test yet
+     - Quota: test-top-table-full, test-top-reasons. The run with a long ack
+       timeout waits for the timer wheel, which is not built yet
    * - DR-6
      - A message dropped at egress FIFO write kept its session credit, so
        every trip under traffic leaked credits until the session stopped.
      - High
      - Every drop returns its credit. An assertion checks free plus held
        credits against the limit.
-     - No test yet
+     - test-top-faults-1, test-top-faults-2, test-output-egress and the
+       credit assertion in every run
    * - DR-7
      - One session with a hung encoder ran out of credit and stopped the
        single walk pointer, so the scope's orders on the other sessions were
@@ -72,14 +74,16 @@ plan. The last column names the test or run that covers each row.
      - The walk skips an entry whose session has no credit, repeats passes,
        tracks completion per session, and the inhibit output has a walk
        timeout.
-     - No test yet
+     - Not built yet (mass-cancel walk). test-top-kill-walk is a known
+       failure
    * - DR-8
      - After one lost echo every later echo was compared off by one and the
        stale head aged forever, so the session could never be reset.
      - High
      - Each echo is compared with the head and the next entry. After an echo
        trip the comparator waits one echo timeout and empties its FIFO.
-     - No test yet
+     - test-top-echo-lost, test-top-echo-corrupt, test-top-echo-duplicate,
+       test-top-echo-extra, test-top-echo-aged, test-output-echo
    * - DR-9
      - With the wheel running behind, an order appended modulo the span was
        reported about 55,000 cycles early and never visited again. Orders
@@ -88,14 +92,14 @@ plan. The last column names the test or run that covers each row.
      - The due time is stored and a timer visited early is linked again. The
        deadline counts from the message's start, and the wheel has its own
        RAM ports.
-     - No test yet
+     - Not built yet (timer wheel). test-top-ack-deadline is a known failure
    * - DR-10
      - After reset or an epoch wrap, stale reference prices in the symbol RAM
        passed the collar.
      - Medium
      - A 4,096-bit price valid vector in flops, set by each price write and
        cleared by reset and by every feed gap.
-     - No test yet
+     - test-top-price-gap, test-top-reset-stale-token
    * - DR-11
      - One cancel token let a port send nine priority cancels, because it
        offered priority class for the whole arbiter depth before learning of
@@ -103,14 +107,14 @@ plan. The last column names the test or run that covers each row.
      - High
      - A priority offer debits the token when it is made and refunds it if it
        loses.
-     - No test yet
+     - test-arbiter-directed, test-top-isolation
    * - DR-12
      - A read, a three-operand add, a compare and the decision in one
        forwarding loop take about 2.8 ns, above the 1.876 ns clock.
      - High
      - The decision stage works on headroom or precomputed sums, so each
        resource is one subtract and compare.
-     - No test yet
+     - make synth-unit UNIT=pl_lane (doc/timing.rst), test-exposure-directed
    * - DR-13
      - The lane was oversubscribed by a wheel visit per order, register
        operations waited forever, and the wheel blocked admission when it
@@ -119,14 +123,14 @@ plan. The last column names the test or run that covers each row.
      - The wheel runs outside the lane except for its reports. Table commands
        and reports have a lane slot at least every 16 cycles. Cancel-only
        traffic from four sessions is stated to be lane limited.
-     - No test yet
+     - test-top-fairness (table commands under full load), test-lane-random
    * - DR-14
      - The mass-cancel walk outranked granted messages and froze every port
        for 16,384 cycles during a kill.
      - High
      - The walk takes at most every other lane cycle while granted messages
        wait.
-     - No test yet
+     - Not built yet (mass-cancel walk)
    * - DR-15
      - A 3-level inserter merge reaches 8 positions, but an inserter must
        reach any of 17, so with 12 ports on session 0 session 1 was never
@@ -134,7 +138,7 @@ plan. The last column names the test or run that covers each row.
      - Medium
      - A 16-by-4 odd-even merge of 5 levels in 3 stages. The arbiter is 10
        cycles deep and the idle latency 27 cycles.
-     - No test yet
+     - test-arbiter-splits, test-top-idle-latency
    * - DR-16
      - A killed port's 7 dead entries sat behind a stalled message in a full
        egress FIFO, but their credits were returned at the trip. The arbiter
@@ -143,7 +147,7 @@ plan. The last column names the test or run that covers each row.
      - The KILLED response and the unwind go out at the trip, but a dead
        entry keeps its session credit until it leaves the FIFO. Dead entries
        count as held in the credit assertion.
-     - No test yet
+     - test-output-egress, test-top-faults-1
    * - DR-17
      - A cancel that the exchange never answered missed its deadline and
        tripped a cancel-on-kill scope, but the order still showed a cancel
@@ -154,7 +158,8 @@ plan. The last column names the test or run that covers each row.
        expired cancel as not pending. A finished order whose outstanding
        requests have all expired frees its handle when they are answered or
        by the desk's release command.
-     - No test yet
+     - Not built yet (timer wheel and walk). test-top-ack-deadline is a known
+       failure
    * - DR-18
      - A gate cancel for an order still awaiting its ack made a second
        outstanding request on a handle that tracked one. The ack then
@@ -163,7 +168,8 @@ plan. The last column names the test or run that covers each row.
      - High
      - A cancel has its own pending bit and wheel timer, apart from a new
        order or replace. A handle is freed only when neither is outstanding.
-     - No test yet
+     - Separate cancel tracking: test-top-lifecycle, test-lane-random. Wheel
+       timers not built yet
    * - DR-19
      - A fill of 60 on an order of 100 and a replace to 50 in the next cycle:
        the replace's order check was made before the fill's decision was
@@ -171,7 +177,7 @@ plan. The last column names the test or run that covers each row.
      - High
      - Order-state and filled-quantity checks are made in the decision stage,
        with the previous operation's entry result forwarded by handle.
-     - No test yet
+     - test-top-fill-during-replace, test-lane-random
    * - DR-20
      - After a gate reset with the exchange still running, handles and
        generations restarted from zero, a new order got the token of an order
@@ -179,7 +185,7 @@ plan. The last column names the test or run that covers each row.
      - High
      - Each token carries an epoch sampled from the time of day at reset
        release. A record with another epoch is an unknown token.
-     - No test yet
+     - test-top-reset-stale-token, test-top-dc-epoch
    * - DR-21
      - Ten ports send one order each to one session in the same cycle. The
        stale copies of the winner's word kept winning and their grants were
@@ -188,4 +194,4 @@ plan. The last column names the test or run that covers each row.
      - The grant stage discards words whose port no longer has a matching
        queued message for that session and grants the first remaining word
        of the session in the same cycle.
-     - No test yet
+     - test-arbiter-directed, test-top-isolation
