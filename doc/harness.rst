@@ -107,7 +107,7 @@ watchdogs            Control port, price, drop-copy and echo watchdogs, with a
                      reset refused until the source's heartbeat
 dc-timing            Measures where a drop-copy record falls among strategy
                      decisions, from its last beat
-fill-during-repla    ce Fills while a replace is pending, buy and sell, at the
+fill-during-replace  Fills while a replace is pending, buy and sell, at the
                      edges of the price and quantity rules
 pairs                Back-to-back messages on one slot where the first is
                      rejected, and replaces at an account's notional limit
@@ -119,7 +119,7 @@ What the model checks
 The model follows the block's state at transaction level. It orders every
 change by the cycle the specification gives for it: the decision stamp of a
 strategy message (``tod`` counts cycles from a fixed offset, so a stamp gives
-the decision cycle), the lane decision of a drop-copy record 8 cycles after
+the decision cycle), the lane decision of a drop-copy record 9 cycles after
 its last beat, the handshake of a register write, and the cause cycle of each
 trip. Events are applied a fixed number of cycles behind the simulation, so a
 response that arrives after its decision still takes its place in order.
