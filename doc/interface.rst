@@ -304,10 +304,16 @@ Lane reject         The lane decision cycle    Cancel or replace: the token
 KILLED from egress  The cycle the message was  As for a lane reject
                     dropped or marked dead
 Framer reject       The framer's decision      Type 2 or 3 whose token beat
-                    cycle, one cycle after     arrived (beat 3 or beat 1):
+                    cycle, in which it takes   arrived (beat 3 or beat 1):
                     the message's last beat    that beat's ``[47:0]``.
-                    is accepted                Otherwise 0
+                    from its input register    Otherwise 0
 =================== ========================== ===============================
+
+The framer takes a last beat one cycle after the port accepts it, unless it
+holds the beat because its previous reject has not yet been taken by the
+response mux or the port has no response credit. A framer reject's stamp is
+therefore at least one cycle after the last beat's acceptance, and no later
+than the cycle in which the reject is written into the response FIFO.
 
 In a framer reject the type field is beat 0 ``[3:0]`` as received, and the
 seq field is beat 0 ``[47:32]`` for every type except 4, whose seq field is

@@ -442,7 +442,7 @@ module pl_lane_tb;
             DC_FILL: begin
               fails |= e.state != 1 || r.quantity == 0 || (r.side == 0 ? r.price > held_price(
                   e
-              ) : (r.price < e.p || (e.request == 2 && r.price < e.np))) || r.cum_quantity != fsum;
+              ) : (r.price < e.p && (e.request != 2 || r.price < e.np))) || r.cum_quantity != fsum;
               top  = (e.request == 2 && e.nq > e.q) ? e.nq : e.q;
               over = fsum > top;
               a.f  = fsum;

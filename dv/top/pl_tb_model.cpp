@@ -179,9 +179,9 @@ void Model::frame(Sent& s) {
   int type = b[0] & 0xF;
   int n = int(b.size());
   int reason = RSN_NONE;
-  bool sequenced = type >= MSG_NEW && type <= MSG_CANCEL && n == beats_of(type);
-  s.framer_seq = (type >= MSG_NEW && type <= MSG_CANCEL) ? uint16_t(b[0] >> 32) : 0;
-  s.framer_token = (sequenced && type != MSG_NEW) ? (b[n - 1] & kTokenMask) : 0;
+  int token_beat = type == MSG_REPLACE ? 3 : type == MSG_CANCEL ? 1 : -1;
+  s.framer_seq = type != MSG_HEARTBEAT ? uint16_t(b[0] >> 32) : 0;
+  s.framer_token = (token_beat >= 0 && n > token_beat) ? (b[token_beat] & kTokenMask) : 0;
 
   if (type < MSG_NEW || type > MSG_HEARTBEAT) {
     reason = RSN_BAD_TYPE;
@@ -277,11 +277,13 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
     reject_count[port]++;
     reason_count[r.reason]++;
     reject_latency[port].push_back(start - s.first_cycle);
-    // Framer stamps are taken in its decision cycle, one after the last beat
+    // Framer stamps come at least one cycle after the last beat, later while the framer holds it
     uint32_t stamp = uint32_t(s.last_cycle + 1 + tod_offset);
+    uint32_t stamp_late = uint32_t(start + tod_offset);
+    bool stamp_ok = r.stamp - stamp <= stamp_late - stamp;
     int type = s.beats[0] & 0xF;
     if (r.reason != s.framer_reason || r.type != type || r.seq != s.framer_seq || r.token != s.framer_token ||
-        r.stamp != stamp)
+        !stamp_ok)
       report.fail(cycle,
                   "response %d: framer reject got reason %s type %d seq %u token 0x%llx stamp 0x%08x, expected "
                   "%s type %d seq %u token 0x%llx stamp 0x%08x (Framer checks)",
@@ -1423,7 +1425,9 @@ void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, u
   for (size_t i = 0; i < n; i++) {
     const TripRecord& got = records[i];
     const Trip& want = expected_ring[first + i];
-    uint64_t want_tod = want.cycle + kRingDelay + tod_offset;
+    // Lane causes are presented in the decision cycle, one cycle ahead of the others
+    bool lane_cause = want.kind == 1 && want.cause >= CAUSE_DC_UNKNOWN_TOKEN;
+    uint64_t want_tod = want.cycle + (lane_cause ? kRingDelay - 1 : kRingDelay) + tod_offset;
     bool tod_ok = want.kind == 1 ? (got.tod + want.slack >= want_tod && got.tod <= want_tod + want.slack)
                                  : (got.tod >= want.cycle + tod_offset && got.tod <= want.cycle + 8 + tod_offset);
     if (got.serial != uint8_t(first + i) || got.scope != want.scope || got.cause != want.cause ||
