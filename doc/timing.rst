@@ -110,10 +110,10 @@ pl_arb_grant      14.2      57.8        19     Merged words in to bucket refund 
 pl_arbiter        3.1       -253.7      34     Grant register to request word          82,839
 pl_framer         15.5      21.1        26     Skid buffer to cancel queue             5,881
 pl_lane_decision  24.7      23.7        18     Operation in to consume out             259
-pl_exposure       58.3      -367.2      32     Held quantity in to notional partial    46,281
+pl_exposure       42.3      -373.3      28     Commit in to account candidate          44,703
 pl_order_table    9.8       -209.3      13     Entry RAM bank select to entry out      20,043
 pl_symbol_table   104.8     67.1        7      Price RAM read to price out             16,983
-pl_lane           31.7      -380.1      31     Commit to exposure slot check           130,026
+pl_lane           51.8      -431.5      38     Static check carry to lane reason       126,689
 pl_egress         7.6       14.1        17     Session read index to killed queue      52,211
 pl_response       13.4      -211.4      13     Egress response valid in to ready out   60,767
 pl_echo           67.2      -47.9       31     Cycle counter to age limit              69,666
@@ -130,9 +130,15 @@ which reaches 512 macros. They meet once those nets are buffered, but the macro 
 is the path to watch in a layout at full size.
 
 An earlier run of the lane missed by 8.3 ps on a chain of 23 full adders from the
-exposure request register to the long headroom base, which met in the runs of
-``pl_exposure`` alone and of the full design. The path sits inside the spread of the
-estimate with no margin and is to be shortened in the RTL.
+exposure request register to the long headroom base. The exposure unit now offsets
+both the limit and its cap by the position in parallel, and the cap compare only
+selects between the two sums, so the compare and its mux no longer lie ahead of the
+adder. The ``pl_exposure`` and ``pl_lane`` rows were measured after this change by
+``make synth-unit UNIT=pl_exposure`` and ``make synth-unit UNIT=pl_lane``, and the
+headroom base is the worst path of neither run. Before the change the same two targets
+gave 39.4 ps for the exposure unit, on the sum of the held-quantity partial products,
+and 50.0 ps for the lane, in the static check, so the miss had not recurred there
+either.
 
 Layout
 ------

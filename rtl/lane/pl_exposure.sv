@@ -286,8 +286,11 @@ module pl_exposure
   logic signed    [    ROOM_W-1:0] short_base_s4;
   logic signed    [    ROOM_W-1:0] long_base_s5_q;
   logic signed    [    ROOM_W-1:0] short_base_s5_q;
-  logic           [          31:0] long_cap_s4;
-  logic           [          31:0] short_cap_s4;
+  logic signed    [    ROOM_W-1:0] position_wide_s4;
+  logic signed    [    ROOM_W-1:0] long_limit_base_s4;
+  logic signed    [    ROOM_W-1:0] long_cap_base_s4;
+  logic signed    [    ROOM_W-1:0] short_limit_base_s4;
+  logic signed    [    ROOM_W-1:0] short_cap_base_s4;
   logic                            dq_positive_s5_q;
   logic                            is_write_s4;
 
@@ -342,20 +345,17 @@ module pl_exposure
   end
 
   // Bases of a table write's headroom: effective limit less or plus the new position
-  assign long_cap_s4 = (request_s4_q.long_limit > LONG_CAP_MAX) ? LONG_CAP_MAX :
-      request_s4_q.long_limit;
-  assign short_cap_s4 = (request_s4_q.short_limit > SHORT_CAP_MAX) ? SHORT_CAP_MAX :
-      request_s4_q.short_limit;
-  assign long_base_s4 = $signed(
-      ROOM_W'({1'b0, long_cap_s4})
-  ) - $signed(
-      ROOM_W'($signed(request_s4_q.position))
-  );
-  assign short_base_s4 = $signed(
-      ROOM_W'({1'b0, short_cap_s4})
-  ) + $signed(
-      ROOM_W'($signed(request_s4_q.position))
-  );
+  assign position_wide_s4 = ROOM_W'($signed(request_s4_q.position));
+  assign long_limit_base_s4 = $signed(ROOM_W'(request_s4_q.long_limit)) - position_wide_s4;
+  assign long_cap_base_s4 = $signed(ROOM_W'(LONG_CAP_MAX)) - position_wide_s4;
+  assign short_limit_base_s4 = $signed(ROOM_W'(request_s4_q.short_limit)) + position_wide_s4;
+  assign short_cap_base_s4 = $signed(ROOM_W'(SHORT_CAP_MAX)) + position_wide_s4;
+
+  // Saturate at the caps after the adders, which keeps the compare off the adder path
+  assign long_base_s4 = (request_s4_q.long_limit > LONG_CAP_MAX) ? long_cap_base_s4 :
+      long_limit_base_s4;
+  assign short_base_s4 = (request_s4_q.short_limit > SHORT_CAP_MAX) ? short_cap_base_s4 :
+      short_limit_base_s4;
 
   always_ff @(posedge clk) begin
     if (valid_s4_q) begin
