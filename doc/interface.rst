@@ -424,15 +424,20 @@ Response credits
 ----------------
 
 Each port has 8 response credits. Every message except a well-formed
-heartbeat, malformed heartbeats included, holds one credit from when its last
-beat is accepted until the last beat of its response is accepted on the
+heartbeat, malformed heartbeats included, holds one credit from the framer's
+decision on it until the last beat of its response is accepted on the
 response stream. The framer can use the credit again from the second cycle
-after that. The framer decides each message at its last beat and holds
-that beat (``ingress_tready`` low) while the port has no free credit, while
-an earlier framer reject is still waiting for the response mux, or while the
-queue for the message's class is full. The credit affects only the port's own ingress. It
-never changes what the port offers to the arbiter, so a port whose response
-stream stalls cannot block the other ports or lose its place in arbitration.
+after that.
+
+Each port's ingress has a two-entry input register. The framer decides each
+message when it takes the last beat from that register, one cycle after the
+port accepts the beat, and holds the beat there while the port has no free
+credit, while an earlier framer reject is still waiting for the response mux,
+or while the queue for the message's class is full. Behind a held beat the
+port accepts one more beat, and ``ingress_tready`` then stays low until the
+held beat is taken. The credit affects only the port's own ingress. It never
+changes what the port offers to the arbiter, so a port whose response stream
+stalls cannot block the other ports or lose its place in arbitration.
 
 
 Admission arbiter
