@@ -31,6 +31,7 @@ LINT_VLT := $(sort $(shell find rtl -name lint.vlt))
 TESTS :=
 TEST_BUILDS :=
 -include $(wildcard dv/*/test.mk)
+include coverage.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test mutants clean check-tools
 
