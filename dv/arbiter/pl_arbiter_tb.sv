@@ -13,6 +13,8 @@ module pl_arbiter_tb;
   localparam int unsigned MAX_ERRORS = 20;
   localparam logic QUEUE_ORDER = 1'b0;
   localparam logic QUEUE_CANCEL = 1'b1;
+  localparam logic CLASS_PRIORITY = 1'b0;
+  localparam logic CLASS_ORDER = 1'b1;
 
   typedef struct {
     bit          active;
@@ -28,6 +30,7 @@ module pl_arbiter_tb;
     bit          valid;
     int unsigned port;
     logic        queue;
+    bit          priority_class;
     longint      start;
   } grant_t;
 
@@ -270,6 +273,21 @@ module pl_arbiter_tb;
       expect_true(!(arb_frm_cancel_pop[p] && cancel_queue[p].size() == 0), $sformatf(
                   "port %0d cancel pop while empty", p));
     end
+
+    // Check the class of each landing grant, which only the arbiter checker reads
+    if (!loose)
+      for (int s = 0; s < NUM_SESSIONS; s++)
+      if (predicted[s].valid)
+        expect_true(
+            u_dut.grant_land[s].message_class ==
+                (predicted[s].priority_class ? CLASS_PRIORITY : CLASS_ORDER),
+            $sformatf(
+            "session %0d grant of port %0d lands with class %0b, model %0s",
+            s,
+            predicted[s].port,
+            u_dut.grant_land[s].message_class,
+            predicted[s].priority_class ? "priority" : "order"
+            ));
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       expect_true(arb_lane_valid[s] == (admission[s].size() != 0), $sformatf(
                   "session %0d admission valid %0b, model holds %0d",
@@ -388,6 +406,7 @@ module pl_arbiter_tb;
       grants[s].valid = 1'b0;
       grants[s].port = 0;
       grants[s].queue = QUEUE_ORDER;
+      grants[s].priority_class = 1'b0;
       best = -1;
       if (cycle >= STAGE_DELAY) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
@@ -423,6 +442,7 @@ module pl_arbiter_tb;
         grants[s].valid = 1'b1;
         grants[s].port = best;
         grants[s].queue = formed[slot][best].queue;
+        grants[s].priority_class = formed[slot][best].priority_class;
         grants[s].start = formed[slot][best].start;
         granted_port[best] = 1'b1;
       end
