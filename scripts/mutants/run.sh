@@ -23,7 +23,7 @@ while [ $# -gt 0 ]; do
   esac
 done
 jobs=${JOBS:-$(nproc)}
-export MUTANT_BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-600}
+export MUTANT_BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1800}
 export MUTANT_RUN_TIMEOUT=${MUTANT_RUN_TIMEOUT:-300}
 out=$root/build/mutants
 mkdir -p "$out"
