@@ -28,6 +28,10 @@ module pl_lane_tb;
   logic lane_arb_credit_valid;
   logic [1:0] lane_arb_credit_session;
   logic [3:0] lane_arb_gate_request;
+  logic lane_kill_walk_ready;
+  logic lane_kill_walk_done, lane_kill_walk_left, lane_kill_walk_sent;
+  logic [1:0] lane_kill_walk_session;
+  logic [14:0] lane_kill_handle_count;
   logic dropcopy_tvalid, dropcopy_tready, dropcopy_tlast;
   logic [63:0] dropcopy_tdata;
   logic refprice_tvalid, refprice_tready, refprice_tlast;
@@ -68,6 +72,15 @@ module pl_lane_tb;
       .lane_arb_credit_session(lane_arb_credit_session),
       .lane_arb_gate_request(lane_arb_gate_request),
       .arb_lane_gate_grant(4'b0),
+      .kill_lane_walk_valid(1'b0),
+      .kill_lane_walk_handle('0),
+      .lane_kill_walk_ready(lane_kill_walk_ready),
+      .kill_lane_walked('0),
+      .lane_kill_walk_done(lane_kill_walk_done),
+      .lane_kill_walk_left(lane_kill_walk_left),
+      .lane_kill_walk_sent(lane_kill_walk_sent),
+      .lane_kill_walk_session(lane_kill_walk_session),
+      .lane_kill_handle_count(lane_kill_handle_count),
       .dropcopy_tvalid(dropcopy_tvalid),
       .dropcopy_tready(dropcopy_tready),
       .dropcopy_tdata(dropcopy_tdata),

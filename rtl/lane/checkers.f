@@ -1,5 +1,6 @@
 rtl/lane/checkers/pl_lane_checker.sv
 rtl/lane/checkers/pl_lane_sequencer_checker.sv
+rtl/lane/checkers/pl_lane_walk_checker.sv
 rtl/lane/checkers/pl_order_table_checker.sv
 rtl/lane/checkers/pl_exposure_checker.sv
 rtl/lane/checkers/pl_rate_limiter_checker.sv

@@ -21,6 +21,15 @@ module pl_lane
     output logic             [   SESSION_W-1:0]                 lane_arb_credit_session,
     output logic             [NUM_SESSIONS-1:0]                 lane_arb_gate_request,
     input  logic             [NUM_SESSIONS-1:0]                 arb_lane_gate_grant,
+    input  logic                                                kill_lane_walk_valid,
+    input  logic             [    HANDLE_W-1:0]                 kill_lane_walk_handle,
+    output logic                                                lane_kill_walk_ready,
+    input  logic             [  NUM_SCOPES-1:0]                 kill_lane_walked,
+    output logic                                                lane_kill_walk_done,
+    output logic                                                lane_kill_walk_left,
+    output logic                                                lane_kill_walk_sent,
+    output logic             [   SESSION_W-1:0]                 lane_kill_walk_session,
+    output logic             [   HANDLE_W:0]                    lane_kill_handle_count,
     input  logic                                                dropcopy_tvalid,
     output logic                                                dropcopy_tready,
     input  logic             [      BEAT_W-1:0]                 dropcopy_tdata,
@@ -84,9 +93,6 @@ module pl_lane
 
   assign init_done = init_done_q;
 
-  // The mass-cancel walk is not present, so no gate credit is ever requested
-  assign lane_arb_gate_request = '0;
-
   // ---------------------------------------------------------------------------
   // Sources
   // ---------------------------------------------------------------------------
@@ -102,6 +108,9 @@ module pl_lane
   pl_table_cmd_t                                table_command_q;
   pl_table_cmd_t                                table_command;
   logic                                         seq_table_take;
+  logic                                         walk_seq_valid;
+  logic          [      HANDLE_W-1:0]           walk_seq_handle;
+  logic                                         seq_walk_take;
   logic          [HANDLE_GAP-2:0]               lane_seq_busy_valid;
   logic          [HANDLE_GAP-2:0][HANDLE_W-1:0] lane_seq_busy_handle;
   logic                                         seq_lane_valid_s0;
@@ -135,6 +144,19 @@ module pl_lane
       .out_valid(unwind_seq_valid),
       .out_ready(seq_unwind_take),
       .out_data (unwind_seq_data)
+  );
+
+  pl_skid #(
+      .WIDTH(HANDLE_W)
+  ) u_walk_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (kill_lane_walk_valid),
+      .in_ready (lane_kill_walk_ready),
+      .in_data  (kill_lane_walk_handle),
+      .out_valid(walk_seq_valid),
+      .out_ready(seq_walk_take),
+      .out_data (walk_seq_handle)
   );
 
   // Decode a table command; bad tables, bad indexes and safety-port writes fail
@@ -194,6 +216,9 @@ module pl_lane
       .table_seq_valid     (table_hold_q),
       .table_seq_command   (table_command_q),
       .seq_table_take      (seq_table_take),
+      .walk_seq_valid      (walk_seq_valid),
+      .walk_seq_handle     (walk_seq_handle),
+      .seq_walk_take       (seq_walk_take),
       .arb_lane_valid      (arb_lane_valid),
       .arb_lane_msg        (arb_lane_msg),
       .lane_arb_pop        (lane_arb_pop),
@@ -435,6 +460,26 @@ module pl_lane
     end
   end
 
+  // Walk reads: gate credit, commit and report
+  logic walk_lane_commit_s6;
+
+  pl_lane_walk u_walk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .kill_lane_walked      (kill_lane_walked),
+      .lane_walk_valid_s2    (valid_q[2] && op_q[2].source == SRC_WALK),
+      .lane_walk_entry_s2    (entry_s2),
+      .lane_arb_gate_request (lane_arb_gate_request),
+      .arb_lane_gate_grant   (arb_lane_gate_grant),
+      .walk_lane_commit_s6   (walk_lane_commit_s6),
+      .lane_kill_walk_done   (lane_kill_walk_done),
+      .lane_kill_walk_left   (lane_kill_walk_left),
+      .lane_kill_walk_sent   (lane_kill_walk_sent),
+      .lane_kill_walk_session(lane_kill_walk_session)
+  );
+
+  assign lane_kill_handle_count = ord_lane_fresh_count;
+
   logic                            match_exp_valid_s3;
   pl_exp_op_e                      match_exp_op_s3;
   logic            [   SLOT_W-1:0] match_exp_slot_s3;
@@ -605,6 +650,7 @@ module pl_lane
       .rate_lane_account_token(rate_lane_account_token),
       .ord_lane_quota_full_s6 (ord_lane_quota_full_s6),
       .ord_lane_free_valid_s6 (ord_lane_free_valid_s6),
+      .walk_lane_commit_s6    (walk_lane_commit_s6),
       .decide_commit_s6       (decide_commit_s6),
       .decide_reason_s6       (decide_reason_s6),
       .decide_allocate_s6     (decide_allocate_s6),

@@ -22,6 +22,7 @@ module pl_lane_decision
     input  logic            [NUM_ACCOUNTS-1:0] rate_lane_account_token,
     input  logic            [   NUM_PORTS-1:0] ord_lane_quota_full_s6,
     input  logic                               ord_lane_free_valid_s6,
+    input  logic                               walk_lane_commit_s6,
     output logic                               decide_commit_s6,
     output pl_reason_e                         decide_reason_s6,
     output logic                               decide_allocate_s6,
@@ -108,6 +109,7 @@ module pl_lane_decision
         source_commit = !command.error && command.write &&
             (command.table_id == TABLE_SLOT || lane_release_ok_s6);
       end
+      SRC_WALK: source_commit = walk_lane_commit_s6;
       default: source_commit = 1'b0;
     endcase
   end

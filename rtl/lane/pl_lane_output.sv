@@ -34,6 +34,8 @@ module pl_lane_output
   logic             [TABLE_DATA_W-1:0] table_data_s7;
   pl_order_entry_t                     order_view_s7;
   pl_token_t                           token_s7;
+  pl_msg_t                             gate_s7;
+  logic                                walk_s7;
 
   logic                                egress_q;
   pl_egress_entry_t                    egress_entry_q;
@@ -50,6 +52,18 @@ module pl_lane_output
   assign token_s7 = lane_allocate_s7 ?
       '{epoch: epoch, generation: lane_allocated_s7.generation, handle: lane_allocated_s7.handle}
       : msg_s7.token;
+
+  // Gate cancel written by a walk read, for the order's session
+  assign walk_s7 = lane_op_s7.source == SRC_WALK;
+
+  always_comb begin
+    gate_s7 = '0;
+    gate_s7.port = lane_entry_s7.port;
+    gate_s7.mtype = MSG_GATE_CANCEL;
+    gate_s7.session = lane_entry_s7.session;
+    gate_s7.account = lane_entry_s7.account;
+    gate_s7.token = {epoch, lane_entry_s7.generation, lane_op_s7.handle};
+  end
 
   // Order readback: a free handle shows its generation only
   always_comb begin
@@ -108,7 +122,8 @@ module pl_lane_output
       response_q       <= 1'b0;
       table_response_q <= 1'b0;
     end else begin
-      egress_q         <= lane_valid_s7 && lane_op_s7.source == SRC_MESSAGE && lane_commit_s7;
+      egress_q         <= lane_valid_s7 && lane_commit_s7 &&
+          (lane_op_s7.source == SRC_MESSAGE || walk_s7);
       response_q       <= lane_valid_s7 && lane_reject_s7;
       table_response_q <= lane_valid_s7 && lane_op_s7.source == SRC_TABLE;
     end
@@ -124,7 +139,11 @@ module pl_lane_output
       end
       egress_entry_q.handle <= token_s7[HANDLE_W-1:0];
       egress_entry_q.stamp <= lane_stamp_s7;
-      egress_entry_q.gate <= 1'b0;
+      egress_entry_q.gate <= walk_s7;
+      if (walk_s7) begin
+        egress_entry_q.msg <= gate_s7;
+        egress_entry_q.handle <= lane_op_s7.handle;
+      end
       credit_session_q <= msg_s7.session;
       response_entry_q.port <= msg_s7.port;
       response_entry_q.rsp.kind <= RSP_REJECT;

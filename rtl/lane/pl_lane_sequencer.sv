@@ -17,6 +17,9 @@ module pl_lane_sequencer
     input  logic                                           table_seq_valid,
     input  pl_table_cmd_t                                  table_seq_command,
     output logic                                           seq_table_take,
+    input  logic                                           walk_seq_valid,
+    input  logic          [    HANDLE_W-1:0]               walk_seq_handle,
+    output logic                                           seq_walk_take,
     input  logic          [NUM_SESSIONS-1:0]               arb_lane_valid,
     input  pl_msg_t       [NUM_SESSIONS-1:0]               arb_lane_msg,
     output logic          [NUM_SESSIONS-1:0]               lane_arb_pop,
@@ -50,15 +53,18 @@ module pl_lane_sequencer
   logic                           bubble_q;
   logic        [      WAIT_W-1:0] table_wait_q;
   logic        [   SESSION_W-1:0] rr_q;
+  logic                           walk_last_q;
 
   logic                           unwind_ready;
   logic                           table_ready;
   logic                           table_is_slot_write;
+  logic                           walk_ready;
   logic        [NUM_SESSIONS-1:0] message_ready;
   logic        [NUM_SESSIONS-1:0] message_pick;
   logic                           pick_dropcopy;
   logic                           pick_unwind;
   logic                           pick_table;
+  logic                           pick_walk;
   logic                           pick_message;
   logic        [   SESSION_W-1:0] message_queue;
   pl_lane_op_t                    op;
@@ -84,6 +90,16 @@ module pl_lane_sequencer
       dc_seq_ahead_valid,
       dc_seq_ahead_handle
   ));
+
+  // A walk read waits behind every unwind, and leaves every other cycle to waiting messages
+  assign walk_ready = walk_seq_valid && !unwind_seq_valid && !(walk_last_q && |arb_lane_valid) &&
+      !blocked(
+      walk_seq_handle,
+      lane_seq_busy_valid,
+      lane_seq_busy_handle,
+      dc_seq_ahead_valid,
+      dc_seq_ahead_handle
+  );
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_message
     logic names_order;
@@ -115,17 +131,20 @@ module pl_lane_sequencer
     message_pick[message_queue] = found;
   end
 
-  // Source priority: drop copy, then unwinds, table commands and messages
+  // Source priority: drop copy, then unwinds, table commands, walk reads and messages
   always_comb begin
     pick_dropcopy = dc_seq_valid_s0;
     pick_unwind = 1'b0;
     pick_table = 1'b0;
+    pick_walk = 1'b0;
     pick_message = 1'b0;
     if (!dc_seq_valid_s0 && !bubble_q) begin
       if (table_ready && (table_wait_q >= TABLE_URGENT || !unwind_ready)) begin
         pick_table = 1'b1;
       end else if (unwind_ready) begin
         pick_unwind = 1'b1;
+      end else if (walk_ready) begin
+        pick_walk = 1'b1;
       end else if (|message_ready) begin
         pick_message = 1'b1;
       end
@@ -150,6 +169,10 @@ module pl_lane_sequencer
       op.payload.table_cmd.command = table_seq_command;
       op.uses_handle = table_seq_command.table_id == TABLE_ORDER && !table_seq_command.error;
       op.handle = table_seq_command.index;
+    end else if (pick_walk) begin
+      op.source = SRC_WALK;
+      op.uses_handle = 1'b1;
+      op.handle = walk_seq_handle;
     end else if (pick_message) begin
       op.source = SRC_MESSAGE;
       op.payload.msg = arb_lane_msg[message_queue];
@@ -158,20 +181,24 @@ module pl_lane_sequencer
     end
   end
 
-  assign seq_lane_valid_s0 = pick_dropcopy || pick_unwind || pick_table || pick_message;
+  assign seq_lane_valid_s0 = pick_dropcopy || pick_unwind || pick_table || pick_walk ||
+      pick_message;
   assign seq_lane_op_s0 = op;
   assign seq_unwind_take = pick_unwind;
   assign seq_table_take = pick_table;
+  assign seq_walk_take = pick_walk;
   assign lane_arb_pop = pick_message ? message_pick : '0;
 
-  // Sequencer state: bubble after a slot write, table wait count, round robin
+  // Sequencer state: bubble after a slot write, table wait count, last walk read, round robin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bubble_q     <= 1'b0;
       table_wait_q <= '0;
+      walk_last_q  <= 1'b0;
       rr_q         <= '0;
     end else begin
       bubble_q <= pick_table && table_is_slot_write;
+      walk_last_q <= pick_walk;
       if (pick_table || !table_seq_valid) begin
         table_wait_q <= '0;
       end else if (table_wait_q != TABLE_URGENT) begin

@@ -255,6 +255,10 @@ module pl_order_match
           exp_op = command.write ? EXP_WRITE : EXP_READ;
         end
       end
+      SRC_WALK: begin
+        after.cancel = 1'b1;
+        after.cancel_expired = 1'b0;
+      end
       default: begin
       end
     endcase

@@ -48,6 +48,7 @@ bind pl_lane_sequencer pl_lane_sequencer_checker u_sequencer_checker (
     .pick_dropcopy       (pick_dropcopy),
     .pick_unwind         (pick_unwind),
     .pick_table          (pick_table),
+    .pick_walk           (pick_walk),
     .pick_message        (pick_message),
     .bubble_q            (bubble_q),
     .seq_lane_valid_s0   (seq_lane_valid_s0),
@@ -57,7 +58,25 @@ bind pl_lane_sequencer pl_lane_sequencer_checker u_sequencer_checker (
     .dc_seq_ahead_valid  (dc_seq_ahead_valid),
     .dc_seq_ahead_handle (dc_seq_ahead_handle),
     .table_seq_valid     (table_seq_valid),
-    .table_wait_q        (table_wait_q)
+    .table_wait_q        (table_wait_q),
+    .arb_lane_valid      (arb_lane_valid),
+    .unwind_seq_valid    (unwind_seq_valid)
+);
+
+bind pl_lane pl_lane_walk_checker u_walk_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .kill_lane_walked     (kill_lane_walked),
+    .valid_s7             (valid_q[7]),
+    .op_s7                (op_q[7]),
+    .commit_s7            (commit_s7_q),
+    .before_s7            (before_s7_q),
+    .lane_egr_valid       (lane_egr_valid),
+    .lane_egr_entry       (lane_egr_entry),
+    .lane_arb_gate_request(lane_arb_gate_request),
+    .arb_lane_gate_grant  (arb_lane_gate_grant),
+    .lane_kill_walk_done  (lane_kill_walk_done),
+    .lane_kill_walk_sent  (lane_kill_walk_sent)
 );
 
 bind pl_order_table pl_order_table_checker #(

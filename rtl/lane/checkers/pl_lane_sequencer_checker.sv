@@ -11,6 +11,7 @@ module pl_lane_sequencer_checker
     input logic                                       pick_dropcopy,
     input logic                                       pick_unwind,
     input logic                                       pick_table,
+    input logic                                       pick_walk,
     input logic                                       pick_message,
     input logic                                       bubble_q,
     input logic                                       seq_lane_valid_s0,
@@ -20,7 +21,9 @@ module pl_lane_sequencer_checker
     input logic        [           2:0]               dc_seq_ahead_valid,
     input logic        [           2:0][HANDLE_W-1:0] dc_seq_ahead_handle,
     input logic                                       table_seq_valid,
-    input logic        [           3:0]               table_wait_q
+    input logic        [           3:0]               table_wait_q,
+    input logic        [NUM_SESSIONS-1:0]             arb_lane_valid,
+    input logic                                       unwind_seq_valid
 );
 
   localparam int unsigned TABLE_WAIT_BOUND = 16;
@@ -31,7 +34,7 @@ module pl_lane_sequencer_checker
 
   // One source per cycle, and a record is never held back
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {pick_dropcopy, pick_unwind, pick_table, pick_message}
+      {pick_dropcopy, pick_unwind, pick_table, pick_walk, pick_message}
   ))
   else $error("pl_lane_sequencer_checker: two sources picked");
 
@@ -40,6 +43,14 @@ module pl_lane_sequencer_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) bubble_q |-> !pick_dropcopy)
   else $error("pl_lane_sequencer_checker: record in the cycle after a slot write");
+
+  // Walk reads come behind every waiting unwind, and never twice running while messages wait
+  assert property (@(posedge clk) disable iff (!rst_n) pick_walk |-> !unwind_seq_valid)
+  else $error("pl_lane_sequencer_checker: walk read ahead of a waiting unwind");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_walk && (|arb_lane_valid) |-> !$past(pick_walk))
+  else $error("pl_lane_sequencer_checker: walk reads in adjacent cycles while messages wait");
 
   // Same-handle operations other than records keep their distance
   always_comb begin
