@@ -23,6 +23,8 @@ module pl_egress_tb;
   logic [3:0] egr_rsp_valid, egr_rsp_ready;
   pl_rsp_req_t [3:0] egr_rsp;
   logic [3:0] egr_stats_gate_cancel;
+  logic [3:0] egr_kill_gate_done;
+  logic egr_kill_unwind_idle;
 
   pl_egress dut (
       .clk                  (clk),
@@ -43,7 +45,9 @@ module pl_egress_tb;
       .egr_rsp_valid        (egr_rsp_valid),
       .egr_rsp_ready        (egr_rsp_ready),
       .egr_rsp              (egr_rsp),
-      .egr_stats_gate_cancel(egr_stats_gate_cancel)
+      .egr_stats_gate_cancel(egr_stats_gate_cancel),
+      .egr_kill_gate_done   (egr_kill_gate_done),
+      .egr_kill_unwind_idle (egr_kill_unwind_idle)
   );
 
   always #1 clk = ~clk;
@@ -67,6 +71,7 @@ module pl_egress_tb;
   int current_seq[4];
   int errors = 0;
   int sent_count = 0, killed_count = 0, dropped_count = 0, gate_count = 0, gate_stats = 0;
+  int gate_done = 0;
   int cycle = 0;
   bit draining = 0;
   int next_seq = 1;
@@ -218,6 +223,7 @@ module pl_egress_tb;
       free_credit[s] += egr_arb_credit_count[s];
       if (free_credit[s] > 8) fail($sformatf("session %0d credit above 8", s));
       if (egr_stats_gate_cancel[s]) gate_stats++;
+      if (egr_kill_gate_done[s]) gate_done++;
     end
 
     // Check the egress beats
@@ -385,6 +391,8 @@ module pl_egress_tb;
       fail($sformatf("session %0d ends with %0d credits", s, free_credit[s]));
     if (gate_stats != gate_count)
       fail($sformatf("gate cancel pulses %0d, sent %0d", gate_stats, gate_count));
+    if (gate_done != gate_count)
+      fail($sformatf("gate cancels out of the FIFO %0d, sent %0d", gate_done, gate_count));
     if (sent_count == 0 || killed_count == 0 || dropped_count == 0)
       fail("coverage: some outcome never happened");
     $display("pl_egress_tb: sent %0d, killed %0d (dropped at write %0d), gate %0d", sent_count,

@@ -21,7 +21,9 @@ module pl_egress
     output logic             [NUM_SESSIONS-1:0]       egr_rsp_valid,
     input  logic             [NUM_SESSIONS-1:0]       egr_rsp_ready,
     output pl_rsp_req_t      [NUM_SESSIONS-1:0]       egr_rsp,
-    output logic             [NUM_SESSIONS-1:0]       egr_stats_gate_cancel
+    output logic             [NUM_SESSIONS-1:0]       egr_stats_gate_cancel,
+    output logic             [NUM_SESSIONS-1:0]       egr_kill_gate_done,
+    output logic                                      egr_kill_unwind_idle
 );
 
   localparam int unsigned DROP_QUEUE_DEPTH = 16;
@@ -62,6 +64,7 @@ module pl_egress
   logic       [NUM_SESSIONS-1:0]                     session_unwind_ready;
   logic       [NUM_SESSIONS-1:0]                     session_release;
   logic       [NUM_SESSIONS-1:0]                     session_gate_cancel;
+  logic       [NUM_SESSIONS-1:0]                     session_gate_done;
 
   // Unwind output
   logic                                              unwind_valid_q;
@@ -76,6 +79,8 @@ module pl_egress
   // Credits and statistics
   logic       [NUM_SESSIONS-1:0][CREDIT_COUNT_W-1:0] credit_count_q;
   logic       [NUM_SESSIONS-1:0]                     gate_cancel_q;
+  logic       [NUM_SESSIONS-1:0]                     gate_done_q;
+  logic                                              unwind_idle_q;
 
   assign kill_stamp = tod[STAMP_W-1:0];
 
@@ -180,7 +185,8 @@ module pl_egress
         .unwind           (session_unwind[s]),
         .unwind_ready     (session_unwind_ready[s]),
         .release_credit   (session_release[s]),
-        .gate_cancel_start(session_gate_cancel[s])
+        .gate_cancel_start(session_gate_cancel[s]),
+        .gate_cancel_done (session_gate_done[s])
     );
   end
 
@@ -243,15 +249,28 @@ module pl_egress
     if (!rst_n) begin
       credit_count_q <= '0;
       gate_cancel_q  <= '0;
+      gate_done_q    <= '0;
     end else begin
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         credit_count_q[s] <= CREDIT_COUNT_W'(session_release[s]) + CREDIT_COUNT_W'(session_drop[s]);
       end
       gate_cancel_q <= session_gate_cancel;
+      gate_done_q   <= session_gate_done;
+    end
+  end
+
+  // Tell the walk when no dropped write or dead entry still owes the lane an unwind
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unwind_idle_q <= 1'b0;
+    end else begin
+      unwind_idle_q <= drop_empty && !(|session_unwind_valid) && !unwind_valid_q;
     end
   end
 
   assign egr_arb_credit_count  = credit_count_q;
   assign egr_stats_gate_cancel = gate_cancel_q;
+  assign egr_kill_gate_done    = gate_done_q;
+  assign egr_kill_unwind_idle  = unwind_idle_q;
 
 endmodule

@@ -26,7 +26,8 @@ module pl_egress_session
     output pl_unwind_t                     unwind,
     input  logic                           unwind_ready,
     output logic                           release_credit,
-    output logic                           gate_cancel_start
+    output logic                           gate_cancel_start,
+    output logic                           gate_cancel_done
 );
 
   localparam int unsigned DEPTH = EGRESS_FIFO_DEPTH;
@@ -372,5 +373,6 @@ module pl_egress_session
 
   assign release_credit = pop;
   assign gate_cancel_start = head_start && head.gate;
+  assign gate_cancel_done = pop_sent && head.gate;
 
 endmodule
