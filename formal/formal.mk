@@ -7,7 +7,7 @@ FORMAL_SIM_SEED ?= 1
 
 FORMAL_kill_SOURCES := rtl/pl_pkg.sv rtl/control/pl_control_pkg.sv rtl/common/pl_fifo.sv \
   rtl/common/pl_ram_1rw.sv rtl/control/pl_kill_reset.sv rtl/control/pl_kill_ring.sv \
-  rtl/control/pl_kill.sv formal/kill/pl_kill_formal.sv formal/kill/pl_kill_formal_tb.sv
+  rtl/control/pl_kill_walk.sv rtl/control/pl_kill.sv formal/kill/pl_kill_formal.sv formal/kill/pl_kill_formal_tb.sv
 FORMAL_arb_grant_SOURCES := rtl/pl_pkg.sv rtl/ingress/pl_ingress_pkg.sv \
   rtl/ingress/pl_arb_grant.sv rtl/ingress/pl_arb_credits.sv \
   formal/arb_grant/pl_arb_grant_formal.sv formal/arb_grant/pl_arb_grant_formal_tb.sv

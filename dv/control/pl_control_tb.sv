@@ -70,6 +70,7 @@ module pl_control_tb;
   logic [7:0] reg_kill_ring_select;
   pl_event_t kill_reg_ring_record;
   logic [31:0] kill_reg_ring_count;
+  logic kill_reg_walk_active;
   logic reg_lane_req_valid;
   pl_table_req_t reg_lane_req;
   logic lane_reg_req_ready;
@@ -172,6 +173,7 @@ module pl_control_tb;
       .reg_kill_ring_select  (reg_kill_ring_select),
       .kill_reg_ring_record  (kill_reg_ring_record),
       .kill_reg_ring_count   (kill_reg_ring_count),
+      .kill_reg_walk_active  (kill_reg_walk_active),
       .reg_lane_req_valid    (reg_lane_req_valid),
       .reg_lane_req          (reg_lane_req),
       .lane_reg_req_ready    (lane_reg_req_ready),
@@ -211,6 +213,18 @@ module pl_control_tb;
       .reg_kill_ring_select(reg_kill_ring_select),
       .kill_reg_ring_record(kill_reg_ring_record),
       .kill_reg_ring_count (kill_reg_ring_count),
+      .lane_kill_handle_count('0),
+      .egr_kill_unwind_idle(1'b1),
+      .kill_lane_walk_valid(),
+      .kill_lane_walk_handle(),
+      .lane_kill_walk_ready(1'b1),
+      .kill_lane_walked    (),
+      .lane_kill_walk_done (1'b0),
+      .lane_kill_walk_left (1'b0),
+      .lane_kill_walk_sent (1'b0),
+      .lane_kill_walk_session('0),
+      .egr_kill_gate_done  ('0),
+      .kill_reg_walk_active(kill_reg_walk_active),
       .session_inhibit     (session_inhibit)
   );
 

@@ -52,6 +52,34 @@ module pl_kill_tb;
   logic [31:0] ring_count;
   logic [NUM_SESSIONS-1:0] session_inhibit;
 
+  // Walk side: a stand-in lane that reports each read a fixed time after it takes it
+  localparam int WALK_LATENCY = 10;
+  logic [HANDLE_W:0] walk_count = '0;
+  logic walk_ready = 1'b1;
+  logic [NUM_SESSIONS-1:0] walk_no_credit = '0;
+  logic [NUM_SESSIONS-1:0] walk_send = '0;
+  logic [NUM_SESSIONS-1:0] gate_done = '0;
+  logic walk_valid;
+  logic [HANDLE_W-1:0] walk_handle;
+  logic walk_active;
+  logic [WALK_LATENCY-1:0] walk_pipe = '0;
+  logic [WALK_LATENCY-1:0][HANDLE_W-1:0] walk_pipe_handle = '0;
+  logic walk_done;
+  logic [SESSION_W-1:0] walk_session;
+  logic [NUM_SESSIONS-1:0] walk_sent_once = '0;
+
+  always_ff @(posedge clk) begin
+    walk_pipe <= {walk_pipe[WALK_LATENCY-2:0], walk_valid && walk_ready};
+    walk_pipe_handle <= {walk_pipe_handle[WALK_LATENCY-2:0], walk_handle};
+    if (walk_done && walk_send[walk_session] && !walk_no_credit[walk_session]) begin
+      walk_sent_once[walk_session] <= 1'b1;
+    end
+  end
+
+  // A read of handle h is an order of session h mod 4
+  assign walk_done = walk_pipe[WALK_LATENCY-1];
+  assign walk_session = walk_pipe_handle[WALK_LATENCY-1][SESSION_W-1:0];
+
   pl_kill u_kill (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -78,6 +106,19 @@ module pl_kill_tb;
       .reg_kill_ring_select(ring_select),
       .kill_reg_ring_record(ring_record),
       .kill_reg_ring_count (ring_count),
+      .lane_kill_handle_count(walk_count),
+      .egr_kill_unwind_idle(1'b1),
+      .kill_lane_walk_valid(walk_valid),
+      .kill_lane_walk_handle(walk_handle),
+      .lane_kill_walk_ready(walk_ready),
+      .kill_lane_walked    (),
+      .lane_kill_walk_done (walk_done),
+      .lane_kill_walk_left (walk_no_credit[walk_session]),
+      .lane_kill_walk_sent (walk_send[walk_session] && !walk_no_credit[walk_session] &&
+                            !walk_sent_once[walk_session]),
+      .lane_kill_walk_session(walk_session),
+      .egr_kill_gate_done  (gate_done),
+      .kill_reg_walk_active(walk_active),
       .session_inhibit     (session_inhibit)
   );
 
@@ -357,6 +398,74 @@ module pl_kill_tb;
 
   int seed = 1;
 
+  // Trip one scope from the desk port for a cycle
+  task automatic trip_scope_now(int scope);
+    trip_valid[0] = 1'b1;
+    trip_scope[0] = SCOPE_W'(scope);
+    @(negedge clk);
+    trip_valid[0] = 1'b0;
+  endtask
+
+  task automatic restart();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Walk completion per session, gate cancels leaving, inhibit-only and the walk timeout
+  task automatic walk_directed();
+    $display("[%0d] pl_kill_tb: directed walk", cycle);
+    cfg = pl_cfg_t'('0);
+    cfg.kill_action[SCOPE_SESSION_BASE+1] = 1'b1;
+    walk_count = (HANDLE_W + 1)'(8);
+    walk_ready = 1'b1;
+    walk_no_credit = 4'b0010;
+    walk_send = '0;
+    restart();
+
+    // Session 1 has no credit, so its walk never completes and its inhibit stays low
+    trip_scope_now(SCOPE_SESSION_BASE + 1);
+    repeat (300) @(negedge clk);
+    check(scope_state[SCOPE_SESSION_BASE+1] == 2'(TRIPPED), "session 1 not tripped");
+    check(walk_active, "walk not active while session 1 is left");
+    check(!session_inhibit[1], "session 1 inhibited before its walk completed");
+
+    // Credit returns and one gate cancel is written; the inhibit waits for it to leave
+    walk_no_credit = '0;
+    walk_send = 4'b0010;
+    repeat (200) @(negedge clk);
+    check(!walk_active, "walk still active after a pass that left nothing");
+    check(walk_sent_once[1], "no gate cancel reported for session 1");
+    check(!session_inhibit[1], "session 1 inhibited with its gate cancel still queued");
+    gate_done[1] = 1'b1;
+    @(negedge clk);
+    gate_done[1] = 1'b0;
+    repeat (3) @(negedge clk);
+    check(session_inhibit[1], "session 1 not inhibited once its gate cancel left");
+    check(session_inhibit == 4'b0010, "inhibit on a session that was not tripped");
+
+    // An inhibit-only scope raises its inhibit with the scope state
+    trip_scope_now(SCOPE_SESSION_BASE + 2);
+    @(negedge clk);
+    check(session_inhibit[2] && scope_state[SCOPE_SESSION_BASE+2] == 2'(TRIPPED),
+          "inhibit-only session 2 not inhibited with its scope state");
+
+    // A walk the lane never takes is cut short by the walk timeout
+    cfg = pl_cfg_t'('0);
+    cfg.kill_action[SCOPE_GLOBAL] = 1'b1;
+    cfg.walk_timeout = 100;
+    walk_ready = 1'b0;
+    restart();
+    trip_scope_now(SCOPE_GLOBAL);
+    repeat (95) @(negedge clk);
+    check(walk_active && session_inhibit == '0, "inhibit before the walk timeout");
+    repeat (15) @(negedge clk);
+    check(session_inhibit == '1, "inhibit not raised by the walk timeout");
+    walk_ready = 1'b1;
+    $display("[%0d] pl_kill_tb: directed walk done", cycle);
+  endtask
+
   initial begin
     cfg = pl_cfg_t'('0);
     foreach (state[i]) state[i] = ARMED;
@@ -421,6 +530,7 @@ module pl_kill_tb;
     $display("[%0d] pl_kill_tb: %0d records, %0d resets, %0d refused, %0d arms", cycle,
              records.size(), resets_done, resets_refused, arms_done);
     check(resets_done > 20 && arms_done > 10 && resets_refused > 20, "too few resets exercised");
+    walk_directed();
     if (errors == 0) begin
       $display("[%0d] pl_kill_tb: PASS (%0d checks)", cycle, checks);
       $finish;

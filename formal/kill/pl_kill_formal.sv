@@ -114,6 +114,18 @@ module pl_kill_formal
       .reg_kill_ring_select(reg_kill_ring_select),
       .kill_reg_ring_record(ring_record),
       .kill_reg_ring_count (ring_count),
+      .lane_kill_handle_count('0),
+      .egr_kill_unwind_idle(1'b1),
+      .kill_lane_walk_valid(),
+      .kill_lane_walk_handle(),
+      .lane_kill_walk_ready(1'b1),
+      .kill_lane_walked    (),
+      .lane_kill_walk_done (1'b0),
+      .lane_kill_walk_left (1'b0),
+      .lane_kill_walk_sent (1'b0),
+      .lane_kill_walk_session('0),
+      .egr_kill_gate_done  ('0),
+      .kill_reg_walk_active(),
       .session_inhibit     (session_inhibit)
   );
 

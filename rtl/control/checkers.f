@@ -1,4 +1,5 @@
 rtl/control/checkers/pl_kill_checker.sv
+rtl/control/checkers/pl_kill_walk_checker.sv
 rtl/control/checkers/pl_kill_reset_checker.sv
 rtl/control/checkers/pl_kill_ring_checker.sv
 rtl/control/checkers/pl_regfile_checker.sv

@@ -1,6 +1,7 @@
 rtl/control/pl_control_pkg.sv
 rtl/control/pl_kill_reset.sv
 rtl/control/pl_kill_ring.sv
+rtl/control/pl_kill_walk.sv
 rtl/control/pl_kill.sv
 rtl/control/pl_watchdog.sv
 rtl/control/pl_stats.sv

@@ -29,11 +29,25 @@ module pl_kill
     input  logic           [                  7:0]              reg_kill_ring_select,
     output pl_event_t                                           kill_reg_ring_record,
     output logic           [                 31:0]              kill_reg_ring_count,
+    input  logic           [         HANDLE_W:0]                lane_kill_handle_count,
+    input  logic                                                egr_kill_unwind_idle,
+    output logic                                                kill_lane_walk_valid,
+    output logic           [       HANDLE_W-1:0]                kill_lane_walk_handle,
+    input  logic                                                lane_kill_walk_ready,
+    output logic           [       NUM_SCOPES-1:0]              kill_lane_walked,
+    input  logic                                                lane_kill_walk_done,
+    input  logic                                                lane_kill_walk_left,
+    input  logic                                                lane_kill_walk_sent,
+    input  logic           [        SESSION_W-1:0]              lane_kill_walk_session,
+    input  logic           [     NUM_SESSIONS-1:0]              egr_kill_gate_done,
+    output logic                                                kill_reg_walk_active,
     output logic           [     NUM_SESSIONS-1:0]              session_inhibit
 );
 
   localparam int unsigned KEY_SCOPE_W = 8;
   localparam int unsigned KEY_SCOPE_LSB = 24;
+  localparam int unsigned INHIBIT_SCOPES = NUM_SESSIONS + 1;
+  localparam int unsigned INHIBIT_GLOBAL = NUM_SESSIONS;
 
   // Cause stage registers
   logic [NUM_CONTROL_PORTS-1:0] manual_valid_s1;
@@ -73,6 +87,18 @@ module pl_kill
   logic [NUM_SCOPES-1:0] cancel_only_next;
   logic [NUM_SCOPES-1:0] scope_enable;
   logic [NUM_SESSIONS-1:0] session_inhibit_q;
+
+  // Inhibit scopes: the four sessions, then global
+  logic [INHIBIT_SCOPES-1:0] inhibit_trip;
+  logic [INHIBIT_SCOPES-1:0] inhibit_tripped_q;
+  logic [INHIBIT_SCOPES-1:0] inhibit_tripped_next;
+  logic [INHIBIT_SCOPES-1:0] inhibit_trip_action;
+  logic [INHIBIT_SCOPES-1:0] action_q;
+  logic [INHIBIT_SCOPES-1:0][TIMEOUT_W-1:0] trip_age_q;
+  logic [INHIBIT_SCOPES-1:0] walk_timed_out_q;
+  logic [INHIBIT_SCOPES-1:0][NUM_SESSIONS-1:0] hold_q;
+  logic [INHIBIT_SCOPES-1:0][NUM_SESSIONS-1:0] hold_next;
+  logic [NUM_SESSIONS-1:0] walk_session_clear;
 
   // Register causes, keys and arms
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,15 +276,101 @@ module pl_kill
   assign kill_state.session_cancel_only = cancel_only_q[SCOPE_SESSION_BASE+:NUM_SESSIONS];
   assign kill_state.global_cancel_only = cancel_only_q[SCOPE_GLOBAL];
 
-  // Raise the session inhibit with the latches, and hold it high through reset and init.
-  // Cancel-on-kill scopes also raise it at once, because the mass-cancel walk that would
-  // delay it is not part of this controller yet.
+  // Walk the order table for cancel-on-kill scopes
+  pl_kill_walk u_walk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .kill_action           (cfg.kill_action),
+      .trip_hit              (trip_hit_s1),
+      .lane_kill_handle_count(lane_kill_handle_count),
+      .egr_kill_unwind_idle  (egr_kill_unwind_idle),
+      .kill_lane_walk_valid  (kill_lane_walk_valid),
+      .kill_lane_walk_handle (kill_lane_walk_handle),
+      .lane_kill_walk_ready  (lane_kill_walk_ready),
+      .kill_lane_walked      (kill_lane_walked),
+      .lane_kill_walk_done   (lane_kill_walk_done),
+      .lane_kill_walk_left   (lane_kill_walk_left),
+      .lane_kill_walk_sent   (lane_kill_walk_sent),
+      .lane_kill_walk_session(lane_kill_walk_session),
+      .egr_kill_gate_done    (egr_kill_gate_done),
+      .walk_active           (kill_reg_walk_active),
+      .walk_session_clear    (walk_session_clear)
+  );
+
+  // Gather the session and global scopes that drive the inhibit outputs
+  assign inhibit_trip = {trip_hit_s1[SCOPE_GLOBAL], trip_hit_s1[SCOPE_SESSION_BASE+:NUM_SESSIONS]};
+  assign inhibit_tripped_q = {tripped_q[SCOPE_GLOBAL], tripped_q[SCOPE_SESSION_BASE+:NUM_SESSIONS]};
+  assign inhibit_tripped_next = {
+    tripped_next[SCOPE_GLOBAL], tripped_next[SCOPE_SESSION_BASE+:NUM_SESSIONS]
+  };
+  assign inhibit_trip_action = {
+    cfg.kill_action[SCOPE_GLOBAL], cfg.kill_action[SCOPE_SESSION_BASE+:NUM_SESSIONS]
+  };
+
+  // Latch each scope's action at its trip, and time the walk from the trip
+  for (genvar i = 0; i < INHIBIT_SCOPES; i++) begin : g_inhibit_scope
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        action_q[i] <= ACTION_INHIBIT;
+      end else if (inhibit_trip[i]) begin
+        action_q[i] <= inhibit_trip_action[i];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trip_age_q[i] <= '0;
+      end else if (inhibit_trip[i] || !inhibit_tripped_q[i]) begin
+        trip_age_q[i] <= '0;
+      end else if (trip_age_q[i] != '1) begin
+        trip_age_q[i] <= trip_age_q[i] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        walk_timed_out_q[i] <= 1'b0;
+      end else begin
+        walk_timed_out_q[i] <= !inhibit_trip[i] && inhibit_tripped_q[i] &&
+            cfg.walk_timeout != '0 && trip_age_q[i] >= cfg.walk_timeout;
+      end
+    end
+  end
+
+  // Hold each session's inhibit from its scope's condition until the scope leaves TRIPPED.
+  // An inhibit-only trip raises it with the latch, cancel-on-kill once the session's walk
+  // is done and its gate cancels have left, or at the walk timeout.
+  for (genvar i = 0; i < INHIBIT_SCOPES; i++) begin : g_hold
+    for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
+      if (i == INHIBIT_GLOBAL || i == s) begin : g_applies
+        logic raise;
+
+        assign raise = (inhibit_trip[i] && inhibit_trip_action[i] == ACTION_INHIBIT) ||
+            (inhibit_tripped_q[i] && (action_q[i] == ACTION_INHIBIT || walk_session_clear[s] ||
+            walk_timed_out_q[i]));
+        assign hold_next[i][s] = inhibit_tripped_next[i] && (hold_q[i][s] || raise);
+      end else begin : g_other
+        assign hold_next[i][s] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= hold_next;
+    end
+  end
+
+  // Drive the inhibit from the hold flags, and hold it high through reset and init
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       session_inhibit_q <= '1;
     end else begin
-      session_inhibit_q <= tripped_next[SCOPE_SESSION_BASE+:NUM_SESSIONS]
-          | {NUM_SESSIONS{tripped_next[SCOPE_GLOBAL] || !init_done}};
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        session_inhibit_q[s] <= !init_done || hold_next[s][s] || hold_next[INHIBIT_GLOBAL][s];
+      end
     end
   end
 

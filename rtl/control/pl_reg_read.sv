@@ -8,6 +8,7 @@ module pl_reg_read
     input  logic                                                     port,
     input  pl_cfg_t                                                  cfg,
     input  logic                                                     init_done,
+    input  logic                                                     walk_active,
     input  logic           [       NUM_SCOPES-1:0][             1:0] scope_state,
     input  logic           [          NONCE_W-1:0]                   nonce,
     input  logic           [NUM_CONTROL_PORTS-1:0][ AXIL_ADDR_W-1:0] error_addr,
@@ -55,7 +56,7 @@ module pl_reg_read
     status_word = '0;
     status_word[STATUS_INIT_DONE] = init_done;
     status_word[STATUS_TRIPPED] = |scope_tripped;
-    status_word[STATUS_WALK] = 1'b0;
+    status_word[STATUS_WALK] = walk_active;
   end
 
   // Gather port block words

@@ -19,6 +19,7 @@ bind pl_kill pl_kill_checker u_kill_checker (
     .lane_kill_trip_valid(lane_kill_trip_valid),
     .lane_kill_trip      (lane_kill_trip),
     .wdog_kill_expire    (wdog_kill_expire),
+    .action_q            (action_q),
     .session_inhibit     (session_inhibit)
 );
 
@@ -106,4 +107,21 @@ bind pl_watchdog pl_watchdog_checker u_watchdog_checker (
     .wdog_heartbeat  (wdog_heartbeat),
     .wdog_kill_expire(wdog_kill_expire),
     .wdog_kill_clear (wdog_kill_clear)
+);
+
+bind pl_kill_walk pl_kill_walk_checker u_walk_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .state_q             (state_q),
+    .walked_q            (walked_q),
+    .lane_walked_q       (lane_walked_q),
+    .outstanding_q       (outstanding_q),
+    .count_q             (count_q),
+    .position_q          (position_q),
+    .pending_q           (pending_q),
+    .kill_lane_walk_valid(kill_lane_walk_valid),
+    .lane_kill_walk_ready(lane_kill_walk_ready),
+    .lane_kill_walk_done (lane_kill_walk_done),
+    .egr_kill_gate_done  (egr_kill_gate_done),
+    .finish              (finish)
 );

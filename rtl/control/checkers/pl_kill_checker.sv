@@ -21,6 +21,7 @@ module pl_kill_checker
     input logic                                            lane_kill_trip_valid,
     input pl_trip_t                                        lane_kill_trip,
     input logic           [NUM_WATCHDOGS-1:0]              wdog_kill_expire,
+    input logic           [ NUM_SESSIONS:0]                action_q,
     input logic           [ NUM_SESSIONS-1:0]              session_inhibit
 );
 
@@ -98,11 +99,19 @@ module pl_kill_checker
         echo_kill_trip_valid[s] |-> ##[0:1] !echo_kill_clear[s])
     else $error("pl_kill_checker: echo clear still high after trip of session %0d", s);
 
-    // Inhibit follows the session and global latches once initialized
+    // Once initialized, inhibit only under a tripped session or global scope, and always
+    // under an inhibit-only one
     assert property (@(posedge clk) disable iff (!rst_n)
-        init_done && initialized_q |->
-        session_inhibit[s] == (tripped_q[SCOPE_SESSION_BASE+s] || tripped_q[SCOPE_GLOBAL]))
-    else $error("pl_kill_checker: session_inhibit %0d disagrees with the scope states", s);
+        init_done && initialized_q && session_inhibit[s] |->
+        tripped_q[SCOPE_SESSION_BASE+s] || tripped_q[SCOPE_GLOBAL])
+    else $error("pl_kill_checker: session_inhibit %0d high with its scopes not tripped", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_done && initialized_q && (
+        (tripped_q[SCOPE_SESSION_BASE+s] && action_q[s] == ACTION_INHIBIT) ||
+        (tripped_q[SCOPE_GLOBAL] && action_q[NUM_SESSIONS] == ACTION_INHIBIT)) |->
+        session_inhibit[s])
+    else $error("pl_kill_checker: session_inhibit %0d low under an inhibit-only trip", s);
 
     assert property (@(posedge clk) disable iff (!rst_n) !init_done |=> session_inhibit[s])
     else $error("pl_kill_checker: session_inhibit %0d low before init done", s);
