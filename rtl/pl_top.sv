@@ -181,6 +181,20 @@ module pl_top
   logic             [              7:0]                 reg_kill_ring_select;
   pl_event_t                                            kill_reg_ring_record;
   logic             [             31:0]                 kill_reg_ring_count;
+  logic                                                 kill_reg_walk_active;
+
+  // Mass-cancel walk
+  logic                                                 kill_lane_walk_valid;
+  logic             [     HANDLE_W-1:0]                 kill_lane_walk_handle;
+  logic                                                 lane_kill_walk_ready;
+  logic             [   NUM_SCOPES-1:0]                 kill_lane_walked;
+  logic                                                 lane_kill_walk_done;
+  logic                                                 lane_kill_walk_left;
+  logic                                                 lane_kill_walk_sent;
+  logic             [    SESSION_W-1:0]                 lane_kill_walk_session;
+  logic             [       HANDLE_W:0]                 lane_kill_handle_count;
+  logic             [ NUM_SESSIONS-1:0]                 egr_kill_gate_done;
+  logic                                                 egr_kill_unwind_idle;
 
   // Register tables
   logic                                                 reg_lane_req_valid;
@@ -283,6 +297,15 @@ module pl_top
       .lane_arb_credit_session      (lane_arb_credit_session),
       .lane_arb_gate_request        (lane_arb_gate_request),
       .arb_lane_gate_grant          (arb_lane_gate_grant),
+      .kill_lane_walk_valid         (kill_lane_walk_valid),
+      .kill_lane_walk_handle        (kill_lane_walk_handle),
+      .lane_kill_walk_ready         (lane_kill_walk_ready),
+      .kill_lane_walked             (kill_lane_walked),
+      .lane_kill_walk_done          (lane_kill_walk_done),
+      .lane_kill_walk_left          (lane_kill_walk_left),
+      .lane_kill_walk_sent          (lane_kill_walk_sent),
+      .lane_kill_walk_session       (lane_kill_walk_session),
+      .lane_kill_handle_count       (lane_kill_handle_count),
       .dropcopy_tvalid              (dropcopy_tvalid),
       .dropcopy_tready              (dropcopy_tready),
       .dropcopy_tdata               (dropcopy_tdata),
@@ -335,7 +358,9 @@ module pl_top
       .egr_rsp_valid        (egr_rsp_valid),
       .egr_rsp_ready        (egr_rsp_ready),
       .egr_rsp              (egr_rsp),
-      .egr_stats_gate_cancel(egr_stats_gate_cancel)
+      .egr_stats_gate_cancel(egr_stats_gate_cancel),
+      .egr_kill_gate_done   (egr_kill_gate_done),
+      .egr_kill_unwind_idle (egr_kill_unwind_idle)
   );
 
   // Response mux
@@ -408,6 +433,18 @@ module pl_top
       .reg_kill_ring_select(reg_kill_ring_select),
       .kill_reg_ring_record(kill_reg_ring_record),
       .kill_reg_ring_count (kill_reg_ring_count),
+      .lane_kill_handle_count(lane_kill_handle_count),
+      .egr_kill_unwind_idle(egr_kill_unwind_idle),
+      .kill_lane_walk_valid(kill_lane_walk_valid),
+      .kill_lane_walk_handle(kill_lane_walk_handle),
+      .lane_kill_walk_ready(lane_kill_walk_ready),
+      .kill_lane_walked    (kill_lane_walked),
+      .lane_kill_walk_done (lane_kill_walk_done),
+      .lane_kill_walk_left (lane_kill_walk_left),
+      .lane_kill_walk_sent (lane_kill_walk_sent),
+      .lane_kill_walk_session(lane_kill_walk_session),
+      .egr_kill_gate_done  (egr_kill_gate_done),
+      .kill_reg_walk_active(kill_reg_walk_active),
       .session_inhibit     (session_inhibit)
   );
 
@@ -467,6 +504,7 @@ module pl_top
       .reg_kill_ring_select  (reg_kill_ring_select),
       .kill_reg_ring_record  (kill_reg_ring_record),
       .kill_reg_ring_count   (kill_reg_ring_count),
+      .kill_reg_walk_active  (kill_reg_walk_active),
       .reg_lane_req_valid    (reg_lane_req_valid),
       .reg_lane_req          (reg_lane_req),
       .lane_reg_req_ready    (lane_reg_req_ready),
