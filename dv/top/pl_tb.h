@@ -157,6 +157,8 @@ struct Options {
   std::string fault = "";
   std::string mode = "";
   bool expect_walk = false;
+  int stall_session = -1;
+  bool trip_flood = false;
   uint64_t tod_offset = 0x1000;
 };
 

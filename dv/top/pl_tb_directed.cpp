@@ -490,6 +490,8 @@ void scenario_table_full(Env& env) {
     env.write(DESK, reg::TRIP, scope);
     env.run(20000);
     env.wait_quiet(100000);
+    wait_walk(env, 200000);
+    env.wait_quiet(100000);
     env.model->settle(env.cycle);
     int left = env.model->live_orders_in_scope(scope);
     report.info("[%8llu] gate cancels sent: %zu, live orders of account 1 left without a cancel: %d",

@@ -27,6 +27,8 @@ void usage() {
       "  --dc-latency=N      drop-copy lane latency in cycles\n"
       "  --watchdog=N        end the run as failed after N cycles\n"
       "  --expect-walk       kill: fail unless gate cancels are seen\n"
+      "  --stall-session=N   kill: hold session N's egress through the walk\n"
+      "  --trip-flood        flood: trip the flooding port with cancel-on-kill halfway\n"
       "  --no-backpressure   keep every ready high\n"
       "  --verbose           print every model event\n");
 }
@@ -58,6 +60,8 @@ int main(int argc, char** argv) {
     else if (option(a, "--dc-latency", &value)) opt.dc_latency = std::atoi(value.c_str());
     else if (option(a, "--watchdog", &value)) opt.watchdog = std::strtoull(value.c_str(), nullptr, 0);
     else if (!std::strcmp(a, "--expect-walk")) opt.expect_walk = true;
+    else if (option(a, "--stall-session", &value)) opt.stall_session = std::atoi(value.c_str());
+    else if (!std::strcmp(a, "--trip-flood")) opt.trip_flood = true;
     else if (!std::strcmp(a, "--no-backpressure")) opt.backpressure = false;
     else if (!std::strcmp(a, "--verbose")) opt.verbose = true;
     else if (!std::strcmp(a, "--help")) {

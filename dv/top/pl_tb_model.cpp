@@ -1443,13 +1443,18 @@ void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, u
 
 // Inhibit outputs
 
-int Model::live_orders_in_scope(int scope) const {
+int Model::live_orders_in_scope(int scope, int skip_session, int only_session,
+                                std::vector<uint64_t>* tokens) const {
   int count = 0;
   for (const auto& o : orders) {
     if (!o.allocated || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired)) continue;
+    if (o.session == skip_session || (only_session >= 0 && o.session != only_session)) continue;
     bool in = scope == kScopeGlobal || scope == scope_of_port(o.port) || scope == scope_of_account(o.account) ||
               scope == scope_of_session(o.session);
-    if (in) count++;
+    if (in && tokens) tokens->push_back(o.token);
+    if (in && ++count <= 10)
+      report.info("  live without a cancel: handle %u port %d session %d request %d", token_handle(o.token), o.port,
+                  o.session, o.request);
   }
   return count;
 }

@@ -181,7 +181,8 @@ class Model {
   void check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle);
   void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle);
   void check_kill_bound(uint64_t upto);
-  int live_orders_in_scope(int scope) const;
+  int live_orders_in_scope(int scope, int skip_session = -1, int only_session = -1,
+                           std::vector<uint64_t>* tokens = nullptr) const;
   void check_inhibit(uint64_t init_done, uint64_t now);
 
   void check_stats(const uint32_t port_stats[][4], const uint32_t session_stats[][4], const uint32_t feed[4],

@@ -366,9 +366,24 @@ void scenario_flood(Env& env) {
   }
   report.info("[%8llu] port %d floods new orders and cancels, the others send one message per 200 cycles",
               (unsigned long long)env.cycle, flood);
-  env.run(env.opt.cycles);
+  if (env.opt.trip_flood) {
+    // Trip the flooding port with cancel-on-kill halfway, so the walk runs under the others' traffic
+    env.run(env.opt.cycles / 2);
+    env.write(DESK, reg::KILL_ACTION, 1u << scope_of_port(flood));
+    auto trip = env.post_write(DESK, reg::TRIP, scope_of_port(flood));
+    env.run_until([&] { return trip->done; }, 1000, "TRIP write");
+    report.info("[%8llu] port %d tripped with cancel-on-kill", (unsigned long long)env.cycle, flood);
+    env.run(env.opt.cycles / 2);
+  } else {
+    env.run(env.opt.cycles);
+  }
   stop_traffic(env);
   env.wait_quiet(40000);
+  if (env.opt.trip_flood) {
+    size_t gates = env.model->gate_cancels.size();
+    report.info("gate cancels sent: %zu", gates);
+    if (!gates) report.fail(env.cycle, "no gate cancels for the cancel-on-kill trip of port %d (Mass-cancel walk)", flood);
+  }
   print_latency(env);
   for (int p = 0; p < kPorts; p++) {
     if (p == flood) continue;
@@ -406,15 +421,60 @@ void scenario_kill(Env& env) {
   for (int p = 0; p < kPorts; p++) start_traffic(env, p, 0.03);
   env.run(env.opt.cycles / 2);
 
+  // Hold one session's egress from a quiet gate, so that session has no credit for the walk. The model
+  // runs no events while the session is held, because a message started on it completes only at release.
+  int stalled = walk ? env.opt.stall_session : -1;
+  uint64_t model_lag = env.model->lag;
+  std::vector<uint64_t> others;
+  int held = 0;
+  if (stalled >= 0) {
+    stop_traffic(env);
+    env.wait_quiet(40000);
+    env.model->settle(env.cycle);
+    env.model->live_orders_in_scope(scope, stalled, -1, &others);
+    held = env.model->live_orders_in_scope(scope, -1, stalled);
+    report.info("[%8llu] session %d egress held from before the trip: %zu orders of %s on the other sessions and %d "
+                "on session %d", (unsigned long long)env.cycle, stalled, others.size(), scope_name(scope).c_str(),
+                held, stalled);
+    env.model->lag = ~0ULL >> 2;
+    env.sessions[stalled].egress.hold = true;
+  }
   size_t gate_before = env.model->gate_cancels.size();
   auto trip = env.post_write(DESK, reg::TRIP, scope);
   env.run_until([&] { return trip->done; }, 1000, "TRIP write");
   report.info("[%8llu] %s tripped by the desk (write accepted in cycle %llu), action %s",
               (unsigned long long)env.cycle, scope_name(scope).c_str(), (unsigned long long)trip->accept_cycle,
               env.opt.action.c_str());
-  env.run(env.opt.cycles / 2);
+  if (stalled >= 0) {
+    // The walk must cancel the scope's orders on the other sessions while one session has no credit
+    env.run(30000);
+    int missing = 0;
+    for (uint64_t token : others)
+      if (std::find(env.model->gate_cancels.begin(), env.model->gate_cancels.end(), token) ==
+          env.model->gate_cancels.end())
+        missing++;
+    int resp = 0;
+    uint32_t status = env.read(DESK, reg::STATUS, &resp);
+    report.info("[%8llu] with session %d held: %d of %zu orders on the other sessions without a gate cancel, "
+                "STATUS 0x%x", (unsigned long long)env.cycle, stalled, missing, others.size(), status);
+    if (missing)
+      report.fail(env.cycle, "%d orders of %s on the other sessions got no gate cancel while session %d is held "
+                  "(Mass-cancel walk)", missing, scope_name(scope).c_str(), stalled);
+    // The held FIFO takes at most 8 gate cancels, so with more orders the walk cannot be complete
+    if (held > 8 && !(status & 4))
+      report.fail(env.cycle, "the walk ended with orders of session %d left (Mass-cancel walk)", stalled);
+    env.sessions[stalled].egress.hold = false;
+    env.wait_quiet(40000);
+    env.model->lag = model_lag;
+  } else {
+    env.run(env.opt.cycles / 2);
+  }
   stop_traffic(env);
   env.wait_quiet(40000);
+  if (walk) {
+    wait_walk(env, 200000);
+    env.wait_quiet(40000);
+  }
   env.model->check_kill_bound(env.cycle);
   expect_scope(env, scope, SCOPE_TRIPPED, "after the trip");
 
@@ -434,13 +494,13 @@ void scenario_kill(Env& env) {
   else
     report.info("latest start of a %s message: cause + %lld cycles (bound 8)", scope_name(scope).c_str(),
                 (long long)latest);
-  if (!walk)
-    for (int k = 0; k < kSessions; k++) {
-      bool want = scope == kScopeGlobal || scope == scope_of_session(k);
-      if (env.inhibit[k] != want)
-        report.fail(env.cycle, "session_inhibit[%d] is %d with %s tripped (Hardware inhibit outputs)", k,
-                    env.inhibit[k], scope_name(scope).c_str());
-    }
+  // Under cancel-on-kill the inhibit rises once the walk has ended and its gate cancels have left
+  for (int k = 0; k < kSessions; k++) {
+    bool want = scope == kScopeGlobal || scope == scope_of_session(k);
+    if (env.inhibit[k] != want)
+      report.fail(env.cycle, "session_inhibit[%d] is %d with %s tripped (Hardware inhibit outputs)", k,
+                  env.inhibit[k], scope_name(scope).c_str());
+  }
 
   // Mass cancels sent for the scope
   size_t gates = env.model->gate_cancels.size() - gate_before;

@@ -24,6 +24,25 @@ void set_backpressure(Env& env, bool on) {
   env.masters[SAFETY].ready_prob = on ? 0.7 : 1.0;
 }
 
+// Poll STATUS until the mass-cancel walk has ended
+bool wait_walk(Env& env, uint64_t timeout) {
+  uint64_t start = env.cycle;
+  while (true) {
+    int resp = 0;
+    uint32_t status = env.read(DESK, reg::STATUS, &resp);
+    if (env.hung) return false;
+    if (!(status & 4)) break;
+    if (env.cycle - start > timeout) {
+      report.fail(env.cycle, "STATUS[2] still shows the walk active %llu cycles on (Mass-cancel walk)",
+                  (unsigned long long)timeout);
+      return false;
+    }
+    env.run(64);
+  }
+  report.info("[%8llu] walk inactive (STATUS[2] low)", (unsigned long long)env.cycle);
+  return true;
+}
+
 bool wait_init(Env& env) {
   uint64_t start = env.cycle;
   env.run(6);

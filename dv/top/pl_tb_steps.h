@@ -39,6 +39,7 @@ int slot_symbol(int slot);
 uint32_t symbol_price(int symbol);
 void set_backpressure(Env& env, bool on);
 bool wait_init(Env& env);
+bool wait_walk(Env& env, uint64_t timeout);
 void write_slot(Env& env, int slot, int account, int symbol, uint32_t long_limit, uint32_t short_limit,
                 int32_t position);
 void write_symbol(Env& env, int symbol, uint32_t band, bool restricted);

@@ -31,10 +31,13 @@ TOP_TESTS := \
   flood@--scenario=flood~--flood-port=3~--seed=11 \
   kill@--scenario=kill~--scope=account:7~--action=cancel-on-kill~--seed=4 \
   kill-walk@--scenario=kill~--scope=account:7~--action=cancel-on-kill~--seed=4~--expect-walk \
+  kill-walk-stall@--scenario=kill~--scope=account:7~--action=cancel-on-kill~--seed=4~--expect-walk~--stall-session=2 \
   kill-port@--scenario=kill~--scope=port:5~--action=inhibit~--seed=6 \
   kill-session@--scenario=kill~--scope=session:2~--action=inhibit~--seed=7 \
+  kill-session-walk@--scenario=kill~--scope=session:2~--action=cancel-on-kill~--seed=7~--expect-walk \
   kill-global@--scenario=kill~--scope=global~--action=inhibit~--seed=8 \
   isolation@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000 \
+  isolation-walk@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--trip-flood \
   fairness@--scenario=fairness~--seed=13~--cycles=40000 \
   backpressure@--scenario=backpressure~--seed=14~--cycles=30000 \
   reasons@--scenario=reasons \
