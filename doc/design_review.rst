@@ -74,8 +74,8 @@ plan. The last column names the test or run that covers each row.
      - The walk skips an entry whose session has no credit, repeats passes,
        tracks completion per session, and the inhibit output has a walk
        timeout.
-     - Not built yet (mass-cancel walk). test-top-kill-walk is a known
-       failure
+     - test-top-kill-walk, test-top-kill-walk-stall,
+       test-top-table-full-walk and the walk assertions in every run
    * - DR-8
      - After one lost echo every later echo was compared off by one and the
        stale head aged forever, so the session could never be reset.
@@ -130,7 +130,7 @@ plan. The last column names the test or run that covers each row.
      - High
      - The walk takes at most every other lane cycle while granted messages
        wait.
-     - Not built yet (mass-cancel walk)
+     - test-top-isolation-walk and the sequencer assertion in every run
    * - DR-15
      - A 3-level inserter merge reaches 8 positions, but an inserter must
        reach any of 17, so with 12 ports on session 0 session 1 was never

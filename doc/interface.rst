@@ -1311,6 +1311,11 @@ allocates no handles. Gate cancels are sent whatever the session's mode and
 scope states. A scope that is reset during a walk stays in the walked set
 until the walk ends.
 
+A trip of any scope while the walk runs holds back further reads until the
+unwinds of that trip's flush have passed through the lane, because a read
+that overtook such an unwind could cancel an order that is never sent.
+``STATUS[2]`` is high from the first cancel-on-kill trip until the walk ends.
+
 Hardware inhibit outputs
 ------------------------
 
