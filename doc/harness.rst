@@ -39,9 +39,13 @@ Option                 Meaning
 ``--fault=F``          Fault of the echo and drop-copy anomaly scenarios
 ``--expect-walk``      Kill and table-full scenarios: fail unless the mass-cancel
                        walk cancels every live order of the tripped scope
+``--stall-session=N``  Kill scenario: hold session N's egress stream through the
+                       mass-cancel walk
+``--trip-flood``       Flood scenario: trip the flooding port with
+                       cancel-on-kill halfway through the run
 ``--no-backpressure``  Keep every ready high and every source continuous
 ``--dc-latency=N``     Cycles from a drop-copy record's last beat to its lane
-                       decision (8 by default)
+                       decision (9 by default)
 ``--watchdog=N``       End the run as failed after N cycles
 ``--verbose``          Print model events
 ====================== ========================================================
