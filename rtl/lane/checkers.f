@@ -4,3 +4,5 @@ rtl/lane/checkers/pl_order_table_checker.sv
 rtl/lane/checkers/pl_exposure_checker.sv
 rtl/lane/checkers/pl_rate_limiter_checker.sv
 rtl/lane/checkers/pl_lane_binds.sv
+rtl/lane/checkers/pl_ack_wheel_checker.sv
+rtl/lane/checkers/pl_ack_wheel_binds.sv

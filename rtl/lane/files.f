@@ -9,4 +9,5 @@ rtl/lane/pl_exposure.sv
 rtl/lane/pl_rate_limiter.sv
 rtl/lane/pl_lane_decision.sv
 rtl/lane/pl_lane_output.sv
+rtl/lane/pl_ack_wheel.sv
 rtl/lane/pl_lane.sv
