@@ -1,0 +1,416 @@
+// Ack-deadline wheel testbench
+
+`timescale 1ns / 1ps
+
+module pl_ack_wheel_tb;
+  import pl_pkg::*;
+
+  parameter int unsigned HANDLE_DEPTH = 256;
+  parameter int unsigned BUCKET_W = 4;
+  parameter int unsigned TICK_W = 4;
+
+  localparam int unsigned HANDLE_ADDR_W = $clog2(HANDLE_DEPTH);
+  localparam int unsigned TIMERS = 2 * HANDLE_DEPTH;
+  localparam longint unsigned TICK = 2 ** TICK_W;
+  localparam longint unsigned SPAN = TICK * 2 ** BUCKET_W;
+
+  // Timer states in the model
+  localparam int IDLE = 0;
+  localparam int TIMED = 1;
+  localparam int UNTIMED = 2;
+  localparam int EXPIRED = 3;
+  localparam int COOLING = 4;
+
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  logic [   TIMEOUT_W-1:0]               ack_timeout = '0;
+  logic [NUM_SESSIONS-1:0]               start_valid = '0;
+  logic [NUM_SESSIONS-1:0][HANDLE_W-1:0] start_handle = '0;
+  logic [NUM_SESSIONS-1:0]               start_cancel = '0;
+  logic [NUM_SESSIONS-1:0]               hold;
+  logic                                  unlink_valid = 1'b0;
+  logic [    HANDLE_W-1:0]               unlink_handle = '0;
+  logic                                  unlink_cancel = 1'b0;
+  logic                                  report_valid;
+  logic [    HANDLE_W-1:0]               report_handle;
+  logic                                  report_cancel;
+  logic                                  report_take = 1'b0;
+
+  pl_ack_wheel #(
+      .HANDLE_DEPTH(HANDLE_DEPTH),
+      .BUCKET_W    (BUCKET_W),
+      .TICK_W      (TICK_W)
+  ) dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_ack_timeout         (ack_timeout),
+      .egr_wheel_start_valid   (start_valid),
+      .egr_wheel_start_handle  (start_handle),
+      .egr_wheel_start_cancel  (start_cancel),
+      .wheel_egr_hold          (hold),
+      .lane_wheel_unlink_valid (unlink_valid),
+      .lane_wheel_unlink_handle(unlink_handle),
+      .lane_wheel_unlink_cancel(unlink_cancel),
+      .wheel_lane_report_valid (report_valid),
+      .wheel_lane_report_handle(report_handle),
+      .wheel_lane_report_cancel(report_cancel),
+      .lane_wheel_report_take  (report_take)
+  );
+
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+
+  int              state        [TIMERS];
+  longint unsigned due          [TIMERS];
+  longint unsigned started      [TIMERS];
+  longint unsigned ready_at     [TIMERS];
+  longint unsigned due_stall    [TIMERS];
+  int              due_load     [TIMERS];
+  bit              due_seen     [TIMERS];
+
+  longint unsigned cycle = 0;
+  longint unsigned stall_total = 0;
+  longint unsigned no_take_until = 0;
+  longint unsigned next_unlink_at = 0;
+  longint unsigned session_free_at [NUM_SESSIONS];
+  int              timed_count = 0;
+  int              errors = 0;
+  int              starts = 0;
+  int              timed_starts = 0;
+  int              reports = 0;
+  int              unlinks = 0;
+  int              resets = 0;
+  int              off_periods = 0;
+  int              long_reports = 0;
+  longint unsigned worst_late = 0;
+  longint unsigned worst_quiet_late = 0;
+  int              quiet_reports = 0;
+  bit              quiet = 1'b0;
+  int              due_waiting  [TIMERS];
+  longint unsigned due_work     [TIMERS];
+  longint unsigned work_total = 0;
+
+  int unsigned     seed = 1;
+  longint unsigned cycles = 200000;
+  int              start_percent = 10;
+  int              take_percent = 70;
+  longint unsigned timeout_max = 0;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR %s", cycle, what);
+  endfunction
+
+  function automatic int timer_of(logic [HANDLE_W-1:0] handle, logic cancel);
+    return int'({cancel, handle[HANDLE_ADDR_W-1:0]});
+  endfunction
+
+  function automatic void set_state(int timer, int next);
+    if (state[timer] == TIMED) timed_count--;
+    if (next == TIMED) timed_count++;
+    state[timer] = next;
+  endfunction
+
+  function automatic void clear_model();
+    for (int t = 0; t < TIMERS; t++) begin
+      state[t] = IDLE;
+    end
+    timed_count = 0;
+  endfunction
+
+  // Pick a timeout: short, near the span, past the span, or several spans
+  function automatic longint unsigned pick_timeout();
+    int kind;
+    kind = $urandom_range(0, 9);
+    if (kind < 4) return longint'($urandom_range(1, 4 * TICK));
+    if (kind < 7) return longint'($urandom_range(SPAN - 2 * TICK, SPAN + 2 * TICK));
+    if (kind < 9) return longint'($urandom_range(1, int'(timeout_max)));
+    return longint'($urandom_range(int'(2 * SPAN), int'(3 * SPAN)));
+  endfunction
+
+  // Lateness a report may have: one tick, the engine's time for every timer linked
+  // at the due time, and the cycles the lane refused reports since then. A timer due
+  // while the lane held reports back, or soon after, need only be reported once the
+  // wheel has caught up.
+  longint unsigned relaxed_until = 0;
+
+  function automatic longint unsigned allowed_late(int timer);
+    longint unsigned late;
+    late = TICK + 8 * longint'(due_load[timer]) + 2 * (stall_total - due_stall[timer]) + 64;
+    if (due[timer] < relaxed_until) late += relaxed_until - due[timer];
+    return late;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and checks, once a cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic step();
+    int chosen [NUM_SESSIONS];
+    @(negedge clk);
+    cycle++;
+
+    // Take a report when the lane has a slot
+    report_take = 1'b0;
+    if (rst_n && report_valid) begin
+      if (cycle >= no_take_until && $urandom_range(0, 99) < take_percent) begin
+        int timer;
+        report_take = 1'b1;
+        timer = timer_of(report_handle, report_cancel);
+        reports++;
+        if (state[timer] != TIMED) begin
+          fail($sformatf("report of timer %0d in model state %0d", timer, state[timer]));
+        end else begin
+          if (cycle < due[timer]) begin
+            fail($sformatf("timer %0d reported at %0d before its due cycle %0d", timer, cycle,
+                           due[timer]));
+          end else if (cycle - due[timer] > allowed_late(timer)) begin
+            fail($sformatf("timer %0d reported %0d cycles late, allowed %0d", timer,
+                           cycle - due[timer], allowed_late(timer)));
+          end
+          if (cycle - due[timer] > worst_late) worst_late = cycle - due[timer];
+
+          // With light traffic and a lane that takes every report, the report comes
+          // within a tick plus a cycle for each other running timer, 16 for each report
+          // that was waiting, and 3 for each start or answer the wheel took in between
+          if (quiet && due[timer] >= relaxed_until) begin
+            longint unsigned bound;
+            bound = TICK + longint'(due_load[timer]) + 16 * longint'(due_waiting[timer]) +
+                3 * (work_total - due_work[timer]) + 4;
+            quiet_reports++;
+            if (cycle - due[timer] > worst_quiet_late) worst_quiet_late = cycle - due[timer];
+            if (cycle - due[timer] > bound) begin
+              fail($sformatf("quiet: timer %0d reported %0d cycles late, bound %0d", timer,
+                             cycle - due[timer], bound));
+            end
+          end
+          if (due[timer] - started[timer] > SPAN) long_reports++;
+          set_state(timer, EXPIRED);
+        end
+      end else begin
+        stall_total++;
+      end
+    end
+
+    // Answer one outstanding request now and then, no closer than every 4 cycles. Every
+    // fourth handle is answered only once its timer has expired.
+    unlink_valid = 1'b0;
+    if (rst_n && cycle >= next_unlink_at && $urandom_range(0, 99) < 30) begin
+      int timer;
+      timer = $urandom_range(0, TIMERS - 1);
+      if ((state[timer] == TIMED || state[timer] == UNTIMED || state[timer] == EXPIRED) &&
+          (timer % 4 != 0 || state[timer] == EXPIRED) && cycle >= started[timer] + 10) begin
+        unlink_valid = 1'b1;
+        unlink_handle = HANDLE_W'(timer % HANDLE_DEPTH);
+        unlink_cancel = timer >= HANDLE_DEPTH;
+        next_unlink_at = cycle + 4;
+        unlinks++;
+        work_total++;
+        set_state(timer, COOLING);
+        ready_at[timer] = cycle + 6;
+      end
+    end
+
+    // Decide this cycle's starts where egress is not held; they reach the wheel in the
+    // next cycle
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      chosen[s] = -1;
+    end
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (rst_n && !hold[s] && cycle >= session_free_at[s] &&
+          $urandom_range(0, 99) < start_percent) begin
+        int timer;
+        timer = $urandom_range(0, TIMERS - 1);
+        if (state[timer] == IDLE || (state[timer] == COOLING && cycle >= ready_at[timer]) ||
+            (state[timer] == EXPIRED && timer >= HANDLE_DEPTH && $urandom_range(0, 3) == 0)) begin
+          chosen[s] = timer;
+          session_free_at[s] = cycle + 2;
+          set_state(timer, IDLE);
+          state[timer] = -1;
+        end
+      end
+    end
+
+    @(posedge clk);
+    #0.1;
+    apply_timeout();
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      start_valid[s] = 1'b0;
+      if (chosen[s] >= 0) begin
+        int timer;
+        timer = chosen[s];
+        start_valid[s] = 1'b1;
+        start_handle[s] = HANDLE_W'(timer % HANDLE_DEPTH);
+        start_cancel[s] = timer >= HANDLE_DEPTH;
+        started[timer] = cycle + 1;
+        starts++;
+        work_total++;
+        if (ack_timeout != 0) begin
+          due[timer] = cycle + 1 + longint'(ack_timeout);
+          due_seen[timer] = 1'b0;
+          timed_starts++;
+          state[timer] = IDLE;
+          set_state(timer, TIMED);
+        end else begin
+          state[timer] = UNTIMED;
+        end
+      end
+    end
+  endtask
+
+  // Note the load at each due time, and catch timers never reported
+  task automatic watch();
+    for (int t = 0; t < TIMERS; t++) begin
+      if (state[t] == TIMED) begin
+        if (!due_seen[t] && cycle >= due[t]) begin
+          due_seen[t] = 1'b1;
+          due_stall[t] = stall_total;
+          due_load[t] = timed_count;
+          due_waiting[t] = int'(dut.report_count_q);
+          due_work[t] = work_total;
+        end
+        if (due_seen[t] && cycle > due[t] + allowed_late(t)) begin
+          fail($sformatf("timer %0d due at %0d never reported (load %0d, stall %0d)", t, due[t],
+                         due_load[t], stall_total - due_stall[t]));
+          set_state(t, EXPIRED);
+        end
+      end
+    end
+  endtask
+
+  // A new timeout applies from the start of the next cycle
+  logic [TIMEOUT_W-1:0] pending_timeout;
+  bit                   timeout_change = 1'b0;
+
+  task automatic set_timeout(logic [TIMEOUT_W-1:0] value);
+    pending_timeout = value;
+    timeout_change = 1'b1;
+  endtask
+
+  function automatic void apply_timeout();
+    logic [TIMEOUT_W-1:0] value;
+    if (!timeout_change) return;
+    timeout_change = 1'b0;
+    value = pending_timeout;
+    ack_timeout = value;
+    if (value == 0) begin
+      // Running timers stop; reports already offered are left alone
+      no_take_until = cycle + 4;
+      for (int t = 0; t < TIMERS; t++) begin
+        if (state[t] == TIMED) set_state(t, UNTIMED);
+      end
+      off_periods++;
+    end
+  endfunction
+
+  task automatic reset_pulse(int length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    start_valid = '0;
+    unlink_valid = 1'b0;
+    report_take = 1'b0;
+    clear_model();
+    repeat (length) @(negedge clk);
+    rst_n = 1'b1;
+    resets++;
+  endtask
+
+  task automatic run(longint unsigned count);
+    for (longint unsigned i = 0; i < count; i++) begin
+      step();
+      if (quiet || cycle % 4 == 0) watch();
+    end
+  endtask
+
+  initial begin
+    longint unsigned phase;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($urandom(seed));
+    timeout_max = 3 * SPAN;
+    for (int s = 0; s < NUM_SESSIONS; s++) session_free_at[s] = 0;
+    clear_model();
+    $display("wheel test: %0d handles, %0d buckets of %0d cycles, seed %0d, %0d cycles",
+             HANDLE_DEPTH, 2 ** BUCKET_W, TICK, seed, cycles);
+
+    // Start from the random initial state the simulator gives the RAMs
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    ack_timeout = TIMEOUT_W'(pick_timeout());
+    phase = cycles / 8;
+
+    $display("[%0d] random starts, answers and timeouts", cycle);
+    run(phase);
+    for (int k = 0; k < 4; k++) begin
+      set_timeout(TIMEOUT_W'(pick_timeout()));
+      run(phase / 8);
+    end
+
+    $display("[%0d] lane takes no reports for a while, so the wheel falls behind", cycle);
+    take_percent = 0;
+    start_percent = 40;
+    relaxed_until = cycle + 64 * SPAN;
+    run(2 * SPAN);
+    relaxed_until = cycle + 8 * SPAN;
+    take_percent = 70;
+    start_percent = 10;
+    run(phase);
+
+    $display("[%0d] timeout 0 turns the wheel off, then on again", cycle);
+    set_timeout('0);
+    run(phase / 4);
+    set_timeout(TIMEOUT_W'(pick_timeout()));
+    run(phase);
+
+    $display("[%0d] reset in mid-traffic", cycle);
+    reset_pulse(3);
+    run(phase);
+    reset_pulse(1);
+    set_timeout(TIMEOUT_W'(SPAN + TICK / 2));
+    run(phase);
+
+    $display("[%0d] timeouts longer than the span", cycle);
+    set_timeout(TIMEOUT_W'(2 * SPAN + 3));
+    run(phase);
+
+    $display("[%0d] light traffic, every report taken at once", cycle);
+    take_percent = 100;
+    start_percent = 1;
+    relaxed_until = cycle + 4 * SPAN;
+    run(4 * SPAN);
+    quiet = 1'b1;
+    set_timeout(TIMEOUT_W'(3 * TICK / 2));
+    run(phase / 2);
+    set_timeout(TIMEOUT_W'(SPAN - 5));
+    run(phase / 2);
+    quiet = 1'b0;
+    take_percent = 70;
+
+    $display("[%0d] drain: no more starts", cycle);
+    start_percent = 0;
+    run(4 * SPAN + 1000);
+    for (int t = 0; t < TIMERS; t++) begin
+      if (state[t] == TIMED) fail($sformatf("timer %0d still running at the end", t));
+    end
+
+    $display("starts %0d (timed %0d), reports %0d (%0d past the span), answers %0d",
+             starts, timed_starts, reports, long_reports, unlinks);
+    $display("resets %0d, off periods %0d, worst lateness %0d cycles", resets, off_periods,
+             worst_late);
+    $display("light traffic: %0d reports, worst lateness %0d cycles", quiet_reports,
+             worst_quiet_late);
+    if (reports == 0 || unlinks == 0 || long_reports == 0 || quiet_reports == 0) begin
+      fail("traffic did not reach every case");
+    end
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "wheel test failed");
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+# Ack-deadline wheel tests
+
+WHEEL_BUILD := build/wheel
+WHEEL_TB := dv/wheel/pl_ack_wheel_tb.sv
+WHEEL_SOURCES := rtl/pl_pkg.sv rtl/common/pl_ram_1r1w.sv rtl/lane/pl_ack_wheel.sv \
+  rtl/lane/checkers/pl_ack_wheel_checker.sv rtl/lane/checkers/pl_ack_wheel_binds.sv $(WHEEL_TB)
+
+# Build the testbench at one size. Arguments: name, parameter overrides.
+define wheel_build
+$(WHEEL_BUILD)/$(1)/Vtb: $(WHEEL_SOURCES)
+	@mkdir -p $$(@D)
+	@echo "build: pl_ack_wheel_tb ($(1)) in $$(@D)"
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -O2 -j $(VERILATOR_JOBS) $(2) \
+	  $(WHEEL_SOURCES) --top-module pl_ack_wheel_tb -Mdir $$(@D) -o Vtb \
+	  >$$(@D)/build.out 2>&1 || { tail -n 20 $$(@D)/build.out; exit 1; }
+endef
+
+# A small wheel of 16 buckets of 128 cycles laps often; the full wheel runs as built
+$(eval $(call wheel_build,small,-GHANDLE_DEPTH=64 -GBUCKET_W=4 -GTICK_W=7))
+$(eval $(call wheel_build,full,-GHANDLE_DEPTH=256 -GBUCKET_W=10 -GTICK_W=8))
+
+TESTS += test-wheel-small test-wheel-full
+TEST_BUILDS += $(WHEEL_BUILD)/small/Vtb $(WHEEL_BUILD)/full/Vtb
+.PHONY: test-wheel-small test-wheel-full build-test-wheel-small build-test-wheel-full
+
+build-test-wheel-small: $(WHEEL_BUILD)/small/Vtb
+build-test-wheel-full: $(WHEEL_BUILD)/full/Vtb
+
+# Two seeds on the small wheel, one long run on the full one
+test-wheel-small: build-test-wheel-small
+	$(WHEEL_BUILD)/small/Vtb +seed=1 +cycles=400000 +verilator+rand+reset+2 +verilator+seed+1
+	$(WHEEL_BUILD)/small/Vtb +seed=2 +cycles=400000 +verilator+rand+reset+2 +verilator+seed+2
+
+test-wheel-full: build-test-wheel-full
+	$(WHEEL_BUILD)/full/Vtb +seed=3 +cycles=4000000 +verilator+rand+reset+2 +verilator+seed+3
