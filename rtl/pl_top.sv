@@ -156,6 +156,17 @@ module pl_top
 
   // Echo
   logic             [ NUM_SESSIONS-1:0]                 echo_egr_hold;
+  logic             [ NUM_SESSIONS-1:0]                 egr_wheel_start_valid;
+  logic             [ NUM_SESSIONS-1:0][  HANDLE_W-1:0] egr_wheel_start_handle;
+  logic             [ NUM_SESSIONS-1:0]                 egr_wheel_start_cancel;
+  logic             [ NUM_SESSIONS-1:0]                 wheel_egr_hold;
+  logic                                                 wheel_lane_report_valid;
+  logic             [     HANDLE_W-1:0]                 wheel_lane_report_handle;
+  logic                                                 wheel_lane_report_cancel;
+  logic                                                 lane_wheel_report_take;
+  logic                                                 lane_wheel_unlink_valid;
+  logic             [     HANDLE_W-1:0]                 lane_wheel_unlink_handle;
+  logic                                                 lane_wheel_unlink_cancel;
   logic             [ NUM_SESSIONS-1:0]                 echo_kill_trip_valid;
   pl_trip_t         [ NUM_SESSIONS-1:0]                 echo_kill_trip;
   logic             [ NUM_SESSIONS-1:0]                 echo_kill_clear;
@@ -312,7 +323,34 @@ module pl_top
       .lane_stats_dropcopy_applied  (lane_stats_dropcopy_applied),
       .lane_stats_dropcopy_discarded(lane_stats_dropcopy_discarded),
       .lane_stats_refprice_applied  (lane_stats_refprice_applied),
-      .lane_stats_refprice_gap      (lane_stats_refprice_gap)
+      .lane_stats_refprice_gap      (lane_stats_refprice_gap),
+      .wheel_lane_report_valid      (wheel_lane_report_valid),
+      .wheel_lane_report_handle     (wheel_lane_report_handle),
+      .wheel_lane_report_cancel     (wheel_lane_report_cancel),
+      .lane_wheel_report_take       (lane_wheel_report_take),
+      .lane_wheel_unlink_valid      (lane_wheel_unlink_valid),
+      .lane_wheel_unlink_handle     (lane_wheel_unlink_handle),
+      .lane_wheel_unlink_cancel     (lane_wheel_unlink_cancel)
+  );
+
+  // Ack-deadline timer wheel
+  pl_ack_wheel #(
+      .HANDLE_DEPTH(HANDLE_DEPTH)
+  ) u_ack_wheel (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .cfg_ack_timeout         (cfg.ack_timeout),
+      .egr_wheel_start_valid   (egr_wheel_start_valid),
+      .egr_wheel_start_handle  (egr_wheel_start_handle),
+      .egr_wheel_start_cancel  (egr_wheel_start_cancel),
+      .wheel_egr_hold          (wheel_egr_hold),
+      .lane_wheel_unlink_valid (lane_wheel_unlink_valid),
+      .lane_wheel_unlink_handle(lane_wheel_unlink_handle),
+      .lane_wheel_unlink_cancel(lane_wheel_unlink_cancel),
+      .wheel_lane_report_valid (wheel_lane_report_valid),
+      .wheel_lane_report_handle(wheel_lane_report_handle),
+      .wheel_lane_report_cancel(wheel_lane_report_cancel),
+      .lane_wheel_report_take  (lane_wheel_report_take)
   );
 
   // Egress mux
@@ -335,7 +373,11 @@ module pl_top
       .egr_rsp_valid        (egr_rsp_valid),
       .egr_rsp_ready        (egr_rsp_ready),
       .egr_rsp              (egr_rsp),
-      .egr_stats_gate_cancel(egr_stats_gate_cancel)
+      .egr_stats_gate_cancel(egr_stats_gate_cancel),
+      .egr_wheel_start_valid (egr_wheel_start_valid),
+      .egr_wheel_start_handle(egr_wheel_start_handle),
+      .egr_wheel_start_cancel(egr_wheel_start_cancel),
+      .wheel_egr_hold        (wheel_egr_hold)
   );
 
   // Response mux

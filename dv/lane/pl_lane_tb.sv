@@ -97,7 +97,14 @@ module pl_lane_tb;
       .lane_stats_dropcopy_applied(st_dc_applied),
       .lane_stats_dropcopy_discarded(st_dc_discarded),
       .lane_stats_refprice_applied(st_px_applied),
-      .lane_stats_refprice_gap(st_px_gap)
+      .lane_stats_refprice_gap(st_px_gap),
+      .wheel_lane_report_valid(1'b0),
+      .wheel_lane_report_handle('0),
+      .wheel_lane_report_cancel(1'b0),
+      .lane_wheel_report_take(),
+      .lane_wheel_unlink_valid(),
+      .lane_wheel_unlink_handle(),
+      .lane_wheel_unlink_cancel()
   );
 
   always #1 clk = ~clk;

@@ -43,7 +43,11 @@ module pl_egress_tb;
       .egr_rsp_valid        (egr_rsp_valid),
       .egr_rsp_ready        (egr_rsp_ready),
       .egr_rsp              (egr_rsp),
-      .egr_stats_gate_cancel(egr_stats_gate_cancel)
+      .egr_stats_gate_cancel(egr_stats_gate_cancel),
+      .egr_wheel_start_valid (),
+      .egr_wheel_start_handle(),
+      .egr_wheel_start_cancel(),
+      .wheel_egr_hold        ('0)
   );
 
   always #1 clk = ~clk;

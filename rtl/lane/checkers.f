@@ -5,4 +5,6 @@ rtl/lane/checkers/pl_exposure_checker.sv
 rtl/lane/checkers/pl_rate_limiter_checker.sv
 rtl/lane/checkers/pl_lane_binds.sv
 rtl/lane/checkers/pl_ack_wheel_checker.sv
+rtl/lane/checkers/pl_deadline_slot_checker.sv
 rtl/lane/checkers/pl_ack_wheel_binds.sv
+rtl/lane/checkers/pl_deadline_slot_binds.sv

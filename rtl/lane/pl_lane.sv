@@ -50,7 +50,14 @@ module pl_lane
     output logic                                                lane_stats_dropcopy_applied,
     output logic                                                lane_stats_dropcopy_discarded,
     output logic                                                lane_stats_refprice_applied,
-    output logic                                                lane_stats_refprice_gap
+    output logic                                                lane_stats_refprice_gap,
+    input  logic                                                wheel_lane_report_valid,
+    input  logic             [    HANDLE_W-1:0]                 wheel_lane_report_handle,
+    input  logic                                                wheel_lane_report_cancel,
+    output logic                                                lane_wheel_report_take,
+    output logic                                                lane_wheel_unlink_valid,
+    output logic             [    HANDLE_W-1:0]                 lane_wheel_unlink_handle,
+    output logic                                                lane_wheel_unlink_cancel
 );
 
   // ---------------------------------------------------------------------------
@@ -194,6 +201,10 @@ module pl_lane
       .table_seq_valid     (table_hold_q),
       .table_seq_command   (table_command_q),
       .seq_table_take      (seq_table_take),
+      .wheel_seq_valid     (wheel_lane_report_valid),
+      .wheel_seq_handle    (wheel_lane_report_handle),
+      .wheel_seq_cancel    (wheel_lane_report_cancel),
+      .seq_wheel_take      (lane_wheel_report_take),
       .arb_lane_valid      (arb_lane_valid),
       .arb_lane_msg        (arb_lane_msg),
       .lane_arb_pop        (lane_arb_pop),
@@ -689,6 +700,37 @@ module pl_lane
       entry_final_s8_q  <= entry_final_s7;
     end
   end
+
+  // Stop the deadline timer of a request or cancel that a drop-copy record answers
+  logic                unlink_request_s7;
+  logic                unlink_cancel_s7;
+  logic                unlink_valid_s8_q;
+  logic [HANDLE_W-1:0] unlink_handle_s8_q;
+  logic                unlink_cancel_s8_q;
+
+  assign unlink_request_s7 = before_s7_q.request != REQUEST_NONE && !before_s7_q.request_expired &&
+      after_s7_q.request == REQUEST_NONE;
+  assign unlink_cancel_s7 = before_s7_q.cancel && !before_s7_q.cancel_expired && !after_s7_q.cancel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlink_valid_s8_q <= 1'b0;
+    end else begin
+      unlink_valid_s8_q <= valid_q[7] && commit_s7_q && op_q[7].source == SRC_DROPCOPY &&
+          (unlink_request_s7 || unlink_cancel_s7);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      unlink_handle_s8_q <= op_q[7].handle;
+      unlink_cancel_s8_q <= unlink_cancel_s7;
+    end
+  end
+
+  assign lane_wheel_unlink_valid  = unlink_valid_s8_q;
+  assign lane_wheel_unlink_handle = unlink_handle_s8_q;
+  assign lane_wheel_unlink_cancel = unlink_cancel_s8_q;
 
   // The trip leaves in the decision cycle, its cause cycle; it is formed from S6
   // registers only, so no decision logic lies on the path to the kill controller

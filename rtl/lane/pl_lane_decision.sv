@@ -32,6 +32,7 @@ module pl_lane_decision
 );
 
   localparam int unsigned RECORD_TYPE_LSB = 16;
+  localparam int unsigned DEADLINE_CANCEL_BIT = 20;
 
   pl_msg_t                          msg;
   pl_dc_rec_t                       record;
@@ -104,6 +105,7 @@ module pl_lane_decision
       SRC_MESSAGE: source_commit = reason == RSN_NONE;
       SRC_DROPCOPY: source_commit = lane_cause_s6 == CAUSE_NONE;
       SRC_UNWIND: source_commit = 1'b1;
+      SRC_DEADLINE: source_commit = lane_cause_s6 == CAUSE_DC_ACK_DEADLINE;
       SRC_TABLE: begin
         source_commit = !command.error && command.write &&
             (command.table_id == TABLE_SLOT || lane_release_ok_s6);
@@ -118,9 +120,9 @@ module pl_lane_decision
   assign decide_consume_s6 = decide_commit_s6 && is_message && is_order;
   assign decide_release_s6 = decide_commit_s6 && !is_message && lane_frees_s6;
 
-  // Drop-copy anomaly
-  assign decide_trip_s6 = lane_valid_s6 && lane_op_s6.source == SRC_DROPCOPY &&
-      lane_cause_s6 != CAUSE_NONE;
+  // Drop-copy anomaly or missed deadline
+  assign decide_trip_s6 = lane_valid_s6 && (lane_op_s6.source == SRC_DROPCOPY ||
+      lane_op_s6.source == SRC_DEADLINE) && lane_cause_s6 != CAUSE_NONE;
 
   always_comb begin
     decide_trip_record_s6 = '0;
@@ -128,7 +130,12 @@ module pl_lane_decision
     decide_trip_record_s6.scope = (lane_cause_s6 == CAUSE_DC_UNKNOWN_TOKEN) ?
         SCOPE_W'(SCOPE_GLOBAL) : SCOPE_W'(SCOPE_ACCOUNT_BASE) + SCOPE_W'(lane_before_s6.account);
     decide_trip_record_s6.detail[HANDLE_W-1:0] = lane_op_s6.handle;
-    decide_trip_record_s6.detail[RECORD_TYPE_LSB+:4] = record.rtype;
+    if (lane_op_s6.source == SRC_DEADLINE) begin
+      decide_trip_record_s6.detail[DEADLINE_CANCEL_BIT] =
+          lane_op_s6.payload.unwind.unwind.mtype == MSG_CANCEL;
+    end else begin
+      decide_trip_record_s6.detail[RECORD_TYPE_LSB+:4] = record.rtype;
+    end
   end
 
 endmodule

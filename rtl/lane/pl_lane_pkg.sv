@@ -102,7 +102,8 @@ package pl_lane_pkg;
     SRC_MESSAGE  = 3'd1,
     SRC_DROPCOPY = 3'd2,
     SRC_UNWIND   = 3'd3,
-    SRC_TABLE    = 3'd4
+    SRC_TABLE    = 3'd4,
+    SRC_DEADLINE = 3'd6
   } pl_source_e;
 
   // Table command as it travels down the lane

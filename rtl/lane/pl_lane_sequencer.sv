@@ -17,6 +17,10 @@ module pl_lane_sequencer
     input  logic                                           table_seq_valid,
     input  pl_table_cmd_t                                  table_seq_command,
     output logic                                           seq_table_take,
+    input  logic                                           wheel_seq_valid,
+    input  logic          [    HANDLE_W-1:0]               wheel_seq_handle,
+    input  logic                                           wheel_seq_cancel,
+    output logic                                           seq_wheel_take,
     input  logic          [NUM_SESSIONS-1:0]               arb_lane_valid,
     input  pl_msg_t       [NUM_SESSIONS-1:0]               arb_lane_msg,
     output logic          [NUM_SESSIONS-1:0]               lane_arb_pop,
@@ -49,11 +53,14 @@ module pl_lane_sequencer
 
   logic                           bubble_q;
   logic        [      WAIT_W-1:0] table_wait_q;
+  logic        [      WAIT_W-1:0] deadline_wait_q;
   logic        [   SESSION_W-1:0] rr_q;
 
   logic                           unwind_ready;
   logic                           table_ready;
   logic                           table_is_slot_write;
+  logic                           deadline_ready;
+  logic                           pick_deadline;
   logic        [NUM_SESSIONS-1:0] message_ready;
   logic        [NUM_SESSIONS-1:0] message_pick;
   logic                           pick_dropcopy;
@@ -85,6 +92,14 @@ module pl_lane_sequencer
       dc_seq_ahead_handle
   ));
 
+  assign deadline_ready = wheel_seq_valid && init_done && !blocked(
+      wheel_seq_handle,
+      lane_seq_busy_valid,
+      lane_seq_busy_handle,
+      dc_seq_ahead_valid,
+      dc_seq_ahead_handle
+  );
+
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_message
     logic names_order;
 
@@ -115,15 +130,23 @@ module pl_lane_sequencer
     message_pick[message_queue] = found;
   end
 
-  // Source priority: drop copy, then unwinds, table commands and messages
+  // Source priority: drop copy, then unwinds, table commands and missed-deadline
+  // reports, and messages. A command or report that has waited goes ahead of unwinds.
   always_comb begin
     pick_dropcopy = dc_seq_valid_s0;
     pick_unwind = 1'b0;
     pick_table = 1'b0;
+    pick_deadline = 1'b0;
     pick_message = 1'b0;
     if (!dc_seq_valid_s0 && !bubble_q) begin
-      if (table_ready && (table_wait_q >= TABLE_URGENT || !unwind_ready)) begin
+      if (table_ready && table_wait_q >= TABLE_URGENT) begin
         pick_table = 1'b1;
+      end else if (deadline_ready && deadline_wait_q >= TABLE_URGENT) begin
+        pick_deadline = 1'b1;
+      end else if (table_ready && !unwind_ready) begin
+        pick_table = 1'b1;
+      end else if (deadline_ready && !unwind_ready) begin
+        pick_deadline = 1'b1;
       end else if (unwind_ready) begin
         pick_unwind = 1'b1;
       end else if (|message_ready) begin
@@ -150,6 +173,12 @@ module pl_lane_sequencer
       op.payload.table_cmd.command = table_seq_command;
       op.uses_handle = table_seq_command.table_id == TABLE_ORDER && !table_seq_command.error;
       op.handle = table_seq_command.index;
+    end else if (pick_deadline) begin
+      op.source = SRC_DEADLINE;
+      op.payload.unwind.unwind.mtype = wheel_seq_cancel ? MSG_CANCEL : MSG_NEW;
+      op.payload.unwind.unwind.handle = wheel_seq_handle;
+      op.uses_handle = 1'b1;
+      op.handle = wheel_seq_handle;
     end else if (pick_message) begin
       op.source = SRC_MESSAGE;
       op.payload.msg = arb_lane_msg[message_queue];
@@ -158,10 +187,12 @@ module pl_lane_sequencer
     end
   end
 
-  assign seq_lane_valid_s0 = pick_dropcopy || pick_unwind || pick_table || pick_message;
+  assign seq_lane_valid_s0 = pick_dropcopy || pick_unwind || pick_table || pick_deadline ||
+      pick_message;
   assign seq_lane_op_s0 = op;
   assign seq_unwind_take = pick_unwind;
   assign seq_table_take = pick_table;
+  assign seq_wheel_take = pick_deadline;
   assign lane_arb_pop = pick_message ? message_pick : '0;
 
   // Sequencer state: bubble after a slot write, table wait count, round robin
@@ -169,6 +200,7 @@ module pl_lane_sequencer
     if (!rst_n) begin
       bubble_q     <= 1'b0;
       table_wait_q <= '0;
+      deadline_wait_q <= '0;
       rr_q         <= '0;
     end else begin
       bubble_q <= pick_table && table_is_slot_write;
@@ -176,6 +208,11 @@ module pl_lane_sequencer
         table_wait_q <= '0;
       end else if (table_wait_q != TABLE_URGENT) begin
         table_wait_q <= table_wait_q + 1'b1;
+      end
+      if (pick_deadline || !wheel_seq_valid) begin
+        deadline_wait_q <= '0;
+      end else if (deadline_wait_q != TABLE_URGENT) begin
+        deadline_wait_q <= deadline_wait_q + 1'b1;
       end
       if (pick_message) begin
         rr_q <= message_queue + 1'b1;

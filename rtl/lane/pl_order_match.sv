@@ -74,6 +74,8 @@ module pl_order_match
   logic                          frees;
   logic                          exp_valid;
   pl_exp_op_e                    exp_op;
+  logic                          deadline_cancel;
+  logic                          deadline_live;
 
   assign entry = lane_match_entry_s2;
   assign msg = lane_match_op_s2.payload.msg;
@@ -89,6 +91,15 @@ module pl_order_match
   assign known = token.epoch == epoch && 32'(token.handle) < HANDLE_DEPTH &&
       QUOTA_W'(token.handle) < ord_match_fresh_count && entry.state != ORDER_FREE &&
       token.generation == entry.generation;
+
+  // A missed-deadline report counts only while its request is still outstanding and
+  // not yet expired; otherwise an earlier operation answered it and it is dropped
+  assign deadline_cancel = unwind.mtype == MSG_CANCEL;
+  assign deadline_live = lane_match_op_s2.source == SRC_DEADLINE &&
+      32'(lane_match_op_s2.handle) < HANDLE_DEPTH &&
+      QUOTA_W'(lane_match_op_s2.handle) < ord_match_fresh_count && entry.state != ORDER_FREE &&
+      (deadline_cancel ? (entry.cancel && !entry.cancel_expired) :
+      (entry.request != REQUEST_NONE && !entry.request_expired));
 
   // Held values: the larger of old and new while a replace is pending
   assign live = entry.state == ORDER_LIVE;
@@ -244,6 +255,13 @@ module pl_order_match
           end
         endcase
       end
+      SRC_DEADLINE: begin
+        if (deadline_cancel) begin
+          after.cancel_expired = 1'b1;
+        end else begin
+          after.request_expired = 1'b1;
+        end
+      end
       SRC_TABLE: begin
         if (command.table_id == TABLE_ORDER) begin
           after.request = REQUEST_NONE;
@@ -278,6 +296,7 @@ module pl_order_match
   pl_order_entry_t               after_s3_q;
   logic                          known_s3_q;
   logic                          frees_s3_q;
+  logic                          deadline_live_s3_q;
   logic            [  SUM_W-1:0] filled_sum_s3_q;
   logic            [PRICE_W-1:0] top_price_s3_q;
   logic                          exp_valid_s3_q;
@@ -306,6 +325,7 @@ module pl_order_match
       after_s3_q        <= after;
       known_s3_q        <= known || !names_token;
       frees_s3_q        <= frees;
+      deadline_live_s3_q <= deadline_live;
       filled_sum_s3_q   <= filled_sum;
       top_price_s3_q    <= top_price;
       exp_op_s3_q       <= exp_op;
@@ -460,6 +480,8 @@ module pl_order_match
       end else if (overfill) begin
         cause = CAUSE_DC_OVERFILL;
       end
+    end else if (op_s3_q.source == SRC_DEADLINE && deadline_live_s3_q) begin
+      cause = CAUSE_DC_ACK_DEADLINE;
     end
   end
 

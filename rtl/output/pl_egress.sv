@@ -21,7 +21,11 @@ module pl_egress
     output logic             [NUM_SESSIONS-1:0]       egr_rsp_valid,
     input  logic             [NUM_SESSIONS-1:0]       egr_rsp_ready,
     output pl_rsp_req_t      [NUM_SESSIONS-1:0]       egr_rsp,
-    output logic             [NUM_SESSIONS-1:0]       egr_stats_gate_cancel
+    output logic             [NUM_SESSIONS-1:0]       egr_stats_gate_cancel,
+    output logic             [NUM_SESSIONS-1:0]       egr_wheel_start_valid,
+    output logic             [NUM_SESSIONS-1:0][HANDLE_W-1:0] egr_wheel_start_handle,
+    output logic             [NUM_SESSIONS-1:0]       egr_wheel_start_cancel,
+    input  logic             [NUM_SESSIONS-1:0]       wheel_egr_hold
 );
 
   localparam int unsigned DROP_QUEUE_DEPTH = 16;
@@ -165,7 +169,7 @@ module pl_egress
         .kill_state       (kill_state),
         .write_valid      (session_write[s]),
         .write_entry      (lane_egr_entry),
-        .hold             (echo_egr_hold[s]),
+        .hold             (echo_egr_hold[s] || wheel_egr_hold[s]),
         .egress_tvalid    (egress_tvalid[s]),
         .egress_tready    (egress_tready[s]),
         .egress_tdata     (egress_tdata[s]),
@@ -180,7 +184,10 @@ module pl_egress
         .unwind           (session_unwind[s]),
         .unwind_ready     (session_unwind_ready[s]),
         .release_credit   (session_release[s]),
-        .gate_cancel_start(session_gate_cancel[s])
+        .gate_cancel_start(session_gate_cancel[s]),
+        .wheel_start       (egr_wheel_start_valid[s]),
+        .wheel_start_handle(egr_wheel_start_handle[s]),
+        .wheel_start_cancel(egr_wheel_start_cancel[s])
     );
   end
 

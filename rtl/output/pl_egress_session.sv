@@ -26,7 +26,10 @@ module pl_egress_session
     output pl_unwind_t                     unwind,
     input  logic                           unwind_ready,
     output logic                           release_credit,
-    output logic                           gate_cancel_start
+    output logic                           gate_cancel_start,
+    output logic                           wheel_start,
+    output logic             [HANDLE_W-1:0] wheel_start_handle,
+    output logic                           wheel_start_cancel
 );
 
   localparam int unsigned DEPTH = EGRESS_FIFO_DEPTH;
@@ -372,5 +375,29 @@ module pl_egress_session
 
   assign release_credit = pop;
   assign gate_cancel_start = head_start && head.gate;
+
+  // Report each start to the timer wheel in the cycle its first beat is presented
+  logic                wheel_start_q;
+  logic [HANDLE_W-1:0] wheel_start_handle_q;
+  logic                wheel_start_cancel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wheel_start_q <= 1'b0;
+    end else begin
+      wheel_start_q <= head_start && head.msg.mtype != MSG_HEARTBEAT;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_start) begin
+      wheel_start_handle_q <= head.handle;
+      wheel_start_cancel_q <= head.msg.mtype == MSG_CANCEL || head.msg.mtype == MSG_GATE_CANCEL;
+    end
+  end
+
+  assign wheel_start = wheel_start_q;
+  assign wheel_start_handle = wheel_start_handle_q;
+  assign wheel_start_cancel = wheel_start_cancel_q;
 
 endmodule
