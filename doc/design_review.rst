@@ -56,8 +56,9 @@ plan. The last column names the test or run that covers each row.
      - High
      - The wheel is a doubly linked list and an answer unlinks at once. The
        port quota counts every handle not yet freed.
-     - Quota: test-top-table-full, test-top-reasons. The run with a long ack
-       timeout waits for the timer wheel, which is not built yet
+     - Quota: test-top-table-full, test-top-reasons. Unlink on answer:
+       test-wheel-small, test-wheel-full, test-top-ack-deadline. The
+       isolation run with a long ack timeout is not built yet
    * - DR-6
      - A message dropped at egress FIFO write kept its session credit, so
        every trip under traffic leaked credits until the session stopped.
@@ -92,7 +93,9 @@ plan. The last column names the test or run that covers each row.
      - The due time is stored and a timer visited early is linked again. The
        deadline counts from the message's start, and the wheel has its own
        RAM ports.
-     - Not built yet (timer wheel). test-top-ack-deadline is a known failure
+     - test-wheel-small, test-wheel-full (timeouts past the span, the wheel
+       held behind), test-top-ack-deadline, and the wheel checker in every
+       run
    * - DR-10
      - After reset or an epoch wrap, stale reference prices in the symbol RAM
        passed the collar.
@@ -158,8 +161,9 @@ plan. The last column names the test or run that covers each row.
        expired cancel as not pending. A finished order whose outstanding
        requests have all expired frees its handle when they are answered or
        by the desk's release command.
-     - Not built yet (timer wheel and walk). test-top-ack-deadline is a known
-       failure
+     - Expiry and release: test-top-ack-deadline. The walk's treatment of
+       an expired cancel waits for the mass-cancel walk, which is not built
+       yet
    * - DR-18
      - A gate cancel for an order still awaiting its ack made a second
        outstanding request on a handle that tracked one. The ack then
@@ -168,8 +172,9 @@ plan. The last column names the test or run that covers each row.
      - High
      - A cancel has its own pending bit and wheel timer, apart from a new
        order or replace. A handle is freed only when neither is outstanding.
-     - Separate cancel tracking: test-top-lifecycle, test-lane-random. Wheel
-       timers not built yet
+     - Separate cancel tracking: test-top-lifecycle, test-lane-random.
+       Separate wheel timers: test-wheel-small, test-wheel-full,
+       test-top-ack-deadline
    * - DR-19
      - A fill of 60 on an order of 100 and a replace to 50 in the next cycle:
        the replace's order check was made before the fill's decision was

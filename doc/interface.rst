@@ -1382,8 +1382,14 @@ account.
 A report is never made before the due time. It is made at most 256 cycles
 after it, plus one cycle for every other timer linked in the same bucket, plus
 16 cycles for each earlier report still waiting for a lane slot. An ``ack_timeout`` of 0 turns the wheel off: no timer is started and no
-deadline is missed. A change of ``ack_timeout`` applies to requests that start
-after it.
+deadline is missed. Timers running when it is set to 0 are stopped, and they
+do not resume when it is set again. A change of ``ack_timeout`` applies to
+requests that start after it.
+
+The start queue holds one start for each session. While ``ack_timeout`` is
+not 0 and a session's start waits to be linked, the next message of that
+session does not start. A report names the timer in the trip detail as given
+under `Event ring`_.
 
 The wheel works on its own RAM ports and needs a lane slot only for its
 reports.
@@ -1880,6 +1886,9 @@ Ack-deadline wheel: a start and   The wheel links every start within 8 cycles,
 the start's answer                before its answer can reach the lane. A
                                   report that finds its request answered is
                                   discarded
+Ack-deadline wheel: an unlink and The unlink wins. The walk removes the timer
+the bucket walk on one timer      without a report, and a report of it still
+                                  waiting for a lane slot is withdrawn
 ================================= ============================================
 
 
