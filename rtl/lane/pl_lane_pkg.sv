@@ -103,7 +103,8 @@ package pl_lane_pkg;
     SRC_DROPCOPY = 3'd2,
     SRC_UNWIND   = 3'd3,
     SRC_TABLE    = 3'd4,
-    SRC_WALK     = 3'd5
+    SRC_WALK     = 3'd5,
+    SRC_DEADLINE = 3'd6
   } pl_source_e;
 
   // Table command as it travels down the lane

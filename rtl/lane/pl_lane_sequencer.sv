@@ -20,6 +20,10 @@ module pl_lane_sequencer
     input  logic                                           walk_seq_valid,
     input  logic          [    HANDLE_W-1:0]               walk_seq_handle,
     output logic                                           seq_walk_take,
+    input  logic                                           wheel_seq_valid,
+    input  logic          [    HANDLE_W-1:0]               wheel_seq_handle,
+    input  logic                                           wheel_seq_cancel,
+    output logic                                           seq_wheel_take,
     input  logic          [NUM_SESSIONS-1:0]               arb_lane_valid,
     input  pl_msg_t       [NUM_SESSIONS-1:0]               arb_lane_msg,
     output logic          [NUM_SESSIONS-1:0]               lane_arb_pop,
@@ -52,6 +56,7 @@ module pl_lane_sequencer
 
   logic                           bubble_q;
   logic        [      WAIT_W-1:0] table_wait_q;
+  logic        [      WAIT_W-1:0] deadline_wait_q;
   logic        [   SESSION_W-1:0] rr_q;
   logic                           walk_last_q;
 
@@ -59,6 +64,8 @@ module pl_lane_sequencer
   logic                           table_ready;
   logic                           table_is_slot_write;
   logic                           walk_ready;
+  logic                           deadline_ready;
+  logic                           pick_deadline;
   logic        [NUM_SESSIONS-1:0] message_ready;
   logic        [NUM_SESSIONS-1:0] message_pick;
   logic                           pick_dropcopy;
@@ -101,6 +108,14 @@ module pl_lane_sequencer
       dc_seq_ahead_handle
   );
 
+  assign deadline_ready = wheel_seq_valid && init_done && !blocked(
+      wheel_seq_handle,
+      lane_seq_busy_valid,
+      lane_seq_busy_handle,
+      dc_seq_ahead_valid,
+      dc_seq_ahead_handle
+  );
+
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_message
     logic names_order;
 
@@ -131,16 +146,25 @@ module pl_lane_sequencer
     message_pick[message_queue] = found;
   end
 
-  // Source priority: drop copy, then unwinds, table commands, walk reads and messages
+  // Source priority: drop copy, then unwinds, table commands and missed-deadline
+  // reports, walk reads, and messages. A command or report that has waited goes ahead
+  // of unwinds.
   always_comb begin
     pick_dropcopy = dc_seq_valid_s0;
     pick_unwind = 1'b0;
     pick_table = 1'b0;
     pick_walk = 1'b0;
+    pick_deadline = 1'b0;
     pick_message = 1'b0;
     if (!dc_seq_valid_s0 && !bubble_q) begin
-      if (table_ready && (table_wait_q >= TABLE_URGENT || !unwind_ready)) begin
+      if (table_ready && table_wait_q >= TABLE_URGENT) begin
         pick_table = 1'b1;
+      end else if (deadline_ready && deadline_wait_q >= TABLE_URGENT) begin
+        pick_deadline = 1'b1;
+      end else if (table_ready && !unwind_ready) begin
+        pick_table = 1'b1;
+      end else if (deadline_ready && !unwind_ready) begin
+        pick_deadline = 1'b1;
       end else if (unwind_ready) begin
         pick_unwind = 1'b1;
       end else if (walk_ready) begin
@@ -173,6 +197,12 @@ module pl_lane_sequencer
       op.source = SRC_WALK;
       op.uses_handle = 1'b1;
       op.handle = walk_seq_handle;
+    end else if (pick_deadline) begin
+      op.source = SRC_DEADLINE;
+      op.payload.unwind.unwind.mtype = wheel_seq_cancel ? MSG_CANCEL : MSG_NEW;
+      op.payload.unwind.unwind.handle = wheel_seq_handle;
+      op.uses_handle = 1'b1;
+      op.handle = wheel_seq_handle;
     end else if (pick_message) begin
       op.source = SRC_MESSAGE;
       op.payload.msg = arb_lane_msg[message_queue];
@@ -181,12 +211,13 @@ module pl_lane_sequencer
     end
   end
 
-  assign seq_lane_valid_s0 = pick_dropcopy || pick_unwind || pick_table || pick_walk ||
-      pick_message;
+  assign seq_lane_valid_s0 = pick_dropcopy || pick_unwind || pick_table || pick_deadline ||
+      pick_walk || pick_message;
   assign seq_lane_op_s0 = op;
   assign seq_unwind_take = pick_unwind;
   assign seq_table_take = pick_table;
   assign seq_walk_take = pick_walk;
+  assign seq_wheel_take = pick_deadline;
   assign lane_arb_pop = pick_message ? message_pick : '0;
 
   // Sequencer state: bubble after a slot write, table wait count, last walk read, round robin
@@ -195,6 +226,7 @@ module pl_lane_sequencer
       bubble_q     <= 1'b0;
       table_wait_q <= '0;
       walk_last_q  <= 1'b0;
+      deadline_wait_q <= '0;
       rr_q         <= '0;
     end else begin
       bubble_q <= pick_table && table_is_slot_write;
@@ -203,6 +235,11 @@ module pl_lane_sequencer
         table_wait_q <= '0;
       end else if (table_wait_q != TABLE_URGENT) begin
         table_wait_q <= table_wait_q + 1'b1;
+      end
+      if (pick_deadline || !wheel_seq_valid) begin
+        deadline_wait_q <= '0;
+      end else if (deadline_wait_q != TABLE_URGENT) begin
+        deadline_wait_q <= deadline_wait_q + 1'b1;
       end
       if (pick_message) begin
         rr_q <= message_queue + 1'b1;
