@@ -503,9 +503,23 @@ has a virtual time ``V[s]``. Tags are 24 bits and wrap.
   charged ``b * step(w)``.
 * A request word carries the start tag ``S = max(V[s], F[p][s])`` of the
   head it was formed for, as an offset in its key and as an absolute value.
-* When a grant lands, ``V[s]`` becomes the winning word's start tag unless
-  that is behind ``V[s]`` (virtual time never moves back), and ``F[p][s]``
-  becomes ``max(V[s], F[p][s]) + charge``, computed from the tags at landing.
+* When a grant lands, ``F[p][s]`` becomes ``max(V[s], F[p][s]) + charge``,
+  computed from the tags at landing.
+* When an order-class grant lands, ``V[s]`` becomes the winning word's start
+  tag unless that is behind ``V[s]`` (virtual time never moves back). A
+  priority grant leaves ``V[s]`` unchanged.
+* A priority grant is not charged, and ``F[p][s]`` keeps its value, when the
+  charge would put ``F[p][s]`` more than 2^20 ahead of ``V[s]``.
+
+A priority cancel wins whatever its start tag, so its tag says nothing about
+which orders have had their turn. If its grant moved ``V[s]``, a port that
+sends many cancels would carry ``V[s]`` past the tags of the waiting ports,
+they would all tie at ``V[s]``, and the ties would go to the lowest port
+numbers. Under overload the high-numbered ports could then wait for thousands
+of cycles. The charge of a priority grant only holds back its own port's later
+orders. The 2^20 limit (8 cancels at weight 1) stops a port that sends only
+priority cancels from running its tag far enough ahead of ``V[s]`` to wrap.
+Its priority service is bounded by its cancel bucket in any case.
 
 A word formed in the cycle in which a grant of the same port lands names the
 effective head (the message behind the one popped), but it carries tags from
@@ -515,8 +529,11 @@ Comparisons use offsets from ``V[s]`` modulo 2^24. An offset of 2^23 or more
 means the tag is behind ``V[s]``, and the start tag is then ``V[s]``. A sweep
 covers a quarter of the ports in every cycle and sets each finish tag that is
 between 2^22 and 2^23 behind ``V[s]`` to ``V[s]``, so an idle port's tag never
-falls far enough behind to wrap ahead. Live tags stay within 2^22 of
-``V[s]``. A model may therefore use unbounded integer tags.
+falls far enough behind to wrap ahead. A finish tag leads ``V[s]`` by less
+than 2^20 plus eleven charges (15 * 2^18 in all), and ``V[s]`` never passes
+the largest finish tag, so ``V[s]`` moves less than 2^22 between two visits of
+the sweep. Live tags therefore stay within 2^22 of ``V[s]``, and a model may
+use unbounded integer tags.
 
 Sort, merge and grant
 ---------------------
@@ -575,6 +592,20 @@ per order), and *K* is at most 3. For 16 ports with weights from 1 to 8 the
 largest share is 8/23, so the bound is at most 74 messages (1.8 percent of a
 4,096-message window) in any case and at most 27 messages (0.7 percent) in
 steady state, against the target of 2 percent.
+
+Priority cancels on the session do not weaken the bound for ports that send
+only orders. Between two such ports it holds as it stands. Between a port *j*
+that sends only orders and a port *i* that also sends priority cancels it holds
+in one direction,
+
+    ``n_i * c_i - n_j * c_j <= (K + 1) * (c_i + c_j)``
+
+with ``n_i`` counting orders only, because the priority grants of port *i* are
+charged to its tag but do not move ``V[s]``. Port *j* can get many more orders
+than port *i*. Cancels have 2 beats, so in steady state a session grants at
+most 5 messages in 10 cycles and *K* is at most 5. At equal weights no port is
+then granted more than 12 orders on a session while the head of a backlogged
+port that sends only orders waits there.
 
 Check lane
 ==========

@@ -9,6 +9,7 @@ module pl_arbiter_tb;
   localparam int unsigned STAGE_DELAY = GRANT_LATENCY - 1;
   localparam int unsigned PIPE_SLOTS = 16;
   localparam longint TOKEN_UNIT = 65536;
+  localparam longint PRIORITY_LEAD = 1 << 20;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned MAX_ERRORS = 20;
   localparam logic QUEUE_ORDER = 1'b0;
@@ -486,6 +487,7 @@ module pl_arbiter_tb;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       pl_msg_t msg;
       int unsigned p;
+      longint finish;
       if (!predicted[s].valid) continue;
       p = predicted[s].port;
       if (predicted[s].queue == QUEUE_ORDER) begin
@@ -496,8 +498,14 @@ module pl_arbiter_tb;
         msg = cancel_queue[p][0];
       end
       admission[s].push_back(msg);
-      finish_tag[p][s] = start_tag(p, s) + longint'(beats_of(msg.mtype)) * step_of(p);
-      if (predicted[s].start > virtual_time[s]) virtual_time[s] = predicted[s].start;
+
+      // Only order-class grants move the virtual time, and a priority charge is dropped
+      // when it would lead the virtual time by more than PRIORITY_LEAD
+      finish = start_tag(p, s) + longint'(beats_of(msg.mtype)) * step_of(p);
+      if (!predicted[s].priority_class || finish - virtual_time[s] <= PRIORITY_LEAD)
+        finish_tag[p][s] = finish;
+      if (!predicted[s].priority_class && predicted[s].start > virtual_time[s])
+        virtual_time[s] = predicted[s].start;
     end
   endfunction
 

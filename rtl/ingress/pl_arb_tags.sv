@@ -16,6 +16,7 @@ module pl_arb_tags
   localparam int unsigned SweepPhases = 4;
   localparam int unsigned PhaseW = $clog2(SweepPhases);
   localparam logic [1:0] ClampBand = 2'b01;
+  localparam logic [TAG_W-1:0] PriorityLead = TAG_W'(1) << 20;
 
   logic [NUM_PORTS-1:0][STEP_W-1:0] port_step_q;
   logic [NUM_PORTS-1:0][NUM_SESSIONS-1:0][TAG_W-1:0] finish_q;
@@ -27,6 +28,7 @@ module pl_arb_tags
   logic [NUM_SESSIONS-1:0][TAG_W-1:0] land_virtual_next;
   logic [NUM_SESSIONS-1:0][TAG_W-1:0] land_finish_next;
   logic [NUM_SESSIONS-1:0][CHARGE_W-1:0] land_charge;
+  logic [NUM_SESSIONS-1:0] land_order;
   logic [NUM_PORTS-1:0][NUM_SESSIONS-1:0] land_write;
   logic [NUM_PORTS-1:0][NUM_SESSIONS-1:0] clamp_write;
 
@@ -47,6 +49,8 @@ module pl_arb_tags
     logic [TAG_W-1:0] finish_plus;
     logic [TAG_W-1:0] virtual_plus;
     logic             finish_behind;
+    logic [TAG_W-1:0] lead_room;
+    logic             lead_full;
     logic [TAG_W-1:0] word_start;
     logic [TAG_W-1:0] word_offset;
 
@@ -62,24 +66,35 @@ module pl_arb_tags
     assign virtual_plus = virtual_q[session] + TAG_W'(land_charge[session]);
     assign land_finish_next[session] = finish_behind ? virtual_plus : finish_plus;
 
-    // Virtual time follows the start tag the winning word carried and never moves back.
-    // A stale copy can land with its port's finish tag far ahead, and taking that as the
-    // start would clamp every other backlogged port up to it. The word's start tag is its
-    // offset from the virtual time of its formation cycle.
+    // Drop a priority charge that would put the finish tag more than PriorityLead ahead of
+    // the virtual time. Priority grants do not move the virtual time, so without the limit
+    // a cancel-only port would run its tag far enough ahead to wrap.
+    assign lead_room = PriorityLead - TAG_W'(land_charge[session]);
+    assign lead_full = grant_tags_land[session].message_class == CLASS_PRIORITY &&
+        !finish_behind && finish_offset > lead_room;
+
+    // Virtual time follows the start tag the winning order-class word carried and never
+    // moves back. A stale copy can land with its port's finish tag far ahead, and taking
+    // that as the start would clamp every other backlogged port up to it. The word's
+    // start tag is its offset from the virtual time of its formation cycle.
+    assign land_order[session] = grant_tags_land[session].valid &&
+        grant_tags_land[session].message_class == CLASS_ORDER;
     assign word_start = virtual_history_q[LANDING_DELAY-1][session] +
         TAG_W'(grant_tags_land[session].offset);
     assign word_offset = word_start - virtual_q[session];
     assign land_virtual_next[session] = word_offset[TAG_W-1] ? virtual_q[session] : word_start;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-      assign land_write[port][session] = grant_tags_land[session].valid &&
+      assign land_write[port][session] = grant_tags_land[session].valid && !lead_full &&
           grant_tags_land[session].port == PORT_W'(port);
     end
   end
 
   // Clamp finish tags that fall 2^22 behind, a quarter of the ports per cycle. The
-  // virtual time moves less than 2^22 in the four cycles between visits (at most about
-  // eleven charges of 2^18), so no pair reaches 2^23 behind and wraps to look ahead.
+  // virtual time never passes the largest finish tag, which leads it by less than
+  // PriorityLead plus eleven charges of 2^18 (15 * 2^18). So the virtual time moves less
+  // than 2^22 in the four cycles between visits, and no pair reaches 2^23 behind and
+  // wraps to look ahead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_phase_q <= '0;
@@ -120,7 +135,7 @@ module pl_arb_tags
       virtual_q <= '0;
     end else begin
       for (int session = 0; session < NUM_SESSIONS; session++) begin
-        if (grant_tags_land[session].valid) begin
+        if (land_order[session]) begin
           virtual_q[session] <= land_virtual_next[session];
         end
       end
