@@ -10,6 +10,7 @@ module pl_arbiter_tb;
   localparam int unsigned PIPE_SLOTS = 16;
   localparam longint TOKEN_UNIT = 65536;
   localparam longint PRIORITY_LEAD = 1 << 20;
+  localparam longint LIVE_LEAD = 15 * (1 << 18);
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned MAX_ERRORS = 20;
   localparam logic QUEUE_ORDER = 1'b0;
@@ -152,6 +153,7 @@ module pl_arbiter_tb;
   longint      grant_cycle_log  [           $];
   int unsigned grant_port_log   [           $];
   int unsigned grant_session_log[           $];
+  logic        grant_queue_log  [           $];
   longint      first_head_cycle [   NUM_PORTS];
   int unsigned gate_grants;
 
@@ -289,6 +291,17 @@ module pl_arbiter_tb;
             u_dut.grant_land[s].message_class,
             predicted[s].priority_class ? "priority" : "order"
             ));
+
+    // Finish tags lead the virtual time by less than 2^20 plus eleven charges, or trail it
+    for (int p = 0; p < NUM_PORTS; p++)
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      logic [TAG_W-1:0] lead;
+      lead = u_dut.tag_finish[p][s] - u_dut.tag_virtual[s];
+      expect_true(lead < TAG_W'(LIVE_LEAD) || lead > TAG_W'(1 << (TAG_W - 1)), $sformatf(
+                  "port %0d session %0d finish tag %0d ahead of virtual time %0d by %0d", p, s,
+                  u_dut.tag_finish[p][s], u_dut.tag_virtual[s], lead));
+    end
+
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       expect_true(arb_lane_valid[s] == (admission[s].size() != 0), $sformatf(
                   "session %0d admission valid %0b, model holds %0d",
@@ -523,6 +536,7 @@ module pl_arbiter_tb;
         grant_port_log.push_back(p);
         grant_session_log.push_back(
             (q == 0) ? order_queue[p][0].session : cancel_queue[p][0].session);
+        grant_queue_log.push_back((q == 0) ? QUEUE_ORDER : QUEUE_CANCEL);
       end
       if (arb_frm_order_pop[p] && order_queue[p].size() != 0) void'(order_queue[p].pop_front());
       if (arb_frm_cancel_pop[p] && cancel_queue[p].size() != 0) void'(cancel_queue[p].pop_front());
@@ -758,6 +772,7 @@ module pl_arbiter_tb;
     grant_cycle_log.delete();
     grant_port_log.delete();
     grant_session_log.delete();
+    grant_queue_log.delete();
     grant_count = 0;
     gate_grants = 0;
     repeat (4) @(posedge clk);

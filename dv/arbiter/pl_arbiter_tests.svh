@@ -271,6 +271,143 @@ task automatic test_cancel_tokens();
   finish_test("cancel_tokens", errors_at_start);
 endtask
 
+// Priority cancels leave the virtual time alone, so orders keep their fair order under overload
+task automatic test_priority_cancels();
+  localparam int unsigned WARMUP = 400;
+  localparam int unsigned CANCEL_PORTS = 4;
+  localparam int unsigned STALE_GRANTS = 5;
+  int unsigned errors_at_start;
+  int unsigned first;
+  int unsigned bound;
+  int unsigned worst;
+  int unsigned worst_waiting;
+  int unsigned worst_winner;
+  int unsigned orders[NUM_PORTS];
+  int unsigned cancels;
+  errors_at_start = errors;
+  $display("test priority cancels: 16 ports backlogged with orders, ports 0 to 3 also cancel");
+  reset_all();
+  configure(1, 0, 0);
+  for (int p = 0; p < CANCEL_PORTS; p++) begin
+    cfg.port_cancel_rate[p] = 4096;
+    cfg.port_cancel_depth[p] = 1;
+  end
+  loose = 1'b1;
+
+  // Keep every order queue full, so no cancel is ever offered at order class
+  repeat (8000) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int unsigned queued_orders;
+      int unsigned queued_cancels;
+      queued_orders  = order_queue[p].size();
+      queued_cancels = cancel_queue[p].size();
+      foreach (pending[p][i]) begin
+        if (pending[p][i].msg.mtype == MSG_CANCEL) queued_cancels++;
+        else queued_orders++;
+      end
+      if (queued_orders < ORDER_QUEUE_DEPTH) offer(p, 0, MSG_NEW, cycle);
+      else if (p < CANCEL_PORTS && queued_cancels < CANCEL_QUEUE_DEPTH)
+        offer(p, 0, MSG_CANCEL, cycle);
+    end
+    @(negedge clk);
+  end
+
+  // Past the first credits a grant needs a credit back from egress, which sends a beat a
+  // cycle, so no 10 cycles hold more than 5 grants and K is 5. At equal weights the
+  // fairness bound then allows any port 2 * (K + 1) orders while a port that sends only
+  // orders waits.
+  bound = 2 * (STALE_GRANTS + 1);
+  first = 0;
+  while (first < grant_cycle_log.size() && grant_cycle_log[first] < WARMUP) first++;
+  worst = 0;
+  worst_waiting = 0;
+  worst_winner = 0;
+  for (int waiting = CANCEL_PORTS; waiting < NUM_PORTS; waiting++) begin
+    int unsigned since[NUM_PORTS];
+    for (int p = 0; p < NUM_PORTS; p++) since[p] = 0;
+    for (int i = first; i < grant_port_log.size(); i++) begin
+      int unsigned p;
+      if (grant_queue_log[i] != QUEUE_ORDER) continue;
+      p = grant_port_log[i];
+      if (p == waiting) begin
+        for (int q = 0; q < NUM_PORTS; q++) since[q] = 0;
+        continue;
+      end
+      since[p]++;
+      if (since[p] > worst) begin
+        worst = since[p];
+        worst_waiting = waiting;
+        worst_winner = p;
+      end
+    end
+  end
+
+  // Count what each port got after the warm-up
+  cancels = 0;
+  for (int p = 0; p < NUM_PORTS; p++) orders[p] = 0;
+  for (int i = first; i < grant_port_log.size(); i++) begin
+    if (grant_queue_log[i] == QUEUE_ORDER) orders[grant_port_log[i]]++;
+    else cancels++;
+  end
+  begin
+    string line;
+    line = "";
+    for (int p = 0; p < NUM_PORTS; p++) line = {line, $sformatf(" %0d", orders[p])};
+    $display("  %0d priority cancels, orders of ports 0 to 15:%s", cancels, line);
+  end
+  $display("  most orders of one port while another waits: %0d (port %0d while port %0d waits)",
+           worst, worst_winner, worst_waiting);
+
+  // Check the scenario carried priority cancels, then the bound
+  expect_true(cancels * 100 >= grant_cycle_log[grant_cycle_log.size()-1] - WARMUP, $sformatf(
+              "only %0d priority cancels", cancels));
+  expect_true(worst <= bound, $sformatf(
+              "port %0d got %0d orders while port %0d waited, bound %0d",
+              worst_winner,
+              worst,
+              worst_waiting,
+              bound
+              ));
+  run_until_idle(4000);
+  finish_test("priority_cancels", errors_at_start);
+endtask
+
+// A port sending only priority cancels runs its tag at most 2^20 ahead of the virtual time
+task automatic test_priority_lead();
+  int unsigned errors_at_start;
+  int first;
+  errors_at_start = errors;
+  $display("test priority lead: 24 priority cancels on an idle session, then orders");
+  reset_all();
+  configure(1, 65536, 4);
+  run_cycles(8);
+  for (int k = 0; k < 24; k++) offer(0, 1, MSG_CANCEL, cycle);
+  run_until_idle(400);
+
+  // Eight cancels reach the limit at weight 1 and the rest go uncharged
+  $display("  port 0 finish tag %0d, virtual time %0d", u_dut.tag_finish[0][1],
+           u_dut.tag_virtual[1]);
+  expect_true(u_dut.tag_virtual[1] == '0, $sformatf(
+              "priority grants moved the virtual time to %0d", u_dut.tag_virtual[1]));
+  expect_true(u_dut.tag_finish[0][1] == TAG_W'(PRIORITY_LEAD), $sformatf(
+              "port 0 finish tag %0d after 24 cancels, expected %0d", u_dut.tag_finish[0][1],
+              PRIORITY_LEAD));
+
+  // Port 1 starts 2^20 behind, so its first four orders go ahead of port 0's first
+  first = grant_port_log.size();
+  for (int k = 0; k < 8; k++) begin
+    offer(0, 1, MSG_NEW, cycle + 4 * k);
+    offer(1, 1, MSG_NEW, cycle + 4 * k);
+  end
+  run_until_idle(800);
+  expect_true(grant_port_log.size() == first + 16, $sformatf(
+              "%0d order grants, expected 16", grant_port_log.size() - first));
+  for (int i = first; i < first + 4 && i < grant_port_log.size(); i++)
+    expect_true(grant_port_log[i] == 1, $sformatf(
+                "order grant %0d went to port %0d, expected port 1", i - first, grant_port_log[i]));
+  finish_test("priority_lead", errors_at_start);
+endtask
+
 // Tags wrap many times while some ports sleep, and sleepers neither jump ahead nor starve
 task automatic test_wrap_idle();
   int unsigned errors_at_start;
@@ -532,6 +669,8 @@ initial begin
   if (test_name == "directed" || test_name == "credits") test_credits();
   if (test_name == "directed" || test_name == "cancel_tokens") test_cancel_tokens();
   if (test_name == "directed" || test_name == "wrap_idle") test_wrap_idle();
+  if (test_name == "directed" || test_name == "priority_cancels") test_priority_cancels();
+  if (test_name == "directed" || test_name == "priority_lead") test_priority_lead();
   if (test_name == "directed" || test_name == "reset") test_reset_traffic();
   if (test_name == "splits") test_splits();
   if (test_name == "random") test_random(rounds);
