@@ -6,7 +6,8 @@ The architecture was reviewed before design work by working concrete cases
 through it. Each row below is a fault that was shown with a failing case,
 together with the fix now in the architecture and the interface
 specification. Rows DR-16 to DR-21 come from a later review of the same
-plan. The last column names the test or run that covers each row.
+plan, and row DR-22 was found later with the top-level harness. The last
+column names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -200,3 +201,16 @@ plan. The last column names the test or run that covers each row.
        queued message for that session and grants the first remaining word
        of the session in the same cycle.
      - test-arbiter-directed, test-top-isolation
+   * - DR-22
+     - Ports backlogged with orders on one session under overload, with some
+       of them also sending priority cancels. Each priority grant moved the
+       session's virtual time up to the cancelling port's finish tag, every
+       waiting port then tied at the virtual time, and the ties went to the
+       lowest port numbers. Ports 12 to 15 got no grant for about 1,900
+       cycles.
+     - High
+     - Only order-class grants move the virtual time. A priority grant is
+       still charged to its own port's finish tag, but never beyond 2^20
+       ahead of the virtual time.
+     - test-arbiter-directed (priority cancels, priority lead), the
+       backpressure scenario of the top-level harness at seeds 4001 and 4047
