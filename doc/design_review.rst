@@ -57,8 +57,8 @@ plan. The last column names the test or run that covers each row.
      - The wheel is a doubly linked list and an answer unlinks at once. The
        port quota counts every handle not yet freed.
      - Quota: test-top-table-full, test-top-reasons. Unlink on answer:
-       test-wheel-small, test-wheel-full, test-top-ack-deadline. The
-       isolation run with a long ack timeout is not built yet
+       test-wheel-small, test-wheel-full, test-top-ack-deadline. Isolation
+       with a 533,000-cycle ack timeout: test-top-isolation-ack
    * - DR-6
      - A message dropped at egress FIFO write kept its session credit, so
        every trip under traffic leaked credits until the session stopped.

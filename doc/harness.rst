@@ -43,6 +43,12 @@ Option                 Meaning
                        mass-cancel walk
 ``--trip-flood``       Flood scenario: trip the flooding port with
                        cancel-on-kill halfway through the run
+``--ack-timeout=N``    Ack timeout in cycles, written at bring-up. 0, the
+                       default, leaves the ack-deadline wheel off
+``--load=R``           Random scenario: messages offered by each port per cycle
+                       (0.04 by default)
+``--targets``          Random scenario: fail when a port's 99th-percentile gate
+                       latency is above 96 cycles
 ``--no-backpressure``  Keep every ready high and every source continuous
 ``--dc-latency=N``     Cycles from a drop-copy record's last beat to its lane
                        decision (9 by default)

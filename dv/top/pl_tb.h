@@ -159,6 +159,9 @@ struct Options {
   bool expect_walk = false;
   int stall_session = -1;
   bool trip_flood = false;
+  uint32_t ack_timeout = 0;
+  double load = 0.04;
+  bool targets = false;
   uint64_t tod_offset = 0x1000;
 };
 

@@ -29,6 +29,9 @@ void usage() {
       "  --expect-walk       kill: fail unless gate cancels are seen\n"
       "  --stall-session=N   kill: hold session N's egress through the walk\n"
       "  --trip-flood        flood: trip the flooding port with cancel-on-kill halfway\n"
+      "  --ack-timeout=N     ack timeout in cycles written at bring-up (0 leaves the wheel off)\n"
+      "  --load=R            random: messages per cycle offered by each port\n"
+      "  --targets           random: fail when a port's 99th-percentile gate latency is above 96\n"
       "  --no-backpressure   keep every ready high\n"
       "  --verbose           print every model event\n");
 }
@@ -62,6 +65,9 @@ int main(int argc, char** argv) {
     else if (!std::strcmp(a, "--expect-walk")) opt.expect_walk = true;
     else if (option(a, "--stall-session", &value)) opt.stall_session = std::atoi(value.c_str());
     else if (!std::strcmp(a, "--trip-flood")) opt.trip_flood = true;
+    else if (option(a, "--ack-timeout", &value)) opt.ack_timeout = std::strtoul(value.c_str(), nullptr, 0);
+    else if (option(a, "--load", &value)) opt.load = std::strtod(value.c_str(), nullptr);
+    else if (!std::strcmp(a, "--targets")) opt.targets = true;
     else if (!std::strcmp(a, "--no-backpressure")) opt.backpressure = false;
     else if (!std::strcmp(a, "--verbose")) opt.verbose = true;
     else if (!std::strcmp(a, "--help")) {

@@ -128,7 +128,7 @@ void scenario_random(Env& env) {
   env.exchange.policy.lost_ack_prob = 0.01;
   for (auto& se : env.sessions) se.mac_stall_prob = env.opt.backpressure ? 0.0005 : 0.0;
   for (int p = 0; p < kPorts; p++) {
-    start_traffic(env, p, 0.04);
+    start_traffic(env, p, env.opt.load);
     env.strategies[p].traffic.malformed_frac = 0.03;
   }
   env.strategies[0].traffic.price_prob = 0.002;
@@ -157,6 +157,17 @@ void scenario_random(Env& env) {
   env.wait_quiet(40000);
   set_backpressure(env, false);
   env.run(200);
+
+  // Latency target of every port, all of which stay within their contract
+  if (env.opt.targets) {
+    print_latency(env);
+    for (int p = 0; p < kPorts; p++) {
+      uint64_t p99 = percentile(env.model->gate_latency[p], 99);
+      if (p99 > 96)
+        report.fail(env.cycle, "port %d: 99th-percentile gate latency %llu cycles above 96 (Targets)", p,
+                    (unsigned long long)p99);
+    }
+  }
   readback_slots(env, s.slots);
 
   // Every handle ever used, live or free, against the model's order table

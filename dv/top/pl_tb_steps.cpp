@@ -122,6 +122,10 @@ bool bring_up(Env& env, const Setup& s) {
   env.run_until([&] { return env.exchange.refprice.depth() == 0; }, 20000, "price feed");
   if (s.live)
     for (int k = 0; k < kSessions; k++) env.write(DESK, reg::SESSION_MODE + 4 * k, MODE_LIVE);
+  if (env.opt.ack_timeout) {
+    env.write(DESK, reg::ACK_TIMEOUT, env.opt.ack_timeout);
+    report.info("[%8llu] ack timeout %u cycles", (unsigned long long)env.cycle, env.opt.ack_timeout);
+  }
   env.run(20);
   report.info("[%8llu] configuration done: %d ports, %d accounts, %d slots and symbols priced, sessions %s",
               (unsigned long long)env.cycle, kPorts, kAccounts, s.slots, s.live ? "live" : "inhibited");

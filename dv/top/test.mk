@@ -38,6 +38,8 @@ TOP_TESTS := \
   kill-global@--scenario=kill~--scope=global~--action=inhibit~--seed=8 \
   isolation@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000 \
   isolation-walk@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--trip-flood \
+  isolation-ack@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--ack-timeout=533000 \
+  random-ack@--scenario=random~--seed=1~--cycles=40000~+verilator+seed+1~--no-backpressure~--targets~--ack-timeout=533000 \
   fairness@--scenario=fairness~--seed=13~--cycles=40000 \
   backpressure@--scenario=backpressure~--seed=14~--cycles=30000 \
   reasons@--scenario=reasons \
