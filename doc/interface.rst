@@ -1374,11 +1374,20 @@ request from the cycle its message starts on egress. Each handle has two
 timers, one for its new order or replace request and one for its cancel.
 
 When a message starts, the egress mux reports the handle and the kind of
-timer on a start queue. The wheel links the handle's timer into the bucket of
-its due time (the start cycle plus ``ack_timeout``) through per-handle
-previous and next pointers and stores the due time. When the lane clears a
-request or a cancel, it unlinks that timer at once, so the wheel never holds
-an answered request and never delays a free.
+timer on its session's start queue. The wheel links the handle's timer into
+the bucket of its due time (the start cycle plus ``ack_timeout``) through
+per-handle previous and next pointers and stores the due time. When the lane
+clears a request or a cancel, it unlinks that timer at once, so the wheel
+never holds an answered request and never delays a free. An answer that
+arrives while its start is still queued withdraws the start.
+
+The wheel issues one operation per cycle: a link, an unlink or a step of the
+bucket walk. Each operation reads its RAM words in the issue cycle and writes
+them in the next, and a word written in the cycle it is read is forwarded to
+the reader. Unlinks go first and a timer moved by the walk is linked next.
+Otherwise the starts of the four sessions, taken in turn, alternate with the
+walk. The walk has one load or step in flight at a time, so it takes at most
+every other cycle.
 
 The wheel has 1,024 buckets of 256 cycles. When a bucket falls due, the wheel
 walks its list. A timer that is not yet due, because its timeout is longer
@@ -1390,15 +1399,21 @@ Otherwise it sets the expired bit and raises DC_ACK_DEADLINE for the order's
 account.
 
 A report is never made before the due time. It is made at most 256 cycles
-after it, plus one cycle for every other timer linked in the same bucket, plus
-16 cycles for each earlier report still waiting for a lane slot. An ``ack_timeout`` of 0 turns the wheel off: no timer is started and no
+after it, plus 3 cycles for every other timer linked in the same bucket, plus
+one cycle for every start and answer the wheel takes in between, plus 16
+cycles for each earlier report still waiting for a lane slot.
+
+An ``ack_timeout`` of 0 turns the wheel off: no timer is started and no
 deadline is missed. Timers running when it is set to 0 are stopped, and they
 do not resume when it is set again. A change of ``ack_timeout`` applies to
 requests that start after it.
 
-The start queue holds one start for each session. While ``ack_timeout`` is
-not 0 and a session's start waits to be linked, the next message of that
-session does not start. A report names the timer in the trip detail as given
+Each session's start queue holds 8 starts. While ``ack_timeout`` is not 0
+and a session's queue is full, the next message of that session does not
+start. The lane decides at most one message per cycle, so while the walk is
+idle the starts of all sessions together come no faster than the wheel takes
+them, and the queues absorb the bursts in which several sessions start at
+once. A report names the timer in the trip detail as given
 under `Event ring`_.
 
 The wheel works on its own RAM ports and needs a lane slot only for its
@@ -1409,6 +1424,8 @@ Interface            Direction             Carries
 ==================== ===================== ===================================
 Start queue          Egress to wheel       Handle, timer kind (request or
                                            cancel), start cycle
+Hold                 Wheel to egress       One bit per session, set while its
+                                           start queue is full
 Unlink               Lane to wheel         Handle, timer kind
 Missed deadline      Wheel to lane         Handle, timer kind
 ==================== ===================== ===================================
@@ -1892,10 +1909,11 @@ Event ring: a register read and   The read takes the RAM first and the record
 a record write                    is written one cycle later
 ERROR_ADDR: a write and a read    The write's address is kept
 SLVERR
-Ack-deadline wheel: a start and   The wheel links every start within 8 cycles,
-the start's answer                before its answer can reach the lane. A
-                                  report that finds its request answered is
-                                  discarded
+Ack-deadline wheel: a start and   An answer that arrives while its start is
+the start's answer                queued withdraws the start, and one that
+                                  arrives as the start is linked unlinks it in
+                                  the next cycle. A report that finds its
+                                  request answered is discarded
 Ack-deadline wheel: an unlink and The unlink wins. The walk removes the timer
 the bucket walk on one timer      without a report, and a report of it still
                                   waiting for a lane slot is withdrawn

@@ -174,12 +174,12 @@ module pl_ack_wheel_tb;
           if (cycle - due[timer] > worst_late) worst_late = cycle - due[timer];
 
           // With light traffic and a lane that takes every report, the report comes
-          // within a tick plus a cycle for each other running timer, 16 for each report
-          // that was waiting, and 3 for each start or answer the wheel took in between
+          // within a tick plus 3 cycles for each other running timer, 16 for each report
+          // that was waiting, and one for each start or answer the wheel took in between
           if (quiet && due[timer] >= relaxed_until) begin
             longint unsigned bound;
-            bound = TICK + longint'(due_load[timer]) + 16 * longint'(due_waiting[timer]) +
-                3 * (work_total - due_work[timer]) + 4;
+            bound = TICK + 3 * longint'(due_load[timer]) + 16 * longint'(due_waiting[timer]) +
+                (work_total - due_work[timer]) + 4;
             quiet_reports++;
             if (cycle - due[timer] > worst_quiet_late) worst_quiet_late = cycle - due[timer];
             if (cycle - due[timer] > bound) begin

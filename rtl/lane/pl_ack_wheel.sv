@@ -24,9 +24,9 @@ module pl_ack_wheel
     input  logic                                  lane_wheel_report_take
 );
 
-  // The walk reports a timer 2 cycles after its bucket's tick begins at the earliest,
-  // so due ticks are rounded up from 2 cycles before the due cycle
-  localparam int unsigned WALK_LATENCY = 2;
+  // The walk reports a timer 3 cycles after its bucket's tick begins at the earliest,
+  // so due ticks are rounded up from 3 cycles before the due cycle
+  localparam int unsigned WALK_LATENCY = 3;
 
   // A timer is {cancel, handle}. Due times are kept in ticks of 2^TICK_W cycles, with
   // two bits above the longest timeout so that a modular compare is exact.
@@ -35,7 +35,9 @@ module pl_ack_wheel
   localparam int unsigned BUCKETS = 2 ** BUCKET_W;
   localparam int unsigned DUE_W = TIMEOUT_W - TICK_W + 2;
   localparam int unsigned NOW_W = DUE_W + TICK_W;
-  localparam int unsigned VALUE_W = (TIMER_W > BUCKET_W) ? TIMER_W : BUCKET_W;
+  localparam int unsigned START_DEPTH = 8;
+  localparam int unsigned START_PTR_W = $clog2(START_DEPTH);
+  localparam int unsigned START_COUNT_W = $clog2(START_DEPTH + 1);
   localparam int unsigned UNLINK_DEPTH = 4;
   localparam int unsigned REPORT_DEPTH = 4;
   localparam int unsigned REPORT_PTR_W = $clog2(REPORT_DEPTH);
@@ -55,20 +57,18 @@ module pl_ack_wheel
     timer_t timer;
   } next_t;
 
-  // Previous link: a timer, or the bucket whose head this timer is
+  // Due tick and the bucket the timer is linked into
   typedef struct packed {
-    logic                is_timer;
-    logic [VALUE_W-1:0] value;
-  } prev_t;
+    due_t    due;
+    bucket_t bucket;
+  } place_t;
 
-  typedef enum logic [2:0] {
-    ENGINE_IDLE   = 3'd0,
-    ENGINE_UNLINK = 3'd1,
-    ENGINE_LINK   = 3'd2,
-    ENGINE_FIX    = 3'd3,
-    ENGINE_LOAD   = 3'd4,
-    ENGINE_STEP   = 3'd5
-  } engine_e;
+  typedef enum logic [1:0] {
+    OP_LINK   = 2'd0,
+    OP_REMOVE = 2'd1,
+    OP_LOAD   = 2'd2,
+    OP_STEP   = 2'd3
+  } op_e;
 
   function automatic timer_t timer_of(logic [HANDLE_W-1:0] handle, logic cancel);
     return {cancel, handle[HANDLE_ADDR_W-1:0]};
@@ -104,81 +104,117 @@ module pl_ack_wheel
   assign timeout_on = cfg_ack_timeout != '0;
 
   // ---------------------------------------------------------------------------
-  // Start slots, one per session
+  // Start queues, one per session
   // ---------------------------------------------------------------------------
 
-  logic   [NUM_SESSIONS-1:0] slot_valid_q;
-  timer_t [NUM_SESSIONS-1:0] slot_timer_q;
-  due_t   [NUM_SESSIONS-1:0] slot_due_q;
-  logic   [NUM_SESSIONS-1:0] slot_capture;
-  logic   [NUM_SESSIONS-1:0] slot_take;
-  logic   [NUM_SESSIONS-1:0] slot_cancel;
-  logic   [   SESSION_W-1:0] slot_rr_q;
-  logic   [   SESSION_W-1:0] slot_pick;
-  logic                      slot_any;
+  timer_t                    unlink_in;
+  logic                      unlink_push;
   logic   [       NOW_W-1:0] due_cycle_round;
   due_t                      start_due;
+  logic   [NUM_SESSIONS-1:0] start_capture;
+  logic   [NUM_SESSIONS-1:0] start_pop;
+  logic   [NUM_SESSIONS-1:0] start_ready;
+  logic   [NUM_SESSIONS-1:0] start_full;
+  timer_t [NUM_SESSIONS-1:0] start_head_timer;
+  due_t   [NUM_SESSIONS-1:0] start_head_due;
+  logic   [   SESSION_W-1:0] start_rr_q;
+  logic   [   SESSION_W-1:0] start_pick;
+  logic                      start_any;
+
+  assign unlink_in = timer_of(lane_wheel_unlink_handle, lane_wheel_unlink_cancel);
+  assign unlink_push = lane_wheel_unlink_valid && !off_q;
 
   // Round the due cycle up to a whole tick, so no report can be made before it
   assign due_cycle_round = now_q + NOW_W'(cfg_ack_timeout) + TICK_ROUND;
   assign start_due = due_cycle_round[NOW_W-1:TICK_W];
 
-  assign slot_capture = timeout_on ? egr_wheel_start_valid : '0;
+  assign start_capture = timeout_on ? egr_wheel_start_valid : '0;
 
-  // Hold a session's next start while its slot is in use
-  assign wheel_egr_hold = slot_valid_q | slot_capture;
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_start
+    timer_t                     timer_q [START_DEPTH];
+    due_t                       due_q   [START_DEPTH];
+    logic   [  START_DEPTH-1:0] live_q;
+    logic   [  START_PTR_W-1:0] read_q;
+    logic   [  START_PTR_W-1:0] write_q;
+    logic   [START_COUNT_W-1:0] count_q;
+    logic                       pop;
+
+    assign start_head_timer[s] = timer_q[read_q];
+    assign start_head_due[s] = due_q[read_q];
+    assign start_ready[s] = count_q != '0 && live_q[read_q];
+    assign start_full[s] = count_q == START_COUNT_W'(START_DEPTH);
+
+    // Drop a withdrawn start without offering it
+    assign pop = count_q != '0 && (!live_q[read_q] || start_pop[s]);
+
+    // Hold the session's next start while its queue is full
+    assign wheel_egr_hold[s] = start_full[s] ||
+        (count_q == START_COUNT_W'(START_DEPTH - 1) && start_capture[s]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q  <= '0;
+        write_q <= '0;
+        count_q <= '0;
+        live_q  <= '0;
+      end else if (off_q) begin
+        read_q  <= '0;
+        write_q <= '0;
+        count_q <= '0;
+        live_q  <= '0;
+      end else begin
+        // An unlink withdraws a start still waiting in the queue
+        for (int unsigned i = 0; i < START_DEPTH; i++) begin
+          if (unlink_push && timer_q[i] == unlink_in) begin
+            live_q[i] <= 1'b0;
+          end
+        end
+        if (start_capture[s]) begin
+          live_q[write_q] <= 1'b1;
+          write_q <= write_q + 1'b1;
+        end
+        if (pop) begin
+          read_q <= read_q + 1'b1;
+        end
+        if (start_capture[s] != pop) begin
+          count_q <= start_capture[s] ? count_q + 1'b1 : count_q - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (start_capture[s]) begin
+        timer_q[write_q] <= timer_of(egr_wheel_start_handle[s], egr_wheel_start_cancel[s]);
+        due_q[write_q]   <= start_due;
+      end
+    end
+  end
 
   always_comb begin
     logic found;
     found = 1'b0;
-    slot_pick = '0;
+    start_pick = '0;
     for (int unsigned i = 0; i < NUM_SESSIONS; i++) begin
       logic [SESSION_W-1:0] session;
-      session = slot_rr_q + SESSION_W'(i);
-      if (!found && slot_valid_q[session]) begin
+      session = start_rr_q + SESSION_W'(i);
+      if (!found && start_ready[session]) begin
         found = 1'b1;
-        slot_pick = session;
+        start_pick = session;
       end
     end
-    slot_any = found;
+    start_any = found;
   end
 
   // ---------------------------------------------------------------------------
   // Unlink queue from the lane
   // ---------------------------------------------------------------------------
 
-  timer_t                      unlink_in;
-  logic                        unlink_push;
   logic                        unlink_pop;
   timer_t [UNLINK_DEPTH-1:0]   unlink_timer_q;
   logic   [UNLINK_COUNT_W-1:0] unlink_count_q;
   timer_t                      unlink_head;
 
-  assign unlink_in = timer_of(lane_wheel_unlink_handle, lane_wheel_unlink_cancel);
-  assign unlink_push = lane_wheel_unlink_valid && !off_q;
   assign unlink_head = unlink_timer_q[0];
-
-  // An unlink withdraws a start still waiting in its slot
-  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_slot
-    assign slot_cancel[s] = unlink_push && slot_valid_q[s] && slot_timer_q[s] == unlink_in;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_valid_q[s] <= 1'b0;
-      end else if (slot_capture[s]) begin
-        slot_valid_q[s] <= 1'b1;
-      end else if (off_q || slot_take[s] || slot_cancel[s]) begin
-        slot_valid_q[s] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (slot_capture[s]) begin
-        slot_timer_q[s] <= timer_of(egr_wheel_start_handle[s], egr_wheel_start_cancel[s]);
-        slot_due_q[s]   <= start_due;
-      end
-    end
-  end
 
   // True when an unlink for the timer is queued or arriving
   function automatic logic unlink_pending(timer_t timer, timer_t [UNLINK_DEPTH-1:0] queue,
@@ -280,42 +316,46 @@ module pl_ack_wheel
   end
 
   // ---------------------------------------------------------------------------
-  // Link RAMs, bucket heads and linked bits
+  // Link RAMs, bucket heads, linked and head bits
   // ---------------------------------------------------------------------------
 
-  logic                next_read;
-  timer_t              next_read_addr;
-  next_t               next_data;
-  logic                next_write;
-  timer_t              next_write_addr;
-  next_t               next_write_data;
-  logic                prev_read;
-  prev_t               prev_data;
-  prev_t               prev_ram_data;
-  logic                prev_forward_q;
-  prev_t               prev_forward_data_q;
-  logic                prev_write;
-  timer_t              prev_write_addr;
-  prev_t               prev_write_data;
-  logic                due_write;
-  due_t                op_due_q;
-  due_t                due_data;
-  logic                head_read;
-  bucket_t             head_read_addr;
-  timer_t              head_data;
-  logic                head_write;
-  bucket_t             head_write_addr;
-  timer_t              head_write_data;
+  logic    next_read;
+  logic    head_read;
+  timer_t  read_timer;
+  bucket_t read_bucket;
+  next_t   next_ram_data;
+  timer_t  prev_ram_data;
+  place_t  place_ram_data;
+  timer_t  head_ram_data;
+  next_t   next_data;
+  timer_t  prev_data;
+  place_t  place_data;
+  timer_t  head_data;
+  logic    next_write;
+  timer_t  next_write_addr;
+  next_t   next_write_data;
+  logic    prev_write;
+  timer_t  prev_write_addr;
+  timer_t  prev_write_data;
+  logic    place_write;
+  timer_t  place_write_addr;
+  place_t  place_write_data;
+  logic    head_write;
+  bucket_t head_write_addr;
+  timer_t  head_write_data;
 
-  // Linked bits and head valid bits are flops, so reset clears them and no RAM word is
-  // ever read for a timer that is not linked
+  // Linked, head and head valid bits are flops, so reset clears them and no RAM word
+  // is ever used for a timer that is not linked
   logic [2**LINKED_BIT_W-1:0] linked_q    [LINKED_WORDS];
+  logic [2**LINKED_BIT_W-1:0] is_head_q   [LINKED_WORDS];
   logic [       BUCKETS-1:0] head_valid_q;
-  logic                      unlink_head_linked;
-  logic                      slot_timer_linked;
 
   function automatic logic [TIMER_W-LINKED_BIT_W-1:0] linked_word(timer_t timer);
     return timer[TIMER_W-1:LINKED_BIT_W];
+  endfunction
+
+  function automatic logic [LINKED_BIT_W-1:0] linked_bit(timer_t timer);
+    return timer[LINKED_BIT_W-1:0];
   endfunction
 
   pl_ram_1r1w #(
@@ -324,20 +364,20 @@ module pl_ack_wheel
   ) u_next_ram (
       .clk         (clk),
       .read_enable (next_read),
-      .read_addr   (next_read_addr),
-      .read_data   (next_data),
+      .read_addr   (read_timer),
+      .read_data   (next_ram_data),
       .write_enable(next_write),
       .write_addr  (next_write_addr),
       .write_data  (next_write_data)
   );
 
   pl_ram_1r1w #(
-      .WIDTH($bits(prev_t)),
+      .WIDTH(TIMER_W),
       .DEPTH(TIMERS)
   ) u_prev_ram (
       .clk         (clk),
-      .read_enable (prev_read),
-      .read_addr   (next_read_addr),
+      .read_enable (next_read),
+      .read_addr   (read_timer),
       .read_data   (prev_ram_data),
       .write_enable(prev_write),
       .write_addr  (prev_write_addr),
@@ -345,16 +385,16 @@ module pl_ack_wheel
   );
 
   pl_ram_1r1w #(
-      .WIDTH(DUE_W),
+      .WIDTH($bits(place_t)),
       .DEPTH(TIMERS)
-  ) u_due_ram (
+  ) u_place_ram (
       .clk         (clk),
-      .read_enable (prev_read),
-      .read_addr   (next_read_addr),
-      .read_data   (due_data),
-      .write_enable(due_write),
-      .write_addr  (next_write_addr),
-      .write_data  (op_due_q)
+      .read_enable (next_read),
+      .read_addr   (read_timer),
+      .read_data   (place_ram_data),
+      .write_enable(place_write),
+      .write_addr  (place_write_addr),
+      .write_data  (place_write_data)
   );
 
   pl_ram_1r1w #(
@@ -363,261 +403,267 @@ module pl_ack_wheel
   ) u_head_ram (
       .clk         (clk),
       .read_enable (head_read),
-      .read_addr   (head_read_addr),
-      .read_data   (head_data),
+      .read_addr   (read_bucket),
+      .read_data   (head_ram_data),
       .write_enable(head_write),
       .write_addr  (head_write_addr),
       .write_data  (head_write_data)
   );
 
-  // A read of a previous link written in the same cycle takes the new value
+  // A read of a word written in the same cycle gets the old data from the RAM, so the
+  // written value is kept for one cycle and used in its place
+  logic   next_forward_q;
+  logic   prev_forward_q;
+  logic   place_forward_q;
+  logic   head_forward_q;
+  next_t  next_forward_data_q;
+  timer_t prev_forward_data_q;
+  place_t place_forward_data_q;
+  timer_t head_forward_data_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_forward_q <= 1'b0;
+      next_forward_q  <= 1'b0;
+      prev_forward_q  <= 1'b0;
+      place_forward_q <= 1'b0;
+      head_forward_q  <= 1'b0;
     end else begin
-      prev_forward_q <= prev_read && prev_write && prev_write_addr == next_read_addr;
+      next_forward_q  <= next_read && next_write && next_write_addr == read_timer;
+      prev_forward_q  <= next_read && prev_write && prev_write_addr == read_timer;
+      place_forward_q <= next_read && place_write && place_write_addr == read_timer;
+      head_forward_q  <= head_read && head_write && head_write_addr == read_bucket;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (next_write) begin
+      next_forward_data_q <= next_write_data;
+    end
     if (prev_write) begin
       prev_forward_data_q <= prev_write_data;
     end
+    if (place_write) begin
+      place_forward_data_q <= place_write_data;
+    end
+    if (head_write) begin
+      head_forward_data_q <= head_write_data;
+    end
   end
 
-  assign prev_data = prev_forward_q ? prev_forward_data_q : prev_ram_data;
+  assign next_data  = next_forward_q ? next_forward_data_q : next_ram_data;
+  assign prev_data  = prev_forward_q ? prev_forward_data_q : prev_ram_data;
+  assign place_data = place_forward_q ? place_forward_data_q : place_ram_data;
+  assign head_data  = head_forward_q ? head_forward_data_q : head_ram_data;
 
   // ---------------------------------------------------------------------------
-  // Engine: one unlink, link or walk step at a time
+  // Engine: issue one operation a cycle, read in the issue cycle, write in the next
   // ---------------------------------------------------------------------------
-
-  engine_e state_q;
-  engine_e state_next;
-  timer_t  op_timer_q;
-  bucket_t op_bucket_q;
-  timer_t  fix_timer_q;
 
   // Walk position: the tick whose bucket is walked next or now, and the cursor in it
   due_t    walk_tick_q;
   logic    walk_loaded_q;
   logic    cursor_valid_q;
   timer_t  cursor_q;
-
+  logic    walk_turn_q;
   bucket_t walk_bucket;
   logic    walk_open;
-  logic    walk_ready;
-  logic    walk_turn_q;
-  due_t    slot_due;
-  timer_t  slot_timer;
-  bucket_t link_bucket;
 
-  // Decisions of the engine in this cycle
-  logic    start_unlink;
-  logic    start_link;
-  logic    start_load;
-  logic    start_step;
+  // Timer moved by the walk, waiting to be linked into its own bucket
+  logic    relink_valid_q;
+  timer_t  relink_timer_q;
+  due_t    relink_due_q;
+
+  // Operation in the write stage
+  logic    write_valid_q;
+  op_e     write_op_q;
+  timer_t  write_timer_q;
+  bucket_t write_bucket_q;
+  due_t    write_due_q;
+
+  // Issue decisions of this cycle
+  logic    issue;
+  op_e     issue_op;
+  timer_t  issue_timer;
+  bucket_t issue_bucket;
+  due_t    issue_due;
   logic    skip_unlink;
   logic    skip_bucket;
   logic    end_bucket;
-  logic    removing;
-  logic    step_due;
-  logic    step_move;
-  logic    step_suppressed;
-  logic    load_go;
-  logic    step_go;
-  bucket_t step_bucket;
+  logic    walk_act;
+  logic    start_act;
+  logic    walk_busy;
+  logic    walk_wants;
+  logic    start_wants;
+  timer_t  start_timer;
+  due_t    start_timer_due;
+  logic    start_timer_linked;
+  logic    start_timer_writing;
+  logic    unlink_head_live;
+  logic    head_filling;
+  bucket_t link_bucket;
 
   assign walk_bucket = walk_tick_q[BUCKET_W-1:0];
   assign walk_open = !after(walk_tick_q, now_tick);
-  assign slot_due = slot_due_q[slot_pick];
-  assign slot_timer = slot_timer_q[slot_pick];
+  assign start_timer = start_head_timer[start_pick];
+  assign start_timer_due = start_head_due[start_pick];
 
-  // A start due at or before the walk position goes to the bucket walked next
-  always_comb begin
-    if (after(slot_due, walk_tick_q)) begin
-      link_bucket = slot_due[BUCKET_W-1:0];
-    end else if (walk_loaded_q) begin
-      link_bucket = walk_bucket + 1'b1;
-    end else begin
-      link_bucket = walk_bucket;
+  // A timer due at or before the walk position goes to the bucket walked next
+  function automatic bucket_t bucket_of(due_t due, due_t walk_tick, logic loaded);
+    if (after(due, walk_tick)) begin
+      return due[BUCKET_W-1:0];
+    end else if (loaded) begin
+      return walk_tick[BUCKET_W-1:0] + 1'b1;
     end
-  end
+    return walk_tick[BUCKET_W-1:0];
+  endfunction
 
-  assign unlink_head_linked = linked_q[linked_word(unlink_head)][unlink_head[LINKED_BIT_W-1:0]];
-  assign slot_timer_linked = linked_q[linked_word(slot_timer)][slot_timer[LINKED_BIT_W-1:0]];
+  assign start_timer_linked = linked_q[linked_word(start_timer)][linked_bit(start_timer)];
+  assign start_timer_writing = write_valid_q && write_timer_q == start_timer;
 
-  // The walk has work when its bucket has begun or it holds a cursor
-  assign walk_ready = walk_loaded_q ? (!cursor_valid_q || report_space) : walk_open;
+  // An unlink of a timer whose link is being written goes ahead, the link lands first
+  assign unlink_head_live = linked_q[linked_word(unlink_head)][linked_bit(unlink_head)] ||
+      (write_valid_q && write_op_q == OP_LINK && write_timer_q == unlink_head);
 
-  // Choose the next operation: unlinks first, then starts and the walk in turn
+  // A bucket being linked into is not empty, though its valid bit is set only now
+  assign head_filling = write_valid_q && write_op_q == OP_LINK && write_bucket_q == walk_bucket;
+
+  // The walk issues one load or step at a time and waits while a moved timer is relinked
+  assign walk_busy = write_valid_q && (write_op_q == OP_LOAD || write_op_q == OP_STEP);
+  assign walk_wants = !walk_busy && !relink_valid_q &&
+      (walk_loaded_q ? (!cursor_valid_q || report_space) : walk_open);
+  assign start_wants = start_any && !start_timer_writing;
+
+  // Choose the operation: unlinks first, then relinks, then starts and the walk in turn
   always_comb begin
-    start_unlink = 1'b0;
-    start_link = 1'b0;
-    start_load = 1'b0;
-    start_step = 1'b0;
+    issue = 1'b0;
+    issue_op = OP_LINK;
+    issue_timer = start_timer;
+    issue_due = start_timer_due;
+    issue_bucket = walk_bucket;
     skip_unlink = 1'b0;
     skip_bucket = 1'b0;
     end_bucket = 1'b0;
-    if (state_q == ENGINE_IDLE && !off_q) begin
+    walk_act = 1'b0;
+    start_act = 1'b0;
+    start_pop = '0;
+    link_bucket = bucket_of(start_timer_due, walk_tick_q, walk_loaded_q);
+    if (!off_q) begin
       if (unlink_count_q != '0) begin
-        start_unlink = unlink_head_linked;
-        skip_unlink  = !unlink_head_linked;
-      end else if (slot_any && !(walk_turn_q && walk_ready)) begin
+        issue = unlink_head_live;
+        issue_op = OP_REMOVE;
+        issue_timer = unlink_head;
+        skip_unlink = !unlink_head_live;
+      end else if (relink_valid_q) begin
+        issue = 1'b1;
+        issue_op = OP_LINK;
+        issue_timer = relink_timer_q;
+        issue_due = relink_due_q;
+        link_bucket = bucket_of(relink_due_q, walk_tick_q, walk_loaded_q);
+        issue_bucket = link_bucket;
+      end else if (start_wants && !(walk_turn_q && walk_wants)) begin
         // A start of a timer still linked restarts it, so unlink it first
-        start_unlink = slot_timer_linked;
-        start_link   = !slot_timer_linked;
-      end else if (!walk_loaded_q) begin
-        start_load  = walk_open && head_valid_q[walk_bucket];
-        skip_bucket = walk_open && !head_valid_q[walk_bucket];
-      end else if (cursor_valid_q) begin
-        start_step = report_space;
-      end else begin
-        end_bucket = 1'b1;
+        start_act = 1'b1;
+        issue = 1'b1;
+        issue_op = start_timer_linked ? OP_REMOVE : OP_LINK;
+        issue_bucket = link_bucket;
+        start_pop[start_pick] = !start_timer_linked;
+      end else if (walk_wants) begin
+        walk_act = 1'b1;
+        if (!walk_loaded_q) begin
+          issue = head_valid_q[walk_bucket] || head_filling;
+          issue_op = OP_LOAD;
+          skip_bucket = !issue;
+        end else if (cursor_valid_q) begin
+          issue = 1'b1;
+          issue_op = OP_STEP;
+          issue_timer = cursor_q;
+        end else begin
+          end_bucket = 1'b1;
+        end
       end
     end
   end
 
-  assign unlink_pop = (start_unlink && unlink_count_q != '0) || skip_unlink;
+  assign unlink_pop = (issue && issue_op == OP_REMOVE && unlink_count_q != '0) || skip_unlink;
 
-  always_comb begin
-    slot_take = '0;
-    slot_take[slot_pick] = start_link;
-  end
+  // RAM reads of the issued operation
+  assign next_read = issue && (issue_op == OP_REMOVE || issue_op == OP_STEP);
+  assign head_read = issue && (issue_op == OP_LINK || issue_op == OP_LOAD);
+  assign read_timer = issue_timer;
+  assign read_bucket = issue_bucket;
+
+  // Write stage: a removal splices the neighbours, a link puts the timer at the head
+  logic   write_linked;
+  logic   write_is_head;
+  logic   write_link;
+  logic   removing;
+  logic   step_due;
+  logic   step_move;
+  logic   step_pass;
+  logic   step_suppressed;
+  logic   head_valid_link;
+
+  assign write_linked = linked_q[linked_word(write_timer_q)][linked_bit(write_timer_q)];
+  assign write_is_head = is_head_q[linked_word(write_timer_q)][linked_bit(write_timer_q)];
+  assign write_link = write_valid_q && write_op_q == OP_LINK;
+  assign head_valid_link = head_valid_q[write_bucket_q];
 
   // Step outcome: report a due timer, move one due in another bucket, else pass it
-  assign step_due = !after(due_data, walk_tick_q);
-  assign step_move = !step_due && due_data[BUCKET_W-1:0] != walk_bucket;
+  assign step_due = !after(place_data.due, walk_tick_q);
+  assign step_move = !step_due && place_data.due[BUCKET_W-1:0] != walk_bucket;
+  assign step_pass = write_valid_q && write_op_q == OP_STEP && write_linked && !step_due &&
+      !step_move;
   assign step_suppressed = unlink_pending(
-      op_timer_q, unlink_timer_q, unlink_count_q, unlink_push, unlink_in
+      write_timer_q, unlink_timer_q, unlink_count_q, unlink_push, unlink_in
   );
-  assign step_bucket = due_data[BUCKET_W-1:0];
-  assign removing = state_q == ENGINE_UNLINK || (state_q == ENGINE_STEP && (step_due || step_move));
 
-  assign report_push = state_q == ENGINE_STEP && step_due && !step_suppressed;
+  // A removal of a timer unlinked since its issue does nothing
+  assign removing = write_valid_q && write_linked &&
+      (write_op_q == OP_REMOVE || (write_op_q == OP_STEP && (step_due || step_move)));
 
-  // The walk reads the first timer as the head arrives, and goes on to the next timer
-  // in the same cycle while nothing else waits and a report would still fit
-  assign load_go = state_q == ENGINE_LOAD && report_space;
-  assign step_go = state_q == ENGINE_STEP && !step_move && next_data.valid &&
-      unlink_count_q == '0 && !slot_any &&
-      32'(report_count_q) + 32'(report_push) < REPORT_DEPTH;
-  assign report_push_timer = op_timer_q;
+  assign report_push = write_valid_q && write_op_q == OP_STEP && write_linked && step_due &&
+      !step_suppressed;
+  assign report_push_timer = write_timer_q;
 
-  // RAM reads
-  always_comb begin
-    next_read = 1'b0;
-    prev_read = 1'b0;
-    next_read_addr = cursor_q;
-    head_read = 1'b0;
-    head_read_addr = link_bucket;
-    if (start_unlink) begin
-      next_read = 1'b1;
-      prev_read = 1'b1;
-      next_read_addr = (unlink_count_q != '0) ? unlink_head : slot_timer;
-    end else if (start_step) begin
-      next_read = 1'b1;
-      prev_read = 1'b1;
-      next_read_addr = cursor_q;
-    end else if (load_go) begin
-      next_read = 1'b1;
-      prev_read = 1'b1;
-      next_read_addr = head_data;
-    end else if (step_go) begin
-      next_read = 1'b1;
-      prev_read = 1'b1;
-      next_read_addr = next_data.timer;
-    end else if (start_link) begin
-      head_read = 1'b1;
-      head_read_addr = link_bucket;
-    end else if (start_load) begin
-      head_read = 1'b1;
-      head_read_addr = walk_bucket;
-    end else if (state_q == ENGINE_STEP && step_move) begin
-      head_read = 1'b1;
-      head_read_addr = step_bucket;
-    end
-  end
-
-  // RAM writes: a removal splices the neighbours, a link puts the timer at the head
   always_comb begin
     next_write = 1'b0;
-    next_write_addr = op_timer_q;
-    next_write_data = '{valid: head_valid_q[op_bucket_q], timer: head_data};
+    next_write_addr = write_timer_q;
+    next_write_data = '{valid: head_valid_link, timer: head_data};
     prev_write = 1'b0;
-    prev_write_addr = op_timer_q;
-    prev_write_data = '{is_timer: 1'b0, value: VALUE_W'(op_bucket_q)};
-    due_write = 1'b0;
+    prev_write_addr = head_data;
+    prev_write_data = write_timer_q;
+    place_write = 1'b0;
+    place_write_addr = write_timer_q;
+    place_write_data = '{due: write_due_q, bucket: write_bucket_q};
     head_write = 1'b0;
-    head_write_addr = op_bucket_q;
-    head_write_data = op_timer_q;
+    head_write_addr = write_bucket_q;
+    head_write_data = write_timer_q;
     if (removing) begin
-      if (prev_data.is_timer) begin
-        next_write = 1'b1;
-        next_write_addr = prev_data.value[TIMER_W-1:0];
-        next_write_data = next_data;
-      end else begin
+      if (write_is_head) begin
         head_write = 1'b1;
-        head_write_addr = prev_data.value[BUCKET_W-1:0];
+        head_write_addr = place_data.bucket;
         head_write_data = next_data.timer;
+      end else begin
+        next_write = 1'b1;
+        next_write_addr = prev_data;
+        next_write_data = next_data;
       end
-      prev_write = next_data.valid;
+      prev_write = next_data.valid && !write_is_head;
       prev_write_addr = next_data.timer;
       prev_write_data = prev_data;
-    end else if (state_q == ENGINE_LINK) begin
+    end else if (write_link) begin
       next_write = 1'b1;
-      prev_write = 1'b1;
-      due_write  = 1'b1;
+      prev_write = head_valid_link;
+      place_write = 1'b1;
       head_write = 1'b1;
-    end else if (state_q == ENGINE_FIX) begin
-      prev_write = 1'b1;
-      prev_write_addr = fix_timer_q;
-      prev_write_data = '{is_timer: 1'b1, value: VALUE_W'(op_timer_q)};
-    end
-  end
-
-  always_comb begin
-    state_next = ENGINE_IDLE;
-    case (state_q)
-      ENGINE_IDLE: begin
-        if (start_unlink) begin
-          state_next = ENGINE_UNLINK;
-        end else if (start_link) begin
-          state_next = ENGINE_LINK;
-        end else if (start_load) begin
-          state_next = ENGINE_LOAD;
-        end else if (start_step) begin
-          state_next = ENGINE_STEP;
-        end
-      end
-      ENGINE_LINK: begin
-        if (head_valid_q[op_bucket_q]) begin
-          state_next = ENGINE_FIX;
-        end
-      end
-      ENGINE_LOAD: begin
-        if (load_go) begin
-          state_next = ENGINE_STEP;
-        end
-      end
-      ENGINE_STEP: begin
-        if (step_move) begin
-          state_next = ENGINE_LINK;
-        end else if (step_go) begin
-          state_next = ENGINE_STEP;
-        end
-      end
-      default: begin
-      end
-    endcase
-    if (off_q) begin
-      state_next = ENGINE_IDLE;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= ENGINE_IDLE;
-      slot_rr_q      <= '0;
+      write_valid_q  <= 1'b0;
+      relink_valid_q <= 1'b0;
+      start_rr_q     <= '0;
       walk_turn_q    <= 1'b0;
       walk_tick_q    <= '0;
       walk_loaded_q  <= 1'b0;
@@ -627,7 +673,8 @@ module pl_ack_wheel
       end
       head_valid_q   <= '0;
     end else if (off_q) begin
-      state_q        <= ENGINE_IDLE;
+      write_valid_q  <= 1'b0;
+      relink_valid_q <= 1'b0;
       walk_tick_q    <= now_tick;
       walk_loaded_q  <= 1'b0;
       cursor_valid_q <= 1'b0;
@@ -636,11 +683,11 @@ module pl_ack_wheel
       end
       head_valid_q   <= '0;
     end else begin
-      state_q <= state_next;
-      if (start_link) begin
-        slot_rr_q   <= slot_pick + 1'b1;
+      write_valid_q <= issue;
+      if (start_act) begin
+        start_rr_q  <= start_pick + 1'b1;
         walk_turn_q <= 1'b1;
-      end else if (start_load || start_step || skip_bucket || end_bucket) begin
+      end else if (walk_act) begin
         walk_turn_q <= 1'b0;
       end
 
@@ -649,55 +696,79 @@ module pl_ack_wheel
         walk_tick_q   <= walk_tick_q + 1'b1;
         walk_loaded_q <= 1'b0;
       end
-      if (state_q == ENGINE_LOAD) begin
-        walk_loaded_q  <= 1'b1;
-        cursor_valid_q <= 1'b1;
+      if (issue && issue_op == OP_LOAD) begin
+        walk_loaded_q <= 1'b1;
+      end
+      if (write_valid_q && write_op_q == OP_LOAD) begin
+        cursor_valid_q <= head_valid_q[walk_bucket];
         cursor_q       <= head_data;
       end
-      if (state_q == ENGINE_STEP && !step_due && !step_move) begin
+      if (step_pass) begin
         cursor_valid_q <= next_data.valid;
         cursor_q       <= next_data.timer;
       end
 
       // A removal of the cursor's timer moves the cursor to the next one
-      if (removing && walk_loaded_q && cursor_valid_q && cursor_q == op_timer_q) begin
+      if (removing && walk_loaded_q && cursor_valid_q && cursor_q == write_timer_q) begin
         cursor_valid_q <= next_data.valid;
         cursor_q       <= next_data.timer;
       end
 
-      // Bucket heads and linked bits
-      if (removing && !prev_data.is_timer) begin
-        head_valid_q[prev_data.value[BUCKET_W-1:0]] <= next_data.valid;
+      // A moved timer waits to be linked again, unless its answer has come
+      if (relink_valid_q && issue && issue_op == OP_LINK && unlink_count_q == '0) begin
+        relink_valid_q <= 1'b0;
       end
-      if (state_q == ENGINE_LINK) begin
-        head_valid_q[op_bucket_q] <= 1'b1;
-        linked_q[linked_word(op_timer_q)][op_timer_q[LINKED_BIT_W-1:0]] <= 1'b1;
+      if (unlink_push && relink_timer_q == unlink_in) begin
+        relink_valid_q <= 1'b0;
       end
-      if (state_q == ENGINE_UNLINK || (state_q == ENGINE_STEP && step_due)) begin
-        linked_q[linked_word(op_timer_q)][op_timer_q[LINKED_BIT_W-1:0]] <= 1'b0;
+      if (removing && write_op_q == OP_STEP && step_move && !step_suppressed) begin
+        relink_valid_q <= 1'b1;
+      end
+
+      // Bucket heads, linked and head bits
+      if (removing) begin
+        linked_q[linked_word(write_timer_q)][linked_bit(write_timer_q)] <= 1'b0;
+        if (write_is_head) begin
+          head_valid_q[place_data.bucket] <= next_data.valid;
+        end
+      end
+      if (write_link) begin
+        head_valid_q[write_bucket_q] <= 1'b1;
+        linked_q[linked_word(write_timer_q)][linked_bit(write_timer_q)] <= 1'b1;
+      end
+    end
+  end
+
+  // Head bits are reset flops like the linked bits, and each is written when its timer
+  // is linked or becomes the head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < LINKED_WORDS; i++) begin
+        is_head_q[i] <= '0;
+      end
+    end else begin
+      if (removing && write_is_head && next_data.valid) begin
+        is_head_q[linked_word(next_data.timer)][linked_bit(next_data.timer)] <= 1'b1;
+      end
+      if (write_link) begin
+        is_head_q[linked_word(write_timer_q)][linked_bit(write_timer_q)] <= 1'b1;
+        if (head_valid_link) begin
+          is_head_q[linked_word(head_data)][linked_bit(head_data)] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start_unlink) begin
-      op_timer_q <= (unlink_count_q != '0) ? unlink_head : slot_timer;
-    end else if (start_link) begin
-      op_timer_q  <= slot_timer;
-      op_due_q    <= slot_due;
-      op_bucket_q <= link_bucket;
-    end else if (start_step) begin
-      op_timer_q <= cursor_q;
-    end else if (load_go) begin
-      op_timer_q <= head_data;
-    end else if (step_go) begin
-      op_timer_q <= next_data.timer;
-    end else if (state_q == ENGINE_STEP && step_move) begin
-      op_due_q    <= due_data;
-      op_bucket_q <= step_bucket;
+    if (issue) begin
+      write_op_q     <= issue_op;
+      write_timer_q  <= issue_timer;
+      write_bucket_q <= issue_bucket;
+      write_due_q    <= issue_due;
     end
-    if (state_q == ENGINE_LINK) begin
-      fix_timer_q <= head_data;
+    if (removing && write_op_q == OP_STEP && step_move) begin
+      relink_timer_q <= write_timer_q;
+      relink_due_q   <= place_data.due;
     end
   end
 
