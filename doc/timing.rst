@@ -98,12 +98,16 @@ Results
 
 The first row was measured by ``make synth`` and the others by
 ``make synth-unit UNIT=<unit>``, all at full table sizes. Slacks are setup slacks at
-1876 ps in picoseconds, and cells include registers and macros.
+1876 ps in picoseconds, and cells include registers and macros. The ``pl_top`` and
+``pl_ack_wheel`` rows were measured on the design with the mass-cancel walk, the timer
+wheel and the arbiter's present virtual-time rule. The other unit rows were measured
+before those were added and were not repeated, so the rows of ``pl_arbiter``,
+``pl_kill``, ``pl_egress`` and ``pl_lane``, which they changed, are out of date.
 
 ================  ========  ==========  =====  ======================================  =======
 Unit              Slack     Unrepaired  Depth  Worst path                              Cells
 ================  ========  ==========  =====  ======================================  =======
-pl_top            31.2      -411.0      34     Lane operation to notional partial      555,234
+pl_top            27.2      -372.6      39     Static check carry to lane reason       928,083
 pl_arb_sorter     0.4       -189.6      32     Sort stage 3 to stage 4 words           14,443
 pl_arb_merger     17.9      -232.3      24     Sorted words in to merge stage 0        7,469
 pl_arb_grant      14.2      57.8        19     Merged words in to bucket refund out    3,736
@@ -121,9 +125,10 @@ pl_kill           23.6      -183.9      22     Ring batch FIFO pointer to storag
 pl_regfile        9.5       -135.0      16     Desk write address to watchdog write    47,781
 pl_watchdog       307.0     226.7       32     Timer count increment                   5,028
 pl_stats          370.9     311.7       31     Counter increment                       10,267
+pl_ack_wheel      32.0      -395.6      31     Written timer to next-pointer forward   371,352
 ================  ========  ==========  =====  ======================================  =======
 
-The full design has 125,982 registers and 349,441 um2 of cells and macros. Its worst
+The full design has 194,975 registers and 620,929 um2 of cells and macros. Its worst
 unrepaired paths end at wide unbuffered nets, such as a framer's queue index that
 selects every bit of its cancel queue, and the read address of the order-entry macros,
 which reaches 512 macros. They meet once those nets are buffered, but the macro address
