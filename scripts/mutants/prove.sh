@@ -4,7 +4,9 @@
 # Usage: prove.sh ID [TOP]
 # Applies row ID of the table to a copy of rtl/ and checks the copy against the design with
 # eqy, at the module of the mutated file unless TOP is given. Exits 0 only when every
-# partition is proved equivalent.
+# partition is proved equivalent. A partition that times out or stays undecided fails.
+# A row whose proof eqy cannot close is proved instead by a SymbiYosys miter with invariants
+# (formal/mutants/), and the script reports it as a miter proof.
 set -euo pipefail
 
 id=$1
@@ -18,22 +20,40 @@ jobs=${JOBS:-$(nproc)}
 blackboxes=()
 nomatch=()
 depth=5
-split=0
+engine=""
+timeout=${PROVE_TIMEOUT:-3600}
+groups=()
+from_reset=0
+miter=""
 
 # Settings of rows whose fault only dies past the module of the mutated file
 case $id in
   M009)
-    # Only the queue bit, the lowest of each word, differs, and only in words that carry
-    # an inserter. Those bits are left unmatched from the merge stages to the grant's
-    # queue head lookup, which ignores them for inserters. The merge is three registers
-    # deep.
+    # Only the queue bit of an inserter word differs, and the grant reads a queue bit only
+    # for words with the control bit set. The merge and grant words are unmatched, so the
+    # three merge registers and the grant fall into one sequential partition, proved from
+    # reset by induction deeper than the merge. The request and sort blocks are unchanged
+    # and stay black boxes.
     top=${2:-pl_arbiter}
     blackboxes=(pl_fifo pl_arb_cancel_bucket pl_arb_credits pl_arb_tags pl_arb_admission
       pl_arb_request pl_arb_sorter)
-    queue_bits=$(seq -s '|' 0 33 $((33 * 4 * 20)))
-    nomatch=("/(u_merger\\..*|merged_words|u_grant\\.merge_grant_words|u_grant\\.g_word\\[[0-9]+\\]\\.word)\\[($queue_bits)\\]/"
-      'u_grant.g_word*head*')
-    split=1
+    nomatch=('/(u_merger|u_grant)\..*/' merged_words)
+    groups=('/^(grant_land|credit_take|bucket_refund)$/')
+    engine='smtbmc bitwuzla'
+    depth=6
+    from_reset=1
+    ;;
+  M010)
+    # The idle word differs only in fields of inactive words, which the grant never reads
+    # and which only order inactive words among themselves. eqy cannot state that, and
+    # without it induction has to unroll the whole pipeline. This row is therefore proved
+    # by a SymbiYosys miter of the request, sort, merge and grant blocks, whose invariants
+    # hold active words equal at every stage register.
+    top=${2:-pl_arb_path}
+    miter=formal/mutants/pl_arb_path_miter.v
+    work=$root/build/mutants/$id-miter
+    engine='smtbmc bitwuzla'
+    depth=2
     ;;
   M027)
     # Every reader of commit_s7_q also needs the stage's valid bit, which resets with it.
@@ -74,21 +94,81 @@ boxes=""
 for module in "${blackboxes[@]}"; do
   boxes+="--blackboxed-module $module "
 done
+
+# Prove with a miter of the arbiter word path instead of eqy
+if [ -n "$miter" ]; then
+  mkdir -p "$work/sby"
+  {
+    printf '[options]\nmode prove\ndepth %s\ntimeout %s\n\n' "$depth" "$timeout"
+    printf '[engines]\n%s\n\n[script]\n' "$engine"
+    printf 'read_slang --top pl_arb_path %s%s\n' "$gold" "$root/formal/mutants/pl_arb_path.sv"
+    printf 'rename pl_arb_path pl_arb_path_gold\n'
+    printf 'read_slang --top pl_arb_path %s%s\n' "$gate" "$root/formal/mutants/pl_arb_path.sv"
+    printf 'rename pl_arb_path pl_arb_path_gate\n'
+    printf 'read_verilog -formal %s\nprep -top pl_arb_path_miter\n' "$root/$miter"
+  } >"$work/$id.sby"
+  echo "prove: SymbiYosys miter $miter, $engine, depth $depth"
+  if sby -f -d "$work/sby/$id" "$work/$id.sby" >"$work/sby.log" 2>&1; then
+    # Refuse a proof in which the fixed port widths of the miter no longer fit the path
+    if grep -q 'Resizing cell port' "$work/sby/$id/model/design.log"; then
+      echo "prove: $id not proved, the miter ports no longer match pl_arb_path"
+      exit 1
+    fi
+    echo "prove: $id equivalent, $(grep -m 1 'successful proof' "$work/sby.log" | sed 's/.*summary: //')"
+    exit 0
+  fi
+  grep -e 'summary' -e 'ERROR' "$work/sby.log" | head -n 5
+  echo "prove: $id not proved, see ${work#"$root"/}/sby.log"
+  exit 1
+fi
+
+# Check that a changed package reaches no black box
+if grep -q '^package' "$file"; then
+  for module in "${blackboxes[@]}"; do
+    for side in gold gate; do
+      list=$gold
+      [ $side = gate ] && list=$gate
+      yosys -q -p "read_slang --top $module $list; hierarchy -top $module; proc; opt_clean;
+        write_verilog -noattr $work/box-$module-$side.v" >/dev/null
+    done
+    if ! cmp -s "$work/box-$module-gold.v" "$work/box-$module-gate.v"; then
+      echo "prove: $id changes how $module elaborates, so it must not be a black box"
+      exit 1
+    fi
+  done
+fi
+
+# Write the eqy configuration
 for side in gold gate; do
   list=$gold
   [ $side = gate ] && list=$gate
-  printf '[%s]\nread_slang --top %s %s%s\nprep -top %s\nmemory_map\nopt_clean\n\n' \
+  printf '[%s]\nread_slang --top %s %s%s\nprep -top %s\nmemory_map\nopt_clean\n' \
     "$side" "$top" "$boxes" "$list" "$top"
+  if [ $from_reset -eq 1 ]; then
+    # Start every register from its reset value. The simulator refuses black boxes, so
+    # they are opened as empty modules while it holds rst_n low, then closed again.
+    printf 'select -set boxes =A:blackbox\nsetattr -mod -unset blackbox @boxes\n'
+    printf 'sim -clock clk -resetn rst_n -rstlen 4 -n 2 -w\n'
+    printf 'setattr -mod -set blackbox 1 @boxes\n'
+  fi
+  printf '\n'
 done >"$work/$id.eqy"
 if [ ${#nomatch[@]} -gt 0 ]; then
   printf '[match *]\n' >>"$work/$id.eqy"
   printf 'gold-nomatch %s\n' "${nomatch[@]}" >>"$work/$id.eqy"
   printf '\n' >>"$work/$id.eqy"
 fi
-if [ $split -eq 1 ]; then
-  printf '[options]\nsplitnets on\n\n' >>"$work/$id.eqy"
+if [ ${#groups[@]} -gt 0 ]; then
+  printf '[collect *]\n' >>"$work/$id.eqy"
+  printf 'group %s\n' "${groups[@]}" >>"$work/$id.eqy"
+  printf '\n' >>"$work/$id.eqy"
 fi
-printf '[strategy sat]\nuse sat\ndepth %s\n' "$depth" >>"$work/$id.eqy"
+if [ -n "$engine" ]; then
+  printf '[strategy sby]\nuse sby\nengine %s\ndepth %s\ntimeout %s\n' \
+    "$engine" "$depth" "$timeout" >>"$work/$id.eqy"
+else
+  printf '[strategy sat]\nuse sat\ndepth %s\n' "$depth" >>"$work/$id.eqy"
+fi
 
 # Run the proof and report the partitions that fail
 if [ ${#blackboxes[@]} -gt 0 ]; then
