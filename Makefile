@@ -35,7 +35,7 @@ include coverage.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test mutants clean check-tools
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 lint: lint-verilator lint-slang
 
@@ -66,7 +66,7 @@ mutants:
 
 check-tools:
 	@missing=0; \
-	for tool in $(VERILATOR) $(SLANG) $(TOOLS_REQUIRED); do \
+	for tool in $(VERILATOR) $(SLANG) $(TOOLS_REQUIRED) $(FORMAL_TOOLS); do \
 	  if command -v $$tool >/dev/null; then echo "found $$tool"; \
 	  else echo "missing tool: $$tool" >&2; missing=1; fi; \
 	done; \

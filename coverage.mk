@@ -11,7 +11,8 @@ COVERAGE_TOP_JOBS ?= 4
 COVERAGE_MAKE_VARS := ARBITER_BUILD=$(COVERAGE_DIR)/arbiter COMMON_BUILD=$(COVERAGE_DIR)/common \
   CONTROL_BUILD=$(COVERAGE_DIR)/control EXPOSURE_BUILD=$(COVERAGE_DIR)/exposure \
   LANE_BUILD=$(COVERAGE_DIR)/lane MACROS_BUILD=$(COVERAGE_DIR)/macros \
-  OUTPUT_BUILD=$(COVERAGE_DIR)/output TOP_HARNESS=$(COVERAGE_HARNESS)
+  OUTPUT_BUILD=$(COVERAGE_DIR)/output WHEEL_BUILD=$(COVERAGE_DIR)/wheel \
+  TOP_HARNESS=$(COVERAGE_HARNESS)
 
 # Four-state runs and proofs use other tools, so Verilator cannot count them
 COVERAGE_TESTS := $(filter-out %-4state test-control-formal-%,$(TESTS))

@@ -14,8 +14,8 @@ checked as a concurrent assertion.
 Running the proofs
 ==================
 
-``formal/formal.mk`` holds the targets. Add it to the root ``Makefile`` after
-``tools/tools.mk`` and run ``make formal``, or one proof at a time:
+``formal/formal.mk`` holds the targets, and ``make ci`` runs ``make formal``. You can
+also run one proof at a time:
 
 ================================ ==============================================
 Target                           What it runs

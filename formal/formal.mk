@@ -3,6 +3,7 @@
 
 FORMAL_BUILD := build/formal
 FORMAL_PROOFS := kill arb_grant
+FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SIM_SEED ?= 1
 
 FORMAL_kill_SOURCES := rtl/pl_pkg.sv rtl/control/pl_control_pkg.sv rtl/common/pl_fifo.sv \
