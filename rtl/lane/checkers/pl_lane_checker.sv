@@ -17,7 +17,10 @@ module pl_lane_checker
     input logic                    lane_reg_req_ready,
     input logic                    lane_reg_rsp_valid,
     input logic [     EPOCH_W-1:0] epoch_q,
-    input logic                    epoch_taken_q
+    input logic                    epoch_taken_q,
+    input logic                    valid_s7,
+    input logic                    commit_s7_q,
+    input logic                    allocate_s7_q
 );
 
   localparam int unsigned OUTSTANDING_W = 4;
@@ -32,6 +35,13 @@ module pl_lane_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
   else $error("pl_lane_checker: init_done fell");
+
+  // Commit and allocation flags only ride on an operation in the stage
+  assert property (@(posedge clk) disable iff (!rst_n) commit_s7_q |-> valid_s7)
+  else $error("pl_lane_checker: commit with no operation in the commit stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n) allocate_s7_q |-> commit_s7_q)
+  else $error("pl_lane_checker: handle allocated without a commit");
 
   // Admission queue pops: one per cycle, only from a queue with a head
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_arb_pop))
