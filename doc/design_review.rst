@@ -163,8 +163,8 @@ column names the test or run that covers each row.
        requests have all expired frees its handle when they are answered or
        by the desk's release command.
      - Expiry and release: test-top-ack-deadline. The walk's treatment of
-       an expired cancel waits for the mass-cancel walk, which is not built
-       yet
+       an expired cancel is built, but no test yet lets a cancel expire
+       before a walk reaches its order
    * - DR-18
      - A gate cancel for an order still awaiting its ack made a second
        outstanding request on a handle that tracked one. The ack then
