@@ -971,6 +971,120 @@ void scenario_ack_deadline(Env& env) {
   finish_with_ring(env);
 }
 
+// An expired cancel under cancel-on-kill, walked again and then answered
+
+void scenario_expired_cancel_walk(Env& env) {
+  int port = 6;
+  int slot = 9;
+  int other_slot = 10;
+  int session = 1;
+  int scope = scope_of_account(slot_account(slot));
+  env.reset(8);
+  Setup s;
+  s.kill_action0 = 1u << scope;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  uint32_t timeout = env.opt.ack_timeout ? env.opt.ack_timeout : 1000;
+  if (!env.opt.ack_timeout) env.write(DESK, reg::ACK_TIMEOUT, timeout);
+
+  report.info("acknowledged orders H and G in account %d, K in account %d", slot_account(slot),
+              slot_account(other_slot));
+  Msg h = new_order(slot, 0, 50, session);
+  uint64_t th = place(env, port, h, "order H");
+  dc(env, DC_ACK, h, th, h.price, h.qty);
+  Msg g = new_order(slot, 1, 20, session);
+  uint64_t tg = place(env, port, g, "order G");
+  dc(env, DC_ACK, g, tg, g.price, g.qty);
+  Msg k = new_order(other_slot, 0, 30, session);
+  uint64_t tk = place(env, port, k, "order K");
+  dc(env, DC_ACK, k, tk, k.price, k.qty);
+  readback(env, th, slot);
+  int held = env.model->held_by_port(port);
+
+  report.info("cancel H with no answer from the exchange");
+  size_t gate_before = env.model->gate_cancels.size();
+  size_t egress_before = env.model->egress_log.size();
+  const Sent& cancel = expect(env, port, cancel_of(th, session), RSN_NONE, "cancel H");
+  readback(env, th, slot);
+  uint64_t cancel_start = cancel.egress_start;
+  if (!cancel.egressed) report.fail(env.cycle, "cancel of H was acknowledged but never sent");
+  expect_scope(env, scope, SCOPE_ARMED, "before the cancel's deadline");
+
+  // Wait for the missed deadline, its trip and the walk's gate cancels
+  env.run_until([&] { return env.model->gate_cancels.size() >= gate_before + 2; }, timeout + 2000,
+                "gate cancels after the missed cancel deadline");
+  report.info("[%8llu] cancel of H started in cycle %llu, %zu gate cancels seen", (unsigned long long)env.cycle,
+              (unsigned long long)cancel_start, env.model->gate_cancels.size() - gate_before);
+  wait_walk(env, 20000);
+  env.wait_quiet(4000);
+  expect_scope(env, scope, SCOPE_TRIPPED, "after the missed cancel deadline");
+  expect_scope(env, kScopeGlobal, SCOPE_ARMED, "after the missed cancel deadline");
+
+  // Check each gate cancel beat against its order
+  bool gate_h = false, gate_g = false;
+  for (size_t i = egress_before; i < env.model->egress_log.size(); i++) {
+    const EgressRecord& rec = env.model->egress_log[i];
+    if (rec.type != MSG_GATE_CANCEL) continue;
+    report.info("[%8llu] gate cancel on session %d for token 0x%012llx, started in cycle %llu",
+                (unsigned long long)env.cycle, rec.session, (unsigned long long)rec.token,
+                (unsigned long long)rec.start);
+    if (rec.session != session)
+      report.fail(env.cycle, "gate cancel for token 0x%012llx on session %d, the order is on session %d",
+                  (unsigned long long)rec.token, rec.session, session);
+    if (rec.token == th) {
+      gate_h = true;
+      if (rec.start < cancel_start + timeout)
+        report.fail(env.cycle, "gate cancel for H started in cycle %llu, before the cancel's due time %llu "
+                    "(Ack-deadline wheel)", (unsigned long long)rec.start,
+                    (unsigned long long)(cancel_start + timeout));
+    } else if (rec.token == tg) {
+      gate_g = true;
+    } else {
+      report.fail(env.cycle, "gate cancel for token 0x%012llx, which is not an order of %s",
+                  (unsigned long long)rec.token, scope_name(scope).c_str());
+    }
+  }
+  if (!gate_h)
+    report.fail(env.cycle, "no gate cancel for H, whose cancel had expired (Mass-cancel walk)");
+  if (!gate_g) report.fail(env.cycle, "no gate cancel for G (Mass-cancel walk)");
+  env.model->settle(env.cycle);
+  int left = env.model->live_orders_in_scope(scope);
+  if (left)
+    report.fail(env.cycle, "%d live orders of %s still have no cancel after the walk (Mass-cancel walk)", left,
+                scope_name(scope).c_str());
+  readback_orders(env, {th, tg, tk});
+
+  report.info("exchange answers the gate cancels");
+  dc(env, DC_CANCELLED, h, th, h.price, h.qty, 0, 1);
+  dc(env, DC_CANCELLED, g, tg, g.price, g.qty, 0, 1);
+  readback(env, th, slot);
+  readback_orders(env, {tg, tk});
+  env.model->settle(env.cycle);
+  if (env.model->order_by_token(th) && env.model->order_by_token(th)->state != ORDER_FREE)
+    report.fail(env.cycle, "handle %u of H is still held after its gate cancel was answered", token_handle(th));
+  if (env.model->held_by_port(port) != held - 2)
+    report.fail(env.cycle, "port %d holds %d handles, expected %d", port, env.model->held_by_port(port), held - 2);
+
+  // Outlast the gate cancels' own deadlines, which their answers must have stopped
+  env.run(timeout + 600);
+  env.wait_quiet(4000);
+  expect_scope(env, kScopeGlobal, SCOPE_ARMED, "after the answers");
+  expect_scope(env, scope_of_account(slot_account(other_slot)), SCOPE_ARMED, "after the answers");
+  check_ring(env);
+
+  report.info("reset and re-arm the account");
+  two_key_reset(env, scope);
+  expect_scope(env, scope, SCOPE_CANCEL_ONLY, "after the two-key reset");
+  arm(env, scope);
+  expect_scope(env, scope, SCOPE_ARMED, "after ARM");
+  Msg n = new_order(slot, 0, 5, session);
+  uint64_t tn = place(env, port, n, "new order after re-arming");
+  dc(env, DC_ACK, n, tn, n.price, n.qty);
+  readback(env, tn, slot);
+  env.write(DESK, reg::ACK_TIMEOUT, 0);
+  finish_with_ring(env);
+}
+
 // Register access rules, tenant windows and table command errors
 
 void scenario_registers(Env& env) {
@@ -1286,6 +1400,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"backpressure", scenario_backpressure});
   list.push_back({"fairness", scenario_fairness});
   list.push_back({"ack-deadline", scenario_ack_deadline});
+  list.push_back({"expired-cancel-walk", scenario_expired_cancel_walk});
   list.push_back({"registers", scenario_registers});
   list.push_back({"pairs", scenario_pairs});
   list.push_back({"watchdogs", scenario_watchdogs});

@@ -1258,10 +1258,34 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
   free_if_done(o, handle, cycle);
 }
 
+// Applies, ahead of their late bound, the account's missed deadlines already due by this cycle
+void Model::apply_due_deadlines(int account, uint64_t cycle) {
+  std::vector<Event> due;
+  for (auto it = events.begin(); it != events.end();) {
+    const Event& e = it->second;
+    if (e.kind == EV_DEADLINE && e.beats[1] + ack_timeout <= cycle &&
+        orders[token_handle(e.beats[0])].account == account) {
+      due.push_back(e);
+      it = events.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  std::sort(due.begin(), due.end(), [](const Event& a, const Event& b) { return a.beats[1] < b.beats[1]; });
+  for (const Event& e : due) apply_deadline(e.beats[0], e.port, e.beats[1]);
+}
+
 // A gate cancel was written for an order of a walked scope
 void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
   Order& o = orders[token_handle(token)];
   bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
+
+  // Deadline reports are applied at the late end of their window, but a report made early can trip a
+  // cancel-on-kill scope, and the walk's gate cancel then names a walked order or an expired cancel
+  bool walked_now = walked[scope_of_port(o.port)] || walked[scope_of_account(o.account)] ||
+                    walked[scope_of_session(o.session)] || walked[kScopeGlobal];
+  if (ack_timeout && current && (!walked_now || (o.cancel_pending && !o.cancel_expired)))
+    apply_due_deadlines(o.account, cycle);
   if (!current || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired) || o.session != session) {
     report.fail(cycle, "gate cancel on session %d for token 0x%012llx, which is not a live order of that session "
                 "without a cancel (Mass-cancel walk)", session, (unsigned long long)token);

@@ -309,6 +309,7 @@ class Model {
   uint32_t echo_timeout = 0;
   uint32_t ack_timeout = 0;
   void apply_deadline(uint64_t token, bool cancel, uint64_t start);
+  void apply_due_deadlines(int account, uint64_t cycle);
   void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle);
   uint64_t last_trip_cycle = UINT64_MAX;
   uint64_t last_reset_done = UINT64_MAX;

@@ -62,6 +62,7 @@ TOP_TESTS := \
   same-cycle@--scenario=same-cycle \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
+  expired-cancel-walk@--scenario=expired-cancel-walk~--ack-timeout=1000~--seed=61~+verilator+seed+61 \
   registers@--scenario=registers \
   pairs@--scenario=pairs \
   watchdogs@--scenario=watchdogs \
