@@ -162,9 +162,8 @@ column names the test or run that covers each row.
        expired cancel as not pending. A finished order whose outstanding
        requests have all expired frees its handle when they are answered or
        by the desk's release command.
-     - Expiry and release: test-top-ack-deadline. The walk's treatment of
-       an expired cancel is built, but no test yet lets a cancel expire
-       before a walk reaches its order
+     - Expiry and release: test-top-ack-deadline. The walk over an expired
+       cancel: test-top-expired-cancel-walk
    * - DR-18
      - A gate cancel for an order still awaiting its ack made a second
        outstanding request on a handle that tracked one. The ack then

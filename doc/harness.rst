@@ -88,6 +88,9 @@ flood                One port floods orders and cancels at line rate. Prints
                      cycles and see no reject a neighbour could cause
 kill                 Trips one scope under traffic, lists the gate cancels,
                      then runs the two-key reset and ARM
+expired-cancel-walk  Lets a strategy cancel miss its ack deadline, so the
+                     deadline trips a cancel-on-kill account, and checks that
+                     the walk cancels the order and its handle is freed
 reasons              Every framer and lane reject reason
 lifecycle            Acks, fills, cancels, replaces, exchange rejects and the
                      crossings of cancels and replaces with fills
