@@ -87,9 +87,9 @@ they hold only declarations, continuous assignments or package functions:
 ``pl_arb_step_pkg.sv``, ``pl_lane_pkg.sv``, ``pl_arb_merger.sv``,
 ``pl_arb_sorter.sv`` and ``pl_egress_scope.sv``.
 
-The mass-cancel walk and the ack-deadline timer wheel are not built yet. Their
-code is absent from the RTL, so it is missing from these figures rather than
-counted as uncovered. The figures will change when that code lands.
+The figures were measured before the mass-cancel walk and the ack-deadline
+timer wheel were added, so their code is missing from them, and
+``make coverage`` has not been run on the design with them.
 
 Exclusions
 ==========
