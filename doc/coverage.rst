@@ -14,10 +14,9 @@ Running coverage
 
 Run ``make coverage``. It is not part of ``make ci``. The target builds in
 ``build/coverage/`` only, so it never disturbs ``obj_dir/`` or the normal test
-builds, and it runs the tests ``JOBS`` at a time. A first build takes about 45
-minutes on eight cores shared with other jobs, almost all of it for the
-top-level harness. Later runs rebuild only what changed, and the 68 test runs
-take about two minutes.
+builds, and it runs the tests ``JOBS`` at a time. A run from an empty folder took
+28 minutes on eight cores, almost all of it in the build of the instrumented
+top-level harness. Later runs rebuild only what changed.
 
 ================================== ============================================
 File or folder in build/coverage/  Contents
@@ -65,20 +64,22 @@ Note the following limits:
 Results
 =======
 
-These figures were measured by ``make coverage`` over the 68 Verilator tests,
-with the exclusions below. The three known failures ran and their counts are
-included. The target is met in every area.
+These figures were measured by ``make coverage`` over the 82 Verilator test runs of
+the design with the mass-cancel walk and the ack-deadline timer wheel, with the
+exclusions below. No test was listed as a known failure. The target is met in every
+area. The run took 28 minutes from an empty ``build/coverage/`` on eight cores, most of
+it in the build of the instrumented top-level harness.
 
 ============= ================= ============ ================= ============
 Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
 common        98 of 98          100.0%       55 of 55          100.0%
 ingress       296 of 296        100.0%       160 of 161        99.4%
-lane          909 of 911        99.8%        395 of 400        98.8%
-output        353 of 353        100.0%       149 of 149        100.0%
-control       566 of 566        100.0%       278 of 278        100.0%
-top level     10 of 10          100.0%       none              
-**Total**     **2232 of 2234**  **99.9%**    **1037 of 1043**  **99.4%**
+lane          1265 of 1285      98.4%        548 of 563        97.3%
+output        369 of 369        100.0%       155 of 155        100.0%
+control       681 of 684        99.6%        349 of 353        98.9%
+top level     10 of 10          100.0%       none
+**Total**     **2719 of 2742**  **99.2%**    **1267 of 1287**  **98.4%**
 ============= ================= ============ ================= ============
 
 The top level is ``rtl/pl_top.sv``. Eight files have no points at all, because
@@ -86,10 +87,6 @@ they hold only declarations, continuous assignments or package functions:
 ``pl_pkg.sv``, ``pl_control_pkg.sv``, ``pl_ingress_pkg.sv``,
 ``pl_arb_step_pkg.sv``, ``pl_lane_pkg.sv``, ``pl_arb_merger.sv``,
 ``pl_arb_sorter.sv`` and ``pl_egress_scope.sv``.
-
-The figures were measured before the mass-cancel walk and the ack-deadline
-timer wheel were added, so their code is missing from them, and
-``make coverage`` has not been run on the design with them.
 
 Exclusions
 ==========
@@ -110,48 +107,48 @@ File                          Lines   Reason
 Least covered files
 ===================
 
-Only four files miss anything. The other files below are complete and are
-listed in the order of the report, which ranks files by the share of lines and
-branches missed and then by size.
+Eight files miss something, and every other file with coverage points is complete.
+What the uncovered lines do is read from the source.
 
 =================================== ======== ========= ========================
 File                                Lines    Branches  What is missed
 =================================== ======== ========= ========================
+``lane/pl_lane_sequencer.sv``       95.8%    90.9%     A missed-deadline report
+                                                       that waits for its
+                                                       guaranteed lane slot
+                                                       (lines 162, 163, 241,
+                                                       242).
+``lane/pl_ack_wheel.sv``            95.1%    94.4%     A timer due behind the
+                                                       walk position, the link
+                                                       of a timer the walk
+                                                       moved, and lines 718 to
+                                                       771.
+``control/pl_kill_walk.sv``         96.8%    95.3%     A walk that starts with
+                                                       no handle allocated, and
+                                                       a scope or trip joining
+                                                       while the walk reads
+                                                       (lines 95 to 104).
 ``lane/pl_dropcopy_ingest.sv``      100.0%   93.8%     The beat count holding
                                                        at its overlong value
                                                        (line 53), which needs
                                                        a drop-copy record of
                                                        six or more beats.
-``lane/pl_order_match.sv``          99.5%    96.9%     Unwinding a replace
+``lane/pl_order_match.sv``          99.6%    97.1%     Unwinding a replace
                                                        after the order was
                                                        filled or left the live
-                                                       state (lines 234 to
-                                                       238).
-``lane/pl_lane.sv``                 99.1%    98.3%     The table command
+                                                       state (lines 245 to
+                                                       249).
+``control/pl_kill.sv``              100.0%   97.7%     The else branch at line
+                                                       325.
+``lane/pl_lane.sv``                 99.2%    98.4%     The table command
                                                        decode for table 3, a
                                                        table that does not
-                                                       exist (line 147).
+                                                       exist (line 176).
 ``ingress/pl_framer.sv``            100.0%   98.8%     The beat index holding
                                                        past the longest
                                                        message (line 247),
                                                        which needs a message
                                                        of six or more beats.
-``lane/pl_exposure.sv``             100.0%   100.0%    Nothing
-``control/pl_reg_config.sv``        100.0%   100.0%    Nothing
-``output/pl_echo_session.sv``       100.0%   100.0%    Nothing
-``output/pl_egress_session.sv``     100.0%   100.0%    Nothing
-``control/pl_kill.sv``              100.0%   100.0%    Nothing
-``control/pl_kill_ring.sv``         100.0%   100.0%    Nothing
-``lane/pl_symbol_table.sv``         100.0%   100.0%    Nothing
-``control/pl_axil_slave.sv``        100.0%   100.0%    Nothing
-``control/pl_stats.sv``             100.0%   100.0%    Nothing
-``lane/pl_lane_sequencer.sv``       100.0%   100.0%    Nothing
-``lane/pl_order_table.sv``          100.0%   100.0%    Nothing
-``lane/pl_lane_output.sv``          100.0%   100.0%    Nothing
-``output/pl_egress.sv``             100.0%   100.0%    Nothing
-``control/pl_reg_table.sv``         100.0%   100.0%    Nothing
-``output/pl_response_port.sv``      100.0%   100.0%    Nothing
-``lane/pl_static_check.sv``         100.0%   100.0%    Nothing
 =================================== ======== ========= ========================
 
 Paths are relative to ``rtl/``.
