@@ -6,6 +6,7 @@ import sys
 WEIGHTS = 16
 SCALE = 65536
 STEP_W = 17
+TAG_W = 24
 
 
 def step(weight):
@@ -21,6 +22,9 @@ def render():
         "package pl_arb_step_pkg;",
         "",
         f"  localparam int unsigned STEP_TABLE_W = {STEP_W};",
+        "",
+        "  // Tag width the steps are scaled for",
+        f"  localparam int unsigned STEP_TABLE_TAG_W = {TAG_W};",
         "",
         "  // Tag step per port weight",
         f"  localparam logic [STEP_TABLE_W-1:0] STEP_TABLE[{WEIGHTS}] = '{{",

@@ -10,9 +10,6 @@ module pl_arb_merger
     output pl_arb_word_t [MERGE_WORDS-1:0] merge_words_out
 );
 
-  localparam int unsigned StageLevels[MERGE_STAGES] = '{2, 2, 1};
-  localparam int unsigned StageFirst[MERGE_STAGES] = '{0, 2, 4};
-
   pl_arb_word_t [MERGE_STAGES:0][MERGE_WORDS-1:0] stage_words;
   pl_arb_word_t [NUM_SESSIONS-1:0] inserter_words;
 
@@ -26,13 +23,13 @@ module pl_arb_merger
 
   assign stage_words[0] = {inserter_words, merge_words_in};
 
-  // Five levels in three stages
+  // Two levels and a register per stage, one level in an odd last stage
   for (genvar stage = 0; stage < MERGE_STAGES; stage++) begin : g_stage
     pl_arb_cx_stage #(
         .NETWORK    (NETWORK_MERGE),
         .NUM_WORDS  (MERGE_WORDS),
-        .FIRST_LEVEL(StageFirst[stage]),
-        .NUM_LEVELS (StageLevels[stage])
+        .FIRST_LEVEL(2 * stage),
+        .NUM_LEVELS ((2 * stage + 2 <= MERGE_LEVELS) ? 2 : 1)
     ) u_stage (
         .clk            (clk),
         .rst_n          (rst_n),

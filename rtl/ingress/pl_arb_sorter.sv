@@ -13,13 +13,13 @@ module pl_arb_sorter
 
   assign stage_words[0] = sort_words_in;
 
-  // Two levels and a register per stage
+  // Two levels and a register per stage, one level in an odd last stage
   for (genvar stage = 0; stage < SORT_STAGES; stage++) begin : g_stage
     pl_arb_cx_stage #(
         .NETWORK    (NETWORK_SORT),
         .NUM_WORDS  (SORT_WORDS),
         .FIRST_LEVEL(2 * stage),
-        .NUM_LEVELS (2)
+        .NUM_LEVELS ((2 * stage + 2 <= SORT_LEVELS) ? 2 : 1)
     ) u_stage (
         .clk            (clk),
         .rst_n          (rst_n),

@@ -5,6 +5,9 @@ package pl_arb_step_pkg;
 
   localparam int unsigned STEP_TABLE_W = 17;
 
+  // Tag width the steps are scaled for
+  localparam int unsigned STEP_TABLE_TAG_W = 24;
+
   // Tag step per port weight
   localparam logic [STEP_TABLE_W-1:0] STEP_TABLE[16] = '{
       17'd65536,

@@ -16,7 +16,8 @@ module pl_arb_tags
   localparam int unsigned SweepPhases = 4;
   localparam int unsigned PhaseW = $clog2(SweepPhases);
   localparam logic [1:0] ClampBand = 2'b01;
-  localparam logic [TAG_W-1:0] PriorityLead = TAG_W'(1) << 20;
+  localparam logic [TAG_W-1:0] PriorityLead = TAG_W'(1) << (TAG_W - 4);
+  localparam int unsigned StepShift = STEP_TABLE_TAG_W - TAG_W;
 
   logic [NUM_PORTS-1:0][STEP_W-1:0] port_step_q;
   logic [NUM_PORTS-1:0][NUM_SESSIONS-1:0][TAG_W-1:0] finish_q;
@@ -32,13 +33,15 @@ module pl_arb_tags
   logic [NUM_PORTS-1:0][NUM_SESSIONS-1:0] land_write;
   logic [NUM_PORTS-1:0][NUM_SESSIONS-1:0] clamp_write;
 
-  // Look up steps, a weight change takes effect one cycle later
+  // Look up steps, a weight change takes effect one cycle later. A narrower tag takes
+  // the table shifted down, which keeps every tag bound at the same fraction of the range
+  // and needs 12 tag bits or more to keep every step above zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_step_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        port_step_q[port] <= STEP_TABLE[cfg_port_weight[port]];
+        port_step_q[port] <= STEP_TABLE[cfg_port_weight[port]] >> StepShift;
       end
     end
   end

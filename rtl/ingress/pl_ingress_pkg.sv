@@ -19,11 +19,15 @@ package pl_ingress_pkg;
   localparam logic QUEUE_ORDER = 1'b0;
   localparam logic QUEUE_CANCEL = 1'b1;
 
-  // Network sizes
+  // Network sizes, two levels per register stage. The port count must be a power of two
+  // and the session count no larger.
   localparam int unsigned SORT_WORDS = NUM_PORTS;
-  localparam int unsigned SORT_STAGES = 5;
+  localparam int unsigned SORT_PHASES = $clog2(NUM_PORTS);
+  localparam int unsigned SORT_LEVELS = SORT_PHASES * (SORT_PHASES + 1) / 2;
+  localparam int unsigned SORT_STAGES = (SORT_LEVELS + 1) / 2;
   localparam int unsigned MERGE_WORDS = NUM_PORTS + NUM_SESSIONS;
-  localparam int unsigned MERGE_STAGES = 3;
+  localparam int unsigned MERGE_LEVELS = SORT_PHASES + 1;
+  localparam int unsigned MERGE_STAGES = (MERGE_LEVELS + 1) / 2;
 
   // Cycles from request word formation to the landing of its grant
   localparam int unsigned LANDING_DELAY = 1 + SORT_STAGES + MERGE_STAGES + 1;
@@ -106,25 +110,27 @@ package pl_ingress_pkg;
     return (low & ~(2 * span - 1)) == (high & ~(2 * span - 1));
   endfunction
 
+  // Merge phase of a sort level, phase p holds levels p(p+1)/2 to p(p+1)/2 + p
+  function automatic int unsigned pl_level_phase(int unsigned level);
+    int unsigned phase;
+    phase = 0;
+    for (int unsigned next = 1; next < SORT_PHASES; next++) begin
+      if (next * (next + 1) / 2 <= level) phase = next;
+    end
+    return phase;
+  endfunction
+
   // Merge size and distance of a level
   function automatic int unsigned pl_level_span(int unsigned network, int unsigned level);
     if (network == NETWORK_MERGE) return NUM_PORTS;
-    if (level < 1) return 1;
-    if (level < 3) return 2;
-    if (level < 6) return 4;
-    return 8;
+    return 1 << pl_level_phase(level);
   endfunction
 
   function automatic int unsigned pl_level_distance(int unsigned network, int unsigned level);
-    int unsigned span;
-    int unsigned first;
-    span = pl_level_span(network, level);
-    if (network == NETWORK_MERGE) first = 0;
-    else if (level < 1) first = 0;
-    else if (level < 3) first = 1;
-    else if (level < 6) first = 3;
-    else first = 6;
-    return span >> (level - first);
+    int unsigned phase;
+    if (network == NETWORK_MERGE) return NUM_PORTS >> level;
+    phase = pl_level_phase(level);
+    return (1 << phase) >> (level - phase * (phase + 1) / 2);
   endfunction
 
   // Partner of a position at a level, or the position itself when it is not compared
