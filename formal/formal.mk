@@ -2,7 +2,7 @@
 # as concurrent assertions in a simulation of the same harness
 
 FORMAL_BUILD := build/formal
-FORMAL_PROOFS := kill arb_grant
+FORMAL_PROOFS := kill arb_grant arb_network arbiter
 FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SIM_SEED ?= 1
 
@@ -12,6 +12,17 @@ FORMAL_kill_SOURCES := rtl/pl_pkg.sv rtl/control/pl_control_pkg.sv rtl/common/pl
 FORMAL_arb_grant_SOURCES := rtl/pl_pkg.sv rtl/ingress/pl_ingress_pkg.sv \
   rtl/ingress/pl_arb_grant.sv rtl/ingress/pl_arb_credits.sv \
   formal/arb_grant/pl_arb_grant_formal.sv formal/arb_grant/pl_arb_grant_formal_tb.sv
+FORMAL_arb_network_SOURCES := rtl/pl_pkg.sv rtl/ingress/pl_ingress_pkg.sv \
+  rtl/ingress/pl_arb_cx_stage.sv rtl/ingress/pl_arb_sorter.sv rtl/ingress/pl_arb_merger.sv \
+  formal/arb_network/pl_arb_network_formal.sv formal/arb_network/pl_arb_network_formal_tb.sv
+
+# The whole arbiter is proved at a reduced size, from its own copy of the shared package
+FORMAL_arbiter_SOURCES := formal/arbiter/pl_pkg_reduced.sv rtl/ingress/pl_ingress_pkg.sv \
+  rtl/ingress/pl_arb_step_pkg.sv rtl/common/pl_fifo.sv rtl/ingress/pl_arb_cancel_bucket.sv \
+  rtl/ingress/pl_arb_request.sv rtl/ingress/pl_arb_cx_stage.sv rtl/ingress/pl_arb_sorter.sv \
+  rtl/ingress/pl_arb_merger.sv rtl/ingress/pl_arb_grant.sv rtl/ingress/pl_arb_credits.sv \
+  rtl/ingress/pl_arb_tags.sv rtl/ingress/pl_arb_admission.sv rtl/ingress/pl_arbiter.sv \
+  formal/arbiter/pl_arbiter_formal.sv formal/arbiter/pl_arbiter_formal_tb.sv
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
 
