@@ -27,6 +27,10 @@ module pl_arbiter_checker
     input logic          [NUM_SESSIONS-1:0][         CREDIT_W-1:0] credit_free,
     input pl_arb_grant_t [NUM_SESSIONS-1:0]                        grant_land,
     input pl_arb_word_t  [ MERGE_WORDS-1:0]                        merged_words,
+    input pl_arb_word_t  [  SORT_WORDS-1:0]                        request_words,
+    input pl_arb_head_t  [   NUM_PORTS-1:0]                        order_head,
+    input pl_arb_head_t  [   NUM_PORTS-1:0]                        cancel_head,
+    input logic          [NUM_SESSIONS-1:0]                        credit_ready,
     input logic          [   NUM_PORTS-1:0]                        bucket_available,
     input logic          [   NUM_PORTS-1:0]                        bucket_debit,
     input logic          [   NUM_PORTS-1:0]                        bucket_refund,
@@ -38,8 +42,75 @@ module pl_arbiter_checker
   // Priority words live from the request register to the grant stage
   localparam int unsigned PriorityInFlightMax = 1 + SORT_STAGES + MERGE_STAGES;
 
-  int held_q     [NUM_SESSIONS];
-  int in_flight_q[   NUM_PORTS];
+  // Request register to grant stage
+  localparam int unsigned NetworkDelay = SORT_STAGES + MERGE_STAGES;
+
+  int                                                    held_q            [NUM_SESSIONS];
+  int                                                    in_flight_q       [   NUM_PORTS];
+
+  logic [NUM_SESSIONS-1:0]                               first_valid;
+  logic [NUM_SESSIONS-1:0][      PORT_W-1:0]             first_port;
+  logic [NUM_SESSIONS-1:0]                               first_queue;
+  logic [NetworkDelay-1:0][NUM_SESSIONS-1:0]             first_valid_q;
+  logic [NetworkDelay-1:0][NUM_SESSIONS-1:0][PORT_W-1:0] first_port_q;
+  logic [NetworkDelay-1:0][NUM_SESSIONS-1:0]             first_queue_q;
+  logic [NUM_SESSIONS-1:0]                               first_due;
+  logic [NUM_SESSIONS-1:0]                               first_due_q;
+  logic [NUM_SESSIONS-1:0][      PORT_W-1:0]             first_due_port_q;
+  logic [NUM_SESSIONS-1:0]                               first_due_queue_q;
+
+  // Find the first request of each session in key order as it leaves the request register
+  always_comb begin
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      pl_arb_key_t first_key;
+      first_valid[session] = 1'b0;
+      first_port[session] = '0;
+      first_queue[session] = 1'b0;
+      first_key = '0;
+      for (int port = 0; port < SORT_WORDS; port++) begin
+        if (!request_words[port].key.inactive && request_words[port].key.control &&
+            request_words[port].key.session == SESSION_W'(session) &&
+            (!first_valid[session] || pl_arb_less(
+                request_words[port].key, first_key
+            ))) begin
+          first_valid[session] = 1'b1;
+          first_port[session] = request_words[port].key.port;
+          first_queue[session] = request_words[port].source_queue;
+          first_key = request_words[port].key;
+        end
+      end
+    end
+  end
+
+  // Carry it to the grant stage, where it is due if still queued and the session is free
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid_q <= '0;
+      first_port_q <= '0;
+      first_queue_q <= '0;
+      first_due_q <= '0;
+      first_due_port_q <= '0;
+      first_due_queue_q <= '0;
+    end else begin
+      first_valid_q <= {first_valid_q[NetworkDelay-2:0], first_valid};
+      first_port_q <= {first_port_q[NetworkDelay-2:0], first_port};
+      first_queue_q <= {first_queue_q[NetworkDelay-2:0], first_queue};
+      first_due_q <= first_due;
+      first_due_port_q <= first_port_q[NetworkDelay-1];
+      first_due_queue_q <= first_queue_q[NetworkDelay-1];
+    end
+  end
+
+  for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_due
+    logic [PORT_W-1:0] port;
+    pl_arb_head_t head;
+
+    assign port = first_port_q[NetworkDelay-1][session];
+    assign head = first_queue_q[NetworkDelay-1][session] == QUEUE_CANCEL ? cancel_head[port] :
+        order_head[port];
+    assign first_due[session] = first_valid_q[NetworkDelay-1][session] && head.valid &&
+        head.session == SESSION_W'(session) && credit_ready[session];
+  end
 
   // Session credits: free plus held equals the limit
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
@@ -103,6 +174,17 @@ module pl_arbiter_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_arb_pop[session] |-> arb_lane_valid[session])
     else $error("pl_arbiter_checker: session %0d admission queue popped while empty", session);
+
+    // The first request in key order lands one network delay and two registers later
+    assert property (@(posedge clk) disable iff (!rst_n) first_due_q[session] |->
+        grant_land[session].valid && grant_land[session].port == first_due_port_q[session] &&
+        grant_land[session].source_queue == first_due_queue_q[session])
+    else
+      $error(
+          "pl_arbiter_checker: session %0d first request of port %0d not granted",
+          session,
+          first_due_port_q[session]
+      );
   end
 
   // A port is granted at most once per cycle
