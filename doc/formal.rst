@@ -2,9 +2,10 @@
 Formal Proofs
 ==============
 
-Two parts of the design are proved with SymbiYosys: the two-key reset machine,
-in the kill controller that holds the scope states, and the arbiter's grant
-stage with its session credit counters. Each proof is a harness in
+Four proofs are run with SymbiYosys: the two-key reset machine, in the kill
+controller that holds the scope states, the arbiter's grant stage with its
+session credit counters, the arbiter's sort and merge networks, and the arbiter
+as a whole. The last two run at a reduced size. Each proof is a harness in
 ``formal/<name>/`` that instantiates the RTL unchanged, constrains its inputs
 with assumptions, keeps any history it needs in small registers of its own and
 states every property as a clocked assertion of a single expression. The same
@@ -23,8 +24,14 @@ Target                           What it runs
 ``make formal``                  Every target below
 ``make formal-kill``             Two-key reset proof, then its covers
 ``make formal-arb_grant``        Grant and credit proof, then its covers
+``make formal-arb_network``      Sort and merge network proof, then its covers
+``make formal-arbiter``          Whole arbiter proof, then its covers
 ``make formal-sim-kill``         The kill harness in simulation, 20,000 cycles
 ``make formal-sim-arb_grant``    The grant harness in simulation, 20,000 cycles
+``make formal-sim-arb_network``  The network harness in simulation at full
+                                 size, 20,000 cycles
+``make formal-sim-arbiter``      The whole arbiter harness in simulation,
+                                 20,000 cycles
 ================================ ==============================================
 
 Every task prints its engine, its depth, the result and its run time. A proof
@@ -38,9 +45,9 @@ the simulation runs.
 Results
 =======
 
-Both proofs are unbounded. k-induction closes at the depth given, so the
+Every proof is unbounded. k-induction closes at the depth given, so the
 properties hold in every reachable state and not only within that many cycles.
-The times were measured on a two-core machine.
+The times were measured on a two-core machine shared with other jobs.
 
 ================ ============================ ======== ========== ==============
 Proof            Engine                       Depth    Result     Time
@@ -50,10 +57,17 @@ Proof            Engine                       Depth    Result     Time
 ``arb_grant``    k-induction, bitwuzla        2        Unbounded  9 to 11 s
 ``arb_grant``    BMC, bitwuzla                12       22 of 22   46 to 50 s
 covers
+``arb_network``  k-induction, bitwuzla        6        Unbounded  32 to 34 s
+``arb_network``  BMC, bitwuzla                8        2 of 2     5 s
+covers
+``arbiter``      k-induction, yices           12       Unbounded  11 to 15 s
+``arbiter``      BMC, yices                   14       5 of 5     12 to 16 s
+covers
 ================ ============================ ======== ========== ==============
 
-Each simulation run takes under a second. The whole of ``make formal`` took
-about 4 minutes.
+Each simulation run takes under a second. Before the network and arbiter
+proofs were added, the whole of ``make formal`` took about 4 minutes, and
+they add about 1.5 minutes.
 
 The grant proof needs bitwuzla because yices had not closed the induction step
 after 8 minutes. ABC's property-directed reachability engine gave no answer on
@@ -154,13 +168,191 @@ one cycle, an eligible word refused for want of a credit, and a gate cancel
 that takes the last credit. Two more cover a refund in a grant cycle and grants
 in all four sessions at once.
 
-A bounded check of the whole arbiter was also tried, with four active ports of
-equal weight, orders only, and one credit returned per cycle. Stale words of
-the lower-numbered ports, which carry tags up to 10 grants old, win ties for
-several cycles, so the last port's wait grew by one cycle with every step of
-depth up to 18. With three ports ahead and up to 10 stale grants each, a
-bound would take well over 40 steps to reach, and a step already took about 20
-seconds at depth 33, so the check is not part of ``make formal``.
+Reduced sizes
+=============
+
+The sort and merge networks and the whole arbiter are proved at 4 ports, 2
+sessions and 12-bit tags. Their harnesses compile the arbiter's RTL against
+``formal/arbiter/pl_pkg_reduced.sv``, a copy of the shared package that holds
+only what the arbiter reads, at those sizes. The RTL derives everything else
+from the package:
+
+============================ ============= ============= ======================
+Quantity                     Full size     Proof size    Rule
+============================ ============= ============= ======================
+Ports (sort words)           16            4             A power of two
+Sessions (inserters)         4             2             No more than the ports
+Sort levels, stages          10, 5         3, 2          *p(p+1)/2* levels for
+                                                         2^p ports, two a stage
+Merge levels, stages         5, 3          3, 2          *p+1* levels, two a
+                                                         stage
+Tag width                    24 bits       12 bits       12 bits or more
+Step for weight 1 and 15     65536, 4369   16, 1         Table shifted down by
+                                                         24 minus the tag width
+Priority lead                2^20          2^8           A sixteenth of the
+                                                         tag range
+Session credits, admission   8, 8          4, 4
+queue depth
+Queued message               Every field   Port and
+                                           session
+============================ ============= ============= ======================
+
+Each network is built by the same odd-even merge construction at both sizes
+(Batcher, *Sorting networks and their applications*, section Odd-even merging
+networks), and both sizes have the fused two-level stage that compares four
+word pairs in parallel. A stage that is left with one level registers it alone,
+as the merge's last stage does at full size. You can pass
+``-D PL_FORMAL_PORTS=8 -D PL_FORMAL_SESSIONS=4`` to ``read_slang`` in a proof's
+``.sby`` file to run it at 8 ports and 4 sessions.
+
+Sort and merge networks
+=======================
+
+The harness ``pl_arb_network_formal`` drives ``pl_arb_sorter`` and
+``pl_arb_merger`` from free inputs, each on its own. The merger's input is
+assumed to be in key order, as the sorter gives it. The harness keeps each
+network's inputs for as many cycles as the network has stages, starting from
+idle words at reset as the stage registers do.
+
+=========================== ===================================================
+Property                    Statement
+=========================== ===================================================
+``ast_sort_order``          The sorter's outputs are in key order
+``ast_sort_permutation``    Every sorter output word occurs among the outputs
+                            as often as among the inputs of 2 cycles before
+``ast_merge_order``         The merger's outputs are in key order
+``ast_merge_permutation``   Every merger output word occurs among the outputs
+                            as often as among the inputs of 2 cycles before,
+                            with the inserter words added
+=========================== ===================================================
+
+Both sides of a permutation check hold the same number of words, so the counts
+make the output a permutation of the input. Words are compared whole, with the
+queue bit, and keys may tie. Covers reach a sort with the last port's word
+entering at the bottom and a live word of port 0 leaving at the top, and a
+merge with an inserter at the top.
+
+In simulation the harness runs at full size, with 16 ports and 4 sessions, on
+words drawn from narrow fields so that keys tie often.
+
+Whole arbiter
+=============
+
+The harness ``pl_arbiter_formal`` instantiates ``pl_arbiter`` at the proof
+size. Each port's order and cancel queues are modelled as a head and the entry
+behind it, which are filled from free arrivals of any session whenever they are
+empty and move up when the arbiter pops the queue. Weights, cancel rates and
+cancel depths take any value, so priority cancels are reached. The lane's
+pops, the gate requests and the credit returns are free, within four
+assumptions:
+
+* reset is asserted in the first cycle only;
+* the configuration does not change after reset;
+* the lane pops only a queue that holds a message;
+* egress and the lane return a session's credits only for messages that have
+  landed and left its admission queue.
+
+The harness finds, in every cycle, the first request word of each session in
+key order as it leaves the request register, and carries its port and queue
+through the 4 stages of the two networks. That word is *due* at the grant stage
+if its port's effective head still queues a message of the session and the
+session has a credit.
+
+=========================== ===================================================
+Property                    Statement
+=========================== ===================================================
+``ast_first_granted``       A due word is granted and lands in the next cycle,
+                            with its port and queue
+``ast_land_bound``          Every landing grant finds a queued head of its own
+                            session in the port and queue it names
+``ast_pop_per_land``        The number of queue pops equals the number of
+                            landing grants, so no message is popped twice or
+                            for two sessions
+``ast_one_queue``           No port is popped from both queues in one cycle
+``ast_one_pick``            The grant stage picks at most one word per session
+``ast_credit_sum``          Free plus held credits equal 4 in every session
+``ast_credit_bound``        Free and held credits each stay at or below 4
+``ast_admission_held``      Messages landing or in the admission queue never
+                            exceed the credits held
+=========================== ===================================================
+
+So a request that is first in its session's key order, still queued and with a
+credit, lands exactly ``LANDING_DELAY`` cycles after its word is formed: 6 at
+the proof size and 10 at full size. Covers reach, in each session, a due word
+and a cycle in which the first word is stale while another word of the session
+is granted, and they reach a priority grant.
+
+How the proofs combine
+======================
+
+Together the three arbiter proofs make the bounded-wait argument from a port's
+request to its grant:
+
+1. The whole arbiter proof shows, at 4 ports, that the word first in its
+   session's key order is granted after a fixed delay whenever its port still
+   queues a message of the session and the session has a credit, and that
+   every landing binds to exactly one queued message of its own session.
+2. The network proof shows, at the same size, that the sorter and the merger
+   each put out a sorted permutation of their inputs after their fixed latency,
+   so every word reaches the grant stage in its place above its session's
+   inserter. The whole arbiter proof does not show this, because it follows
+   only the first word of each session.
+3. The grant proof shows, at full size, that the grant stage grants the first
+   eligible word above each inserter in the same cycle, also when stale words
+   sit ahead of it.
+
+The arbiter's checker asserts the statement of ``ast_first_granted`` at full
+size, so every arbiter and top-level simulation checks it at 16 ports.
+
+The composition leaves these out:
+
+* The networks at 16 ports are not proved. The network harness was run at full
+  size and had not finished its base case after 5 minutes, so it was stopped.
+  The full-size networks are checked by the network harness in simulation and
+  by the arbiter's splits test.
+* The whole arbiter is proved only at the proof size. The 8-port run is listed
+  under *Results of other runs*.
+* How many cycles pass before a port's request becomes first in key order is
+  not proved. It depends on the start-time fair queuing tags, the cancel
+  tokens, the credits and the stale copies in flight. The fairness bound in the
+  specification covers it, and the arbiter tests measure it.
+* The arithmetic of the finish tags and the virtual time, including the clamp
+  sweep and the priority lead, runs free in the whole arbiter proof. None of
+  its properties depends on the tag values.
+* The admission queues are checked for their count only. Their contents were
+  not proved, because the queue storage can hold a value for longer than any
+  induction depth, and the arbiter's checker asserts them in simulation.
+* The framer queues are replaced by the head-and-next model, and the message
+  fields other than port and session are left out.
+
+Results of other runs
+---------------------
+
+These runs were made while the whole arbiter proof was developed and are not
+part of ``make formal``.
+
+At 8 ports and 4 sessions the whole arbiter proof, at depth 8, passed its base
+case 14 seconds after it started, but its induction step had not finished
+after 15 minutes and was stopped.
+
+A bound on the wait of a port across cycles was tried on the whole arbiter at
+the proof size. A counter per port counted the cycles in which the session of
+its current request had a credit, until the port was popped or its request
+changed, with cancels at order class only. ABC's BMC engine found a wait of 13
+such cycles at step 17. With a bound of 24 it reached step 25 without a
+counterexample after 9 minutes, each step taking about 2 minutes by then. ABC's
+property-directed reachability engine, with a bound of 62, had not finished
+after 10 minutes and was stopped. In simulation with random weights the
+longest wait seen in four runs of 20,000 cycles was 26. With smtbmc and
+bitwuzla, BMC took 5 minutes for step 13 alone. A bound of this kind would need
+at least 30 steps, so it is not part of ``make formal``.
+
+An earlier bounded check of the whole arbiter at full size, with four active
+ports of equal weight, orders only, and one credit returned per cycle, found
+the same growth. Stale words of the lower-numbered ports, which carry tags up
+to 10 grants old, win ties for several cycles, so the last port's wait grew by
+one cycle with every step of depth up to 18, and a step took about 20 seconds
+at depth 33.
 
 Checking the proofs
 ===================
@@ -177,6 +369,19 @@ Held key live one cycle past the   Fails ``inv_held_key`` at step 5 of the
 window                             base case
 Grant ready with any free credit,  Fails ``ast_grant_needs_credit``,
 ignoring the gate cancel           ``ast_grant_when_due``, ``ast_refund``
+The two first-level swap flags     ``arb_network`` fails ``ast_sort_order`` at
+that select the second level's     step 4 of the base case, and ``arbiter``
+compare exchanged in the fused     fails ``ast_first_granted`` at step 9. In
+stage                              simulation at full size the network harness
+                                   fails ``ast_sort_order`` and
+                                   ``ast_merge_order``
+Order head seen by the arbiter     ``arbiter`` fails ``ast_land_bound`` in the
+ignores the pop in flight          induction step, and BMC to depth 14 reaches
+                                   it at step 10. The harness fails it in
+                                   simulation
+Inserter words placed below the    ``arb_network`` fails ``ast_merge_order`` at
+sorted requests at the merge input step 4 of the base case. ``arbiter``
+                                   passes at 4 ports
 ================================== ============================================
 
 No fault was found in the RTL.
