@@ -57,17 +57,17 @@ Proof            Engine                       Depth    Result     Time
 ``arb_grant``    k-induction, bitwuzla        2        Unbounded  9 to 11 s
 ``arb_grant``    BMC, bitwuzla                12       22 of 22   46 to 50 s
 covers
-``arb_network``  k-induction, bitwuzla        6        Unbounded  32 to 34 s
-``arb_network``  BMC, bitwuzla                8        2 of 2     5 s
+``arb_network``  k-induction, bitwuzla        6        Unbounded  22 to 34 s
+``arb_network``  BMC, bitwuzla                8        2 of 2     3 to 5 s
 covers
-``arbiter``      k-induction, yices           12       Unbounded  11 to 15 s
-``arbiter``      BMC, yices                   14       5 of 5     12 to 16 s
+``arbiter``      k-induction, yices           12       Unbounded  7 to 15 s
+``arbiter``      BMC, yices                   14       5 of 5     11 to 16 s
 covers
 ================ ============================ ======== ========== ==============
 
-Each simulation run takes under a second. Before the network and arbiter
-proofs were added, the whole of ``make formal`` took about 4 minutes, and
-they add about 1.5 minutes.
+Each simulation run takes under a second. The whole of ``make formal`` took
+about 6 minutes on a machine busy with other jobs, of which the network and
+arbiter proofs took 43 seconds.
 
 The grant proof needs bitwuzla because yices had not closed the induction step
 after 8 minutes. ABC's property-directed reachability engine gave no answer on
@@ -203,7 +203,8 @@ networks), and both sizes have the fused two-level stage that compares four
 word pairs in parallel. A stage that is left with one level registers it alone,
 as the merge's last stage does at full size. You can pass
 ``-D PL_FORMAL_PORTS=8 -D PL_FORMAL_SESSIONS=4`` to ``read_slang`` in a proof's
-``.sby`` file to run it at 8 ports and 4 sessions.
+``.sby`` file to run it at 8 ports and 4 sessions, which takes far longer (see
+*Results of other runs*).
 
 Sort and merge networks
 =======================
@@ -333,7 +334,9 @@ part of ``make formal``.
 
 At 8 ports and 4 sessions the whole arbiter proof, at depth 8, passed its base
 case 14 seconds after it started, but its induction step had not finished
-after 15 minutes and was stopped.
+after 15 minutes and was stopped. At the same size the network proof had
+finished neither its base case nor its induction step after 10 minutes and was
+stopped.
 
 A bound on the wait of a port across cycles was tried on the whole arbiter at
 the proof size. A counter per port counted the cycles in which the session of
@@ -374,7 +377,9 @@ that select the second level's     step 4 of the base case, and ``arbiter``
 compare exchanged in the fused     fails ``ast_first_granted`` at step 9. In
 stage                              simulation at full size the network harness
                                    fails ``ast_sort_order`` and
-                                   ``ast_merge_order``
+                                   ``ast_merge_order``, and the checker's
+                                   first-request assertion stops the
+                                   arbiter's directed test
 Order head seen by the arbiter     ``arbiter`` fails ``ast_land_bound`` in the
 ignores the pop in flight          induction step, and BMC to depth 14 reaches
                                    it at step 10. The harness fails it in

@@ -57,7 +57,7 @@ module pl_arbiter_formal
   logic    [ NUM_SESSIONS-1:0][      PORT_W-1:0]                first_due_port_q;
   logic    [ NUM_SESSIONS-1:0]                                  first_due_queue_q;
 
-  // Configuration from the free inputs
+  // Take the configuration from free inputs
   always_comb begin
     cfg                   = '0;
     cfg.port_weight       = cfg_port_weight;
@@ -65,7 +65,7 @@ module pl_arbiter_formal
     cfg.port_cancel_depth = cfg_cancel_depth;
   end
 
-  // Framer queues as head and next entries, refilled from free arrivals
+  // Model each framer queue as a head and a next entry, refilled from free arrivals
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
     assign pop[port][QUEUE_ORDER]  = order_pop[port];
     assign pop[port][QUEUE_CANCEL] = cancel_pop[port];
@@ -139,10 +139,10 @@ module pl_arbiter_formal
 
   assume property (@(posedge clk) started == rst_n);
 
-  // Configuration is written before reset is released
+  // Hold the configuration after reset
   assume property (@(posedge clk) !past_valid || cfg == cfg_q);
 
-  // The lane pops only queued messages
+  // Pop only queued messages
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_lane
     assume property (@(posedge clk) !rst_n || !lane_arb_pop[session] || arb_lane_valid[session]);
   end
@@ -169,7 +169,7 @@ module pl_arbiter_formal
     end
   end
 
-  // A landing binds to a queued head of its own session
+  // Check that a landing binds to a queued head of its own session
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_land
     pl_arb_grant_t land;
 
@@ -189,7 +189,7 @@ module pl_arbiter_formal
     end
   end
 
-  // First request of each session in key order, as it leaves the request register
+  // Find the first request of each session in key order as it leaves the request register
   always_comb begin
     for (int session = 0; session < NUM_SESSIONS; session++) begin
       pl_arb_key_t first_key;
@@ -231,7 +231,7 @@ module pl_arbiter_formal
     end
   end
 
-  // Due when its head still queues a message of the session and the session has a credit
+  // Mark it due if its head still queues a message of the session and the session is free
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_due
     logic         [PORT_W-1:0] port;
     pl_arb_head_t              head;
