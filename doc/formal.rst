@@ -47,7 +47,7 @@ Results
 
 Every proof is unbounded. k-induction closes at the depth given, so the
 properties hold in every reachable state and not only within that many cycles.
-The times were measured on a two-core machine shared with other jobs.
+The times were measured on a machine shared with other jobs.
 
 ================ ============================ ======== ========== ==============
 Proof            Engine                       Depth    Result     Time
@@ -65,7 +65,7 @@ covers
 covers
 ================ ============================ ======== ========== ==============
 
-Each simulation run takes under a second. The whole of ``make formal`` took
+Each simulation run takes about a second. The whole of ``make formal`` took
 about 6 minutes on a machine busy with other jobs, of which the network and
 arbiter proofs took 43 seconds.
 
