@@ -1407,18 +1407,88 @@ timers, one for its new order or replace request and one for its cancel.
 When a message starts, the egress mux reports the handle and the kind of
 timer on its session's start queue. The wheel links the handle's timer into
 the bucket of its due time (the start cycle plus ``ack_timeout``) through
-per-handle previous and next pointers and stores the due time. When the lane
+per-timer previous and next pointers and stores the due time. When the lane
 clears a request or a cancel, it unlinks that timer at once, so the wheel
 never holds an answered request and never delays a free. An answer that
-arrives while its start is still queued withdraws the start.
+arrives while its start is still queued, or in the cycle the start enters
+its queue, withdraws the start.
 
-The wheel issues one operation per cycle: a link, an unlink or a step of the
-bucket walk. Each operation reads its RAM words in the issue cycle and writes
-them in the next, and a word written in the cycle it is read is forwarded to
-the reader. Unlinks go first and a timer moved by the walk is linked next.
-Otherwise the starts of the four sessions, taken in turn, alternate with the
-walk. The walk has one load or step in flight at a time, so it takes at most
-every other cycle.
+Timer state
+-----------
+
+Everything the wheel keeps for a timer is held in RAM words addressed by the
+timer, never in flops. Only the head-valid bit of each bucket is a flop.
+
+============== ============================================================
+RAM            Word
+============== ============================================================
+State          Linked bit, head mark, due tick and bucket of the timer.
+               Split into 4 banks by the low timer bits
+Next           Valid bit, next timer in the bucket and that timer's head
+               mark
+Previous       Previous timer in the bucket and a head mark
+Bucket head    First timer of the bucket and its head mark, one word per
+               bucket
+============== ============================================================
+
+Every RAM has a word for each of the 2 x HANDLE_DEPTH timers, so all of them
+can be linked at once, as they are when the order table is full and every
+handle has a request and a cancel outstanding.
+
+A timer is linked when the linked bit of its state word is set. A linked
+timer is the head of its bucket when the head mark of its previous word
+equals the head mark of its state word. A link sets the new timer's state
+mark equal to the mark it finds in the timer's previous word, and writes the
+old head's previous word with the opposite of the old head's mark, which the
+bucket head word carries. A removal writes the following timer's previous
+word with that timer's mark, which the removed timer's next word carries,
+when the removed timer was the head, and with the opposite mark otherwise.
+In this way no operation writes two words of one RAM.
+
+Operations
+----------
+
+The wheel issues one operation per cycle: a link, a removal or a step of the
+bucket walk. Each operation reads every word it needs in the issue cycle and
+acts on what it read in the next cycle, the write stage, where it also writes.
+A word written in the cycle it is read is forwarded to the reader, so the
+write stage always sees the state left by the operation before it.
+
+Unlinks go first and a timer moved by the walk is linked next. Otherwise the
+starts of the four sessions, taken in turn, alternate with the walk. The walk
+has one load or step in flight at a time, so it takes at most every other
+cycle.
+
+Whether a timer is linked is known only in the write stage, which resolves
+the two cases that the issue stage cannot see:
+
+* A start whose timer is found linked restarts it. The write stage removes
+  the timer and leaves the start at the head of its queue, and the start is
+  issued again and links the timer with its new due time. A restart takes
+  two operations.
+* An unlink whose timer is found not linked does nothing. It has taken one
+  operation.
+
+A timer moved by the walk and found linked when its relink reaches the write
+stage has been started again in between, and the relink is dropped.
+
+The following cases follow from these rules.
+
+* An unlink and a start of the same timer in adjacent cycles are applied in
+  the order in which the wheel issues them. An unlink that arrives while the
+  start is queued, or in the cycle it is captured, withdraws it. An unlink
+  that arrives after the start was issued is issued after it and removes the
+  timer it linked.
+* A step of the walk on a timer whose unlink is queued, or arrives in the
+  step's write stage, removes the timer without a report. The unlink then
+  finds it not linked. A report still waiting for a lane slot is withdrawn by
+  an unlink of its timer.
+* A removal of the timer under the walk's cursor moves the cursor to the next
+  timer, and a step issued on a timer that was removed in the meantime does
+  nothing.
+
+Buckets and reports
+-------------------
 
 The wheel has 1,024 buckets of 256 cycles. When a bucket falls due, the wheel
 walks its list. A timer that is not yet due, because its timeout is longer
@@ -1431,13 +1501,9 @@ account.
 
 A report is never made before the due time. It is made at most 256 cycles
 after it, plus 3 cycles for every other timer linked in the same bucket, plus
-one cycle for every start and answer the wheel takes in between, plus 16
-cycles for each earlier report still waiting for a lane slot.
-
-An ``ack_timeout`` of 0 turns the wheel off: no timer is started and no
-deadline is missed. Timers running when it is set to 0 are stopped, and they
-do not resume when it is set again. A change of ``ack_timeout`` applies to
-requests that start after it.
+one cycle for every start and answer the wheel takes in between (two for a
+restart), plus 16 cycles for each earlier report still waiting for a lane
+slot.
 
 Each session's start queue holds 8 starts. While ``ack_timeout`` is not 0
 and a session's queue is full, the next message of that session does not
@@ -1446,6 +1512,29 @@ idle the starts of all sessions together come no faster than the wheel takes
 them, and the queues absorb the bursts in which several sessions start at
 once. A report names the timer in the trip detail as given
 under `Event ring`_.
+
+Turning the wheel off
+---------------------
+
+An ``ack_timeout`` of 0 turns the wheel off: no timer is started and no
+deadline is missed. A change of ``ack_timeout`` applies to requests that
+start after it.
+
+When ``ack_timeout`` is set to 0, the start queues, the unlink queue, the
+reports waiting for a lane slot and the head-valid bits are cleared at once,
+so the running timers are stopped and never reported. If any timer has been
+linked since the last sweep, the wheel then sweeps its state RAM and clears
+every linked bit, one word of each bank per cycle, which takes HANDLE_DEPTH/2
+cycles. A stopped timer does not resume when ``ack_timeout`` is set again.
+
+If ``ack_timeout`` is set again while the sweep runs, no message starts on
+any session until the sweep ends, so that every request started afterwards
+is timed with the window given above. A message that starts in the cycle in
+which the timeout is set waits in its start queue and is linked when the
+sweep ends.
+
+Interfaces
+----------
 
 The wheel works on its own RAM ports and needs a lane slot only for its
 reports.
@@ -1456,9 +1545,12 @@ Interface            Direction             Carries
 Start queue          Egress to wheel       Handle, timer kind (request or
                                            cancel), start cycle
 Hold                 Wheel to egress       One bit per session, set while its
-                                           start queue is full
+                                           start queue is full, and for every
+                                           session during a sweep while
+                                           ``ack_timeout`` is not 0
 Unlink               Lane to wheel         Handle, timer kind
 Missed deadline      Wheel to lane         Handle, timer kind
+Initialization done  Wheel to lane         Set when the sweep after reset ends
 ==================== ===================== ===================================
 
 
@@ -1948,6 +2040,8 @@ the start's answer                queued withdraws the start, and one that
 Ack-deadline wheel: an unlink and The unlink wins. The walk removes the timer
 the bucket walk on one timer      without a report, and a report of it still
                                   waiting for a lane slot is withdrawn
+Ack-deadline wheel: a start of a  The start removes the timer and is issued
+timer still linked                again to link it with its new due time
 ================================= ============================================
 
 
@@ -1973,15 +2067,19 @@ Cycle                      Event
 4                          The control ports accept transfers (their ready
                            signals are low until then). Registers read their
                            reset values
-SLOT_DEPTH + 3             Initialization done (8,195 at full size). Every
+N + 3                      Initialization done, where N is the larger of
+                           SLOT_DEPTH and HANDLE_DEPTH/2 (8,195 at full
+                           size). Every
                            input stream can take its first transfer, STATUS[0]
                            reads 1, table commands run, and
                            ``session_inhibit`` follows the kill state
 ========================== ===================================================
 
 During initialization the slot table, the symbol attributes and the reference
-prices are cleared in parallel, one entry of each per cycle, for SLOT_DEPTH
-cycles. No input stream accepts a transfer before it is done.
+prices are cleared one entry of each per cycle, for SLOT_DEPTH cycles. In
+parallel the wheel clears the linked bit of every timer, one state word of
+each of its 4 banks per cycle, for HANDLE_DEPTH/2 cycles. No input stream
+accepts a transfer before both are done.
 
 Reset leaves nothing from before it observable, whatever the RAMs still hold:
 
@@ -1994,7 +2092,8 @@ Reset leaves nothing from before it observable, whatever the RAMs still hold:
 * all sessions are inhibited, and the other configuration registers are 0;
 * the rate and cancel buckets are empty, each port expects sequence number
   0, and the price feed's expected number is unset;
-* the wheel, the event ring, the watchdog counts and the statistics are
+* the wheel holds no timer and no report, even if a bucket walk was under
+  way, and the event ring, the watchdog counts and the statistics are
   cleared.
 
 
