@@ -160,6 +160,7 @@ module pl_top
   logic             [ NUM_SESSIONS-1:0][  HANDLE_W-1:0] egr_wheel_start_handle;
   logic             [ NUM_SESSIONS-1:0]                 egr_wheel_start_cancel;
   logic             [ NUM_SESSIONS-1:0]                 wheel_egr_hold;
+  logic                                                 wheel_lane_init_done;
   logic                                                 wheel_lane_report_valid;
   logic             [     HANDLE_W-1:0]                 wheel_lane_report_handle;
   logic                                                 wheel_lane_report_cancel;
@@ -301,6 +302,7 @@ module pl_top
       .cfg                          (cfg),
       .kill_state                   (kill_state),
       .init_done                    (init_done),
+      .wheel_lane_init_done         (wheel_lane_init_done),
       .arb_lane_valid               (arb_lane_valid),
       .arb_lane_msg                 (arb_lane_msg),
       .lane_arb_pop                 (lane_arb_pop),
@@ -363,6 +365,7 @@ module pl_top
       .clk                     (clk),
       .rst_n                   (rst_n_sync),
       .cfg_ack_timeout         (cfg.ack_timeout),
+      .wheel_lane_init_done    (wheel_lane_init_done),
       .egr_wheel_start_valid   (egr_wheel_start_valid),
       .egr_wheel_start_handle  (egr_wheel_start_handle),
       .egr_wheel_start_cancel  (egr_wheel_start_cancel),

@@ -65,6 +65,7 @@ module pl_lane_tb;
       .cfg(cfg),
       .kill_state(kill_state),
       .init_done(init_done),
+      .wheel_lane_init_done(1'b1),
       .arb_lane_valid(arb_lane_valid),
       .arb_lane_msg(arb_lane_msg),
       .lane_arb_pop(lane_arb_pop),

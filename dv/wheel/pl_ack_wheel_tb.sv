@@ -35,6 +35,7 @@ module pl_ack_wheel_tb;
   logic [    HANDLE_W-1:0]               report_handle;
   logic                                  report_cancel;
   logic                                  report_take = 1'b0;
+  logic                                  init_done;
 
   pl_ack_wheel #(
       .HANDLE_DEPTH(HANDLE_DEPTH),
@@ -44,6 +45,7 @@ module pl_ack_wheel_tb;
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg_ack_timeout         (ack_timeout),
+      .wheel_lane_init_done    (init_done),
       .egr_wheel_start_valid   (start_valid),
       .egr_wheel_start_handle  (start_handle),
       .egr_wheel_start_cancel  (start_cancel),

@@ -10,5 +10,8 @@ rtl/lane/pl_rate_limiter.sv
 rtl/lane/pl_lane_decision.sv
 rtl/lane/pl_lane_output.sv
 rtl/lane/pl_lane_walk.sv
+rtl/lane/pl_ack_wheel_ram.sv
+rtl/lane/pl_ack_wheel_start_queue.sv
+rtl/lane/pl_ack_wheel_engine.sv
 rtl/lane/pl_ack_wheel.sv
 rtl/lane/pl_lane.sv

@@ -14,6 +14,7 @@ module pl_lane
     input  pl_cfg_t                                             cfg,
     input  pl_kill_state_t                                      kill_state,
     output logic                                                init_done,
+    input  logic                                                wheel_lane_init_done,
     input  logic             [NUM_SESSIONS-1:0]                 arb_lane_valid,
     input  pl_msg_t          [NUM_SESSIONS-1:0]                 arb_lane_msg,
     output logic             [NUM_SESSIONS-1:0]                 lane_arb_pop,
@@ -94,7 +95,7 @@ module pl_lane
     if (!rst_n) begin
       init_done_q <= 1'b0;
     end else begin
-      init_done_q <= exp_lane_init_done && sym_lane_init_done;
+      init_done_q <= exp_lane_init_done && sym_lane_init_done && wheel_lane_init_done;
     end
   end
 

@@ -3,84 +3,108 @@
 module pl_ack_wheel_checker
   import pl_pkg::*;
 #(
-    parameter int unsigned HANDLE_ADDR_W = 14,
-    parameter int unsigned BUCKET_W = 10,
-    parameter int unsigned DUE_W = 26,
-    parameter int unsigned UNLINK_DEPTH = 4,
+    parameter int unsigned HANDLE_ADDR_W  = 14,
+    parameter int unsigned BUCKET_W       = 10,
+    parameter int unsigned TICK_W         = 8,
+    parameter int unsigned DUE_W          = 26,
+    parameter int unsigned SWEEP_W        = 13,
+    parameter int unsigned UNLINK_DEPTH   = 4,
     parameter int unsigned UNLINK_COUNT_W = 3
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
-    input logic                                  off_q,
     input logic [   TIMEOUT_W-1:0]               cfg_ack_timeout,
+    input logic                                  init_done,
     input logic [NUM_SESSIONS-1:0]               start_capture,
     input logic [NUM_SESSIONS-1:0]               start_full,
     input logic [NUM_SESSIONS-1:0][HANDLE_W-1:0] egr_wheel_start_handle,
     input logic [NUM_SESSIONS-1:0]               egr_wheel_start_cancel,
+    input logic [NUM_SESSIONS-1:0]               wheel_egr_hold,
+    input logic                                  unlink_arrive,
     input logic                                  unlink_push,
     input logic                                  unlink_pop,
     input logic [ HANDLE_ADDR_W:0]               unlink_in,
     input logic [UNLINK_COUNT_W-1:0]             unlink_count_q,
-    input logic                                  skip_bucket,
-    input logic                                  write_valid_q,
-    input logic [               1:0]             write_op_q,
-    input logic [ HANDLE_ADDR_W:0]               write_timer_q,
-    input logic [      BUCKET_W-1:0]             write_bucket_q,
-    input logic                                  write_linked,
-    input logic                                  write_is_head,
-    input logic                                  removing,
-    input logic [ HANDLE_ADDR_W:0]               prev_data,
-    input logic [ HANDLE_ADDR_W+1:0]             next_data,
-    input logic [DUE_W+BUCKET_W-1:0]             place_data,
-    input logic [ HANDLE_ADDR_W:0]               head_data,
-    input logic                                  head_valid_link,
-    input logic                                  head_valid_walk,
-    input logic [      BUCKET_W-1:0]             walk_bucket,
-    input logic                                  step_due,
-    input logic                                  step_move,
+    input logic                                  report_space,
     input logic                                  report_push,
     input logic                                  wheel_lane_report_valid,
     input logic [      HANDLE_W-1:0]             wheel_lane_report_handle,
     input logic                                  wheel_lane_report_cancel,
-    input logic                                  lane_wheel_report_take
+    input logic                                  lane_wheel_report_take,
+    input logic                                  running,
+    input logic                                  sweep_q,
+    input logic [       SWEEP_W-1:0]             sweep_row_q,
+    input logic                                  issue,
+    input logic [               1:0]             issue_op,
+    input logic                                  issue_start,
+    input logic                                  skip_bucket,
+    input logic                                  end_bucket,
+    input logic                                  write_active,
+    input logic [               1:0]             write_op_q,
+    input logic                                  write_start_q,
+    input logic [ HANDLE_ADDR_W:0]               write_timer_q,
+    input logic [      BUCKET_W-1:0]             write_bucket_q,
+    input logic                                  write_link,
+    input logic                                  write_linked,
+    input logic                                  write_is_head,
+    input logic                                  restart,
+    input logic                                  start_take,
+    input logic                                  removing,
+    input logic [ HANDLE_ADDR_W+1:0]             prev_data,
+    input logic [ HANDLE_ADDR_W+2:0]             next_data,
+    input logic [DUE_W+BUCKET_W+1:0]             state_data,
+    input logic [ HANDLE_ADDR_W+1:0]             head_data,
+    input logic                                  head_valid_link,
+    input logic                                  head_valid_walk,
+    input logic [      BUCKET_W-1:0]             walk_bucket,
+    input logic                                  walk_loaded_q,
+    input logic                                  cursor_valid_q,
+    input logic                                  step_due,
+    input logic                                  step_move
 );
 
   localparam int unsigned TIMER_W = HANDLE_ADDR_W + 1;
   localparam int unsigned TIMERS = 2 ** TIMER_W;
   localparam int unsigned BUCKETS = 2 ** BUCKET_W;
-  localparam logic [1:0] OP_LINK = 2'd0;
+  localparam logic [1:0] OP_REMOVE = 2'd1;
   localparam logic [1:0] OP_LOAD = 2'd2;
   localparam logic [1:0] OP_STEP = 2'd3;
+  localparam int unsigned HISTORY = 2 ** 20;
+  localparam longint LATE_MARGIN = longint'(2 ** TICK_W) + 8;
 
   typedef logic [TIMER_W-1:0] timer_t;
 
   // Shadow of the lists: which timers are linked and in which bucket, each bucket's
-  // head, the exact due cycle of each start, and whether its answer has arrived
+  // head, the exact due cycle of each linked timer and of its latest start, and
+  // whether its answer has arrived
   logic                shadow_linked    [TIMERS];
   logic [BUCKET_W-1:0] shadow_bucket    [TIMERS];
-  logic [        63:0] shadow_due       [TIMERS];
+  longint              shadow_due       [TIMERS];
+  longint              start_due        [TIMERS];
   logic                shadow_live      [TIMERS];
   logic                shadow_head_valid[BUCKETS];
   timer_t              shadow_head      [BUCKETS];
-  logic [        63:0] cycle_q;
+  longint              cycle_q;
 
   timer_t              prev_timer;
   timer_t              next_timer;
   logic                next_valid;
-  logic [BUCKET_W-1:0] place_bucket;
+  logic [BUCKET_W-1:0] state_bucket;
   timer_t              report_timer;
-  logic                write_link;
+  timer_t              head_timer;
   logic                write_load;
   logic                write_step;
+  logic                timeout_on;
 
-  assign prev_timer = prev_data;
-  assign next_valid = next_data[TIMER_W];
+  assign prev_timer = prev_data[TIMER_W-1:0];
+  assign next_valid = next_data[TIMER_W+1];
   assign next_timer = next_data[TIMER_W-1:0];
-  assign place_bucket = place_data[BUCKET_W-1:0];
+  assign state_bucket = state_data[BUCKET_W-1:0];
+  assign head_timer = head_data[TIMER_W-1:0];
   assign report_timer = {wheel_lane_report_cancel, wheel_lane_report_handle[HANDLE_ADDR_W-1:0]};
-  assign write_link = write_valid_q && write_op_q == OP_LINK;
-  assign write_load = write_valid_q && write_op_q == OP_LOAD;
-  assign write_step = write_valid_q && write_op_q == OP_STEP;
+  assign write_load = write_active && write_op_q == OP_LOAD;
+  assign write_step = write_active && write_op_q == OP_STEP;
+  assign timeout_on = cfg_ack_timeout != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,19 +117,19 @@ module pl_ack_wheel_checker
         shadow_head_valid[i] <= 1'b0;
       end
     end else begin
-      cycle_q <= cycle_q + 1'b1;
+      cycle_q <= cycle_q + 1;
       for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
         if (start_capture[s]) begin
           timer_t timer;
           timer = {egr_wheel_start_cancel[s], egr_wheel_start_handle[s][HANDLE_ADDR_W-1:0]};
-          shadow_due[timer]  <= cycle_q + 64'(cfg_ack_timeout);
+          start_due[timer]   <= cycle_q + longint'(cfg_ack_timeout);
           shadow_live[timer] <= 1'b1;
         end
       end
-      if (unlink_push) begin
+      if (unlink_arrive) begin
         shadow_live[unlink_in] <= 1'b0;
       end
-      if (off_q) begin
+      if (!running) begin
         for (int unsigned i = 0; i < TIMERS; i++) begin
           shadow_linked[i] <= 1'b0;
         end
@@ -126,72 +150,149 @@ module pl_ack_wheel_checker
           shadow_bucket[write_timer_q]      <= write_bucket_q;
           shadow_head_valid[write_bucket_q] <= 1'b1;
           shadow_head[write_bucket_q]       <= write_timer_q;
+          if (write_start_q) begin
+            shadow_due[write_timer_q] <= start_due[write_timer_q];
+          end
         end
       end
     end
   end
 
-  // A timer is linked into one bucket at a time
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
-      write_link |-> !shadow_linked[write_timer_q])
-  else $error("pl_ack_wheel_checker: timer linked while already in a bucket");
+  // ---------------------------------------------------------------------------
+  // Lists
+  // ---------------------------------------------------------------------------
 
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  // The linked bit read from RAM agrees with the shadow, also right after a sweep
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_active && write_op_q != OP_LOAD |-> write_linked == shadow_linked[write_timer_q])
+  else $error("pl_ack_wheel_checker: linked bit of timer %0d disagrees with the lists",
+              write_timer_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       write_link && head_valid_link |->
-      shadow_linked[head_data] && shadow_bucket[head_data] == write_bucket_q)
+      shadow_linked[head_timer] && shadow_bucket[head_timer] == write_bucket_q)
   else $error("pl_ack_wheel_checker: bucket head is not a timer of that bucket");
 
   // A link sees the head left by the operation just before it
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       write_link |-> head_valid_link == shadow_head_valid[write_bucket_q] &&
-      (!head_valid_link || head_data == shadow_head[write_bucket_q]))
+      (!head_valid_link || head_timer == shadow_head[write_bucket_q]))
   else $error("pl_ack_wheel_checker: link read a stale bucket head");
 
   // A removal finds the timer and its neighbours linked in one bucket
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       removing |-> shadow_linked[write_timer_q])
   else $error("pl_ack_wheel_checker: removal of a timer that is not linked");
 
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
-      write_valid_q && !write_link && !write_load |-> write_linked == shadow_linked[write_timer_q])
-  else $error("pl_ack_wheel_checker: linked bit disagrees with the lists");
-
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       removing |-> write_is_head == (shadow_head_valid[shadow_bucket[write_timer_q]] &&
       shadow_head[shadow_bucket[write_timer_q]] == write_timer_q))
-  else $error("pl_ack_wheel_checker: head bit disagrees with the bucket head");
+  else $error("pl_ack_wheel_checker: head mark of timer %0d disagrees with the bucket head",
+              write_timer_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
-      removing |-> shadow_bucket[write_timer_q] == place_bucket)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      removing |-> shadow_bucket[write_timer_q] == state_bucket)
   else $error("pl_ack_wheel_checker: timer points at another bucket");
 
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       removing && !write_is_head |->
       shadow_linked[prev_timer] && shadow_bucket[prev_timer] == shadow_bucket[write_timer_q])
   else $error("pl_ack_wheel_checker: previous link leaves the bucket");
 
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       removing && next_valid |->
       shadow_linked[next_timer] && shadow_bucket[next_timer] == shadow_bucket[write_timer_q])
   else $error("pl_ack_wheel_checker: next link leaves the bucket");
 
-  // The walk visits only timers of the bucket it walks
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  // A start that finds its timer linked removes it and stays queued
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart |-> write_start_q && removing && !start_take)
+  else $error("pl_ack_wheel_checker: restart took its start");
+
+  // ---------------------------------------------------------------------------
+  // Walk
+  // ---------------------------------------------------------------------------
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       write_step && write_linked |-> shadow_bucket[write_timer_q] == walk_bucket)
   else $error("pl_ack_wheel_checker: walk visited a timer outside its bucket");
 
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       write_load |-> head_valid_walk == shadow_head_valid[walk_bucket] &&
-      (!head_valid_walk || head_data == shadow_head[walk_bucket]))
+      (!head_valid_walk || head_timer == shadow_head[walk_bucket]))
   else $error("pl_ack_wheel_checker: walk loaded a head outside its bucket");
 
-  // The walk skips only an empty bucket
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       skip_bucket |-> !shadow_head_valid[walk_bucket])
   else $error("pl_ack_wheel_checker: walk skipped a bucket holding timers");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_step && step_move |-> !step_due)
+  else $error("pl_ack_wheel_checker: due timer moved");
+
+  // ---------------------------------------------------------------------------
+  // Report window
+  // ---------------------------------------------------------------------------
+
+  // Work the wheel does that may delay a report: one unit per start or answer taken, 3
+  // per step (the step, its write stage and a relink), 2 per bucket load, one per empty
+  // or finished bucket, one per cycle the walk waits for report space with nothing else
+  // issued, and one per cycle the wheel is off or sweeping. The slack is the cycle
+  // count less the work; from a timer's due cycle to its report it may grow by at most
+  // one tick and a few cycles of pipeline.
+  longint work_q;
+  longint slack;
+  longint work_step;
+  int     slack_history[HISTORY];
+  longint due_slack;
+  longint late;
+  logic   late_ok;
+
+  always_comb begin
+    work_step = 0;
+    if (!running) begin
+      work_step = 1;
+    end else if (issue) begin
+      case (issue_op)
+        OP_STEP: work_step = 3;
+        OP_LOAD: work_step = 2;
+        default: work_step = 1;
+      endcase
+    end else if (skip_bucket || end_bucket) begin
+      work_step = 1;
+    end else if (walk_loaded_q && cursor_valid_q && !report_space) begin
+      work_step = 1;
+    end
+  end
+
+  assign slack = cycle_q - work_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_q <= 0;
+    end else begin
+      work_q <= work_q + work_step;
+      slack_history[int'(cycle_q % HISTORY)] <= int'(slack);
+    end
+  end
+
+  // Slack at the due cycle of the timer being reported, from the history
+  always_comb begin
+    longint due;
+    due = shadow_due[write_timer_q];
+    late = cycle_q - due;
+    due_slack = slack;
+    late_ok = 1'b0;
+    if (late >= 0 && late < longint'(HISTORY) - 1) begin
+      late_ok = 1'b1;
+      if (late > 0) begin
+        due_slack = longint'(slack_history[int'(due % HISTORY)]);
+      end
+    end
+  end
+
   // Never reported before the due cycle
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       report_push |-> step_due && cycle_q >= shadow_due[write_timer_q])
   else
     $error(
@@ -201,22 +302,32 @@ module pl_ack_wheel_checker
         shadow_due[write_timer_q]
     );
 
+  // Reported within a tick of its due cycle, plus the work done in between
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_push && late >= 0 |-> late_ok && slack - due_slack <= LATE_MARGIN)
+  else
+    $error(
+        "pl_ack_wheel_checker: timer %0d reported %0d cycles after its due cycle %0d, slack grew by %0d",
+        write_timer_q,
+        late,
+        shadow_due[write_timer_q],
+        slack - due_slack
+    );
+
+  // ---------------------------------------------------------------------------
+  // Answers, queues and the sweep
+  // ---------------------------------------------------------------------------
+
   // A timer whose answer has arrived is never reported to the lane
   assert property (@(posedge clk) disable iff (!rst_n)
       wheel_lane_report_valid && lane_wheel_report_take |-> shadow_live[report_timer])
   else $error("pl_ack_wheel_checker: report of a timer already answered");
 
   // A timer whose answer has arrived is never linked again
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
       write_link |-> shadow_live[write_timer_q])
   else $error("pl_ack_wheel_checker: link of a timer already answered");
 
-  // A move goes to another bucket
-  assert property (@(posedge clk) disable iff (!rst_n || off_q)
-      write_step && step_move |-> !step_due)
-  else $error("pl_ack_wheel_checker: due timer moved");
-
-  // Unlinks and starts never overflow their queues
   assert property (@(posedge clk) disable iff (!rst_n)
       unlink_push |-> 32'(unlink_count_q) < UNLINK_DEPTH || unlink_pop)
   else $error("pl_ack_wheel_checker: unlink queue overflow");
@@ -224,5 +335,19 @@ module pl_ack_wheel_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (start_capture & start_full) == '0)
   else $error("pl_ack_wheel_checker: start queue overflow");
+
+  // No operation while sweeping, and no start while a sweep runs with the timeout on
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_q |-> !issue && !write_active)
+  else $error("pl_ack_wheel_checker: operation during a sweep");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_q && timeout_on |-> &wheel_egr_hold)
+  else $error("pl_ack_wheel_checker: egress not held during a sweep");
+
+  // Initialization is done only when a sweep has written its last row
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(init_done) |-> $past(sweep_q && sweep_row_q == '1))
+  else $error("pl_ack_wheel_checker: initialization done before the sweep ended");
 
 endmodule
