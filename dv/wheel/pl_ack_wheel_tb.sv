@@ -95,6 +95,18 @@ module pl_ack_wheel_tb;
   longint unsigned due_work     [TIMERS];
   longint unsigned work_total = 0;
 
+  // Answers close behind their starts, and restarts of running timers
+  int              answer_gap = 10;
+  int              restart_percent = 0;
+  int              recent       [16];
+  int              recent_next = 0;
+  int              gap_answers  [8];
+  int              restarts = 0;
+  int              engine_restarts = 0;
+  int              suppressed_steps = 0;
+  int              sweeps = 0;
+  longint unsigned sweep_hold_cycles = 0;
+
   int unsigned     seed = 1;
   longint unsigned cycles = 200000;
   int              start_percent = 10;
@@ -203,8 +215,13 @@ module pl_ack_wheel_tb;
     if (rst_n && cycle >= next_unlink_at && $urandom_range(0, 99) < 30) begin
       int timer;
       timer = $urandom_range(0, TIMERS - 1);
+      if (answer_gap < 10 && $urandom_range(0, 1) == 0) begin
+        timer = recent[$urandom_range(0, 15)];
+      end
       if ((state[timer] == TIMED || state[timer] == UNTIMED || state[timer] == EXPIRED) &&
-          (timer % 4 != 0 || state[timer] == EXPIRED) && cycle >= started[timer] + 10) begin
+          (timer % 4 != 0 || state[timer] == EXPIRED || answer_gap < 10) &&
+          cycle >= started[timer] + longint'(answer_gap)) begin
+        if (cycle - started[timer] < 8) gap_answers[cycle-started[timer]]++;
         unlink_valid = 1'b1;
         unlink_handle = HANDLE_W'(timer % HANDLE_DEPTH);
         unlink_cancel = timer >= HANDLE_DEPTH;
@@ -225,9 +242,16 @@ module pl_ack_wheel_tb;
       if (rst_n && !hold[s] && cycle >= session_free_at[s] &&
           $urandom_range(0, 99) < start_percent) begin
         int timer;
+        bit restart;
         timer = $urandom_range(0, TIMERS - 1);
+        restart = state[timer] == TIMED && due[timer] > cycle + 4 * TICK &&
+            $urandom_range(0, 99) < restart_percent;
         if (state[timer] == IDLE || (state[timer] == COOLING && cycle >= ready_at[timer]) ||
-            (state[timer] == EXPIRED && timer >= HANDLE_DEPTH && $urandom_range(0, 3) == 0)) begin
+            (state[timer] == EXPIRED && timer >= HANDLE_DEPTH && $urandom_range(0, 3) == 0) ||
+            restart) begin
+          if (restart) restarts++;
+          recent[recent_next] = timer;
+          recent_next = (recent_next + 1) % 16;
           chosen[s] = timer;
           session_free_at[s] = cycle + 2;
           set_state(timer, IDLE);
@@ -318,11 +342,47 @@ module pl_ack_wheel_tb;
     repeat (length) @(negedge clk);
     rst_n = 1'b1;
     resets++;
+    check_sweep("reset");
+  endtask
+
+  // A sweep clears HANDLE_DEPTH/2 rows, one of each of the 4 banks a cycle. Count the
+  // rising edges until initialization is done, or until the sweep after a turn-off ends.
+  task automatic check_sweep(string cause);
+    int edges;
+    edges = 0;
+    while (!dut.u_engine.sweep_q && edges < 4) begin
+      step();
+      edges++;
+    end
+    if (!dut.u_engine.sweep_q) begin
+      fail($sformatf("no sweep after %s", cause));
+      return;
+    end
+    // The first step after a reset also covers the edge that starts the sweep
+    edges = cause == "reset" ? 1 : 0;
+    while (dut.u_engine.sweep_q && edges <= TIMERS) begin
+      step();
+      edges++;
+      if (dut.u_engine.sweep_q && ack_timeout != 0) begin
+        sweep_hold_cycles++;
+        if (!(&hold)) fail("egress not held during a sweep");
+      end
+    end
+    sweeps++;
+    if (edges != TIMERS / 4) begin
+      fail($sformatf("sweep after %s took %0d cycles, expected %0d", cause, edges, TIMERS / 4));
+    end
+    if (cause == "reset" && !init_done) fail("initialization not done after the sweep");
   endtask
 
   task automatic run(longint unsigned count);
     for (longint unsigned i = 0; i < count; i++) begin
       step();
+      if (dut.u_engine.restart) engine_restarts++;
+      if (dut.u_engine.write_active && dut.u_engine.write_op_q == 2'd3 &&
+          dut.u_engine.write_linked && dut.step_suppressed) begin
+        suppressed_steps++;
+      end
       if (quiet || cycle % 4 == 0) watch();
     end
   endtask
@@ -343,6 +403,8 @@ module pl_ack_wheel_tb;
     rst_n = 1'b1;
     ack_timeout = TIMEOUT_W'(pick_timeout());
     phase = cycles / 8;
+    if (init_done) fail("initialization done at reset");
+    check_sweep("reset");
 
     $display("[%0d] random starts, answers and timeouts", cycle);
     run(phase);
@@ -366,6 +428,28 @@ module pl_ack_wheel_tb;
     run(phase / 4);
     set_timeout(TIMEOUT_W'(pick_timeout()));
     run(phase);
+
+    $display("[%0d] timeout off for one cycle with timers running", cycle);
+    for (int k = 0; k < 3; k++) begin
+      int running_before;
+      running_before = timed_count;
+      set_timeout('0);
+      run(1);
+      set_timeout(TIMEOUT_W'(pick_timeout()));
+      check_sweep("turn-off");
+      if (running_before == 0) fail("no timer running when the timeout was turned off");
+      run(phase / 8);
+    end
+
+    $display("[%0d] answers close behind their starts, and restarts", cycle);
+    answer_gap = 0;
+    restart_percent = 20;
+    start_percent = 20;
+    set_timeout(TIMEOUT_W'(SPAN / 2));
+    run(phase);
+    answer_gap = 10;
+    restart_percent = 0;
+    start_percent = 10;
 
     $display("[%0d] reset in mid-traffic", cycle);
     reset_pulse(3);
@@ -404,8 +488,20 @@ module pl_ack_wheel_tb;
              worst_late);
     $display("light traffic: %0d reports, worst lateness %0d cycles", quiet_reports,
              worst_quiet_late);
+    $display("answers 0 to 7 cycles after their starts: %0d %0d %0d %0d %0d %0d %0d %0d",
+             gap_answers[0], gap_answers[1], gap_answers[2], gap_answers[3], gap_answers[4],
+             gap_answers[5], gap_answers[6], gap_answers[7]);
+    $display("restarts %0d (%0d found linked), steps on answered timers %0d", restarts,
+             engine_restarts, suppressed_steps);
+    $display("sweeps %0d, cycles held by a sweep %0d", sweeps, sweep_hold_cycles);
     if (reports == 0 || unlinks == 0 || long_reports == 0 || quiet_reports == 0) begin
       fail("traffic did not reach every case");
+    end
+    for (int g = 0; g < 8; g++) begin
+      if (gap_answers[g] == 0) fail($sformatf("no answer %0d cycles after its start", g));
+    end
+    if (engine_restarts == 0 || sweeps < 6 || sweep_hold_cycles == 0) begin
+      fail("restarts or sweeps not reached");
     end
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);

@@ -23,6 +23,7 @@ bind pl_ack_wheel pl_ack_wheel_checker #(
     .unlink_pop              (unlink_pop),
     .unlink_in               (unlink_in),
     .unlink_count_q          (unlink_count_q),
+    .unlink_pending          (step_suppressed),
     .report_space            (report_space),
     .report_push             (report_push),
     .wheel_lane_report_valid (wheel_lane_report_valid),

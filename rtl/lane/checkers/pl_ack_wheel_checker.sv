@@ -25,6 +25,7 @@ module pl_ack_wheel_checker
     input logic                                  unlink_pop,
     input logic [ HANDLE_ADDR_W:0]               unlink_in,
     input logic [UNLINK_COUNT_W-1:0]             unlink_count_q,
+    input logic                                  unlink_pending,
     input logic                                  report_space,
     input logic                                  report_push,
     input logic                                  wheel_lane_report_valid,
@@ -323,9 +324,10 @@ module pl_ack_wheel_checker
       wheel_lane_report_valid && lane_wheel_report_take |-> shadow_live[report_timer])
   else $error("pl_ack_wheel_checker: report of a timer already answered");
 
-  // A timer whose answer has arrived is never linked again
+  // A timer whose answer has arrived is linked again only by an operation issued
+  // before the answer, whose unlink then waits to remove it
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_link |-> shadow_live[write_timer_q])
+      write_link |-> shadow_live[write_timer_q] || unlink_pending)
   else $error("pl_ack_wheel_checker: link of a timer already answered");
 
   assert property (@(posedge clk) disable iff (!rst_n)
