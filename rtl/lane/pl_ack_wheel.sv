@@ -87,7 +87,7 @@ module pl_ack_wheel
   logic   [NUM_SESSIONS-1:0] start_take;
   logic   [NUM_SESSIONS-1:0] start_ready;
   logic   [NUM_SESSIONS-1:0] start_full;
-  logic   [NUM_SESSIONS-1:0] start_hold;
+  logic   [NUM_SESSIONS-1:0] start_last;
   timer_t [NUM_SESSIONS-1:0] start_head_timer;
   due_t   [NUM_SESSIONS-1:0] start_head_due;
   logic   [   SESSION_W-1:0] start_rr_q;
@@ -133,14 +133,16 @@ module pl_ack_wheel
         .head_timer    (start_head_timer[s]),
         .head_due      (start_head_due[s]),
         .full          (start_full[s]),
-        .hold          (start_hold[s])
+        .last          (start_last[s])
     );
 
     // A start in the write stage is not offered again until it is settled
     assign start_ready[s] = head_valid && !(start_busy && start_busy_session == SESSION_W'(s));
 
-    // Hold every session while a sweep runs, so that no start waits behind it
-    assign wheel_egr_hold[s] = start_hold[s] || (timeout_on && sweep_hold);
+    // Hold the session's next start while its queue is full, and every session while a
+    // sweep runs, so that no start waits behind it
+    assign wheel_egr_hold[s] = start_full[s] || (start_last[s] && start_capture[s]) ||
+        (timeout_on && sweep_hold);
   end
 
   always_comb begin

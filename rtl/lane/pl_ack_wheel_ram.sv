@@ -25,7 +25,7 @@ module pl_ack_wheel_ram #(
   logic [ BANK_W-1:0] write_bank;
   logic [  ROW_W-1:0] read_row;
   logic [  ROW_W-1:0] write_row;
-  logic [ BANK_W-1:0] read_bank_q;
+  logic [ WIDTH-1:0]  bank_out;
   logic [ WIDTH-1:0]  bank_data   [BANKS];
   logic               forward_q;
   logic [ WIDTH-1:0]  forward_data_q;
@@ -69,10 +69,19 @@ module pl_ack_wheel_ram #(
     );
   end
 
-  always_ff @(posedge clk) begin
-    if (read_enable) begin
-      read_bank_q <= read_bank;
+  // Remember the bank read, for its data in the next cycle
+  if (BANKS > 1) begin : g_select
+    logic [BANK_W-1:0] read_bank_q;
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_bank_q <= read_bank;
+      end
     end
+
+    assign bank_out = bank_data[read_bank_q];
+  end else begin : g_single
+    assign bank_out = bank_data[0];
   end
 
   // A read of a word written in the same cycle gets the old data from the RAM, so the
@@ -91,6 +100,6 @@ module pl_ack_wheel_ram #(
     end
   end
 
-  assign read_data = forward_q ? forward_data_q : bank_data[read_bank_q];
+  assign read_data = forward_q ? forward_data_q : bank_out;
 
 endmodule

@@ -20,7 +20,7 @@ module pl_ack_wheel_start_queue #(
     output logic [TIMER_W-1:0] head_timer,
     output logic [  DUE_W-1:0] head_due,
     output logic               full,
-    output logic               hold
+    output logic               last
 );
 
   typedef struct packed {
@@ -40,9 +40,7 @@ module pl_ack_wheel_start_queue #(
   assign head_timer = entry_q[read_q].timer;
   assign head_due = entry_q[read_q].due;
   assign full = count_q == COUNT_W'(DEPTH);
-
-  // Hold the session's next start while the queue is full
-  assign hold = full || (count_q == COUNT_W'(DEPTH - 1) && capture);
+  assign last = count_q == COUNT_W'(DEPTH - 1);
 
   // Drop a withdrawn start without offering it
   assign pop = count_q != '0 && (!live_q[read_q] || take);
