@@ -1417,13 +1417,14 @@ Timer state
 -----------
 
 Everything the wheel keeps for a timer is held in RAM words addressed by the
-timer, never in flops. Only the head-valid bit of each bucket is a flop.
+timer, never in flops. Only the head-valid bit of each bucket is a flop. The
+state and previous RAMs are split into 4 banks by the low timer bits, so that
+a sweep can clear 4 words of each per cycle.
 
 ============== ============================================================
 RAM            Word
 ============== ============================================================
-State          Linked bit, head mark, due tick and bucket of the timer.
-               Split into 4 banks by the low timer bits
+State          Linked bit, head mark, due tick and bucket of the timer
 Next           Valid bit, next timer in the bucket and that timer's head
                mark
 Previous       Previous timer in the bucket and a head mark
@@ -1523,9 +1524,9 @@ start after it.
 When ``ack_timeout`` is set to 0, the start queues, the unlink queue, the
 reports waiting for a lane slot and the head-valid bits are cleared at once,
 so the running timers are stopped and never reported. If any timer has been
-linked since the last sweep, the wheel then sweeps its state RAM and clears
-every linked bit, one word of each bank per cycle, which takes HANDLE_DEPTH/2
-cycles. A stopped timer does not resume when ``ack_timeout`` is set again.
+linked since the last sweep, the wheel then sweeps its state and previous
+RAMs and clears every word, one word of each bank per cycle, which takes
+HANDLE_DEPTH/2 cycles. A stopped timer does not resume when ``ack_timeout`` is set again.
 
 If ``ack_timeout`` is set again while the sweep runs, no message starts on
 any session until the sweep ends, so that every request started afterwards
@@ -2077,8 +2078,8 @@ N + 3                      Initialization done, where N is the larger of
 
 During initialization the slot table, the symbol attributes and the reference
 prices are cleared one entry of each per cycle, for SLOT_DEPTH cycles. In
-parallel the wheel clears the linked bit of every timer, one state word of
-each of its 4 banks per cycle, for HANDLE_DEPTH/2 cycles. No input stream
+parallel the wheel clears the state and previous words of every timer, one
+word of each of its 4 banks per cycle, for HANDLE_DEPTH/2 cycles. No input stream
 accepts a transfer before both are done.
 
 Reset leaves nothing from before it observable, whatever the RAMs still hold:
