@@ -70,7 +70,7 @@ module pl_ack_wheel_checker
   localparam logic [1:0] OP_REMOVE = 2'd1;
   localparam logic [1:0] OP_LOAD = 2'd2;
   localparam logic [1:0] OP_STEP = 2'd3;
-  localparam int unsigned HISTORY = 2 ** 20;
+  localparam longint HISTORY = 2 ** 20;
   localparam longint LATE_MARGIN = longint'(2 ** TICK_W) + 8;
 
   typedef logic [TIMER_W-1:0] timer_t;
@@ -284,7 +284,7 @@ module pl_ack_wheel_checker
     late = cycle_q - due;
     due_slack = slack;
     late_ok = 1'b0;
-    if (late >= 0 && late < longint'(HISTORY) - 1) begin
+    if (late >= 0 && late < HISTORY - 1) begin
       late_ok = 1'b1;
       if (late > 0) begin
         due_slack = longint'(slack_history[int'(due % HISTORY)]);
