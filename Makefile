@@ -5,7 +5,9 @@ SHELL := bash
 
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
+VERILATOR_COVERAGE_TOOL ?= verilator_coverage
 VERILATOR_JOBS ?= 2
+TOP_HARNESS_JOBS ?= $(shell nproc)
 SLANG ?= slang
 TEST_TIMEOUT ?= 900
 
@@ -28,14 +30,16 @@ LINT_VLT := $(sort $(shell find rtl -name lint.vlt))
 # Each dv/<name>/test.mk appends its targets to TESTS. A test target T must also have
 # build-T, which only builds, so that a build error can be told from a failing run.
 # Builds that several tests share go in TEST_BUILDS and are made before the tests run.
+# A build whose own compile uses every core also goes in TEST_BUILD_FIRST, made alone first.
 TESTS :=
 TEST_BUILDS :=
--include $(wildcard dv/*/test.mk)
+TEST_BUILD_FIRST :=
 include coverage.mk
+-include $(wildcard dv/*/test.mk)
 
 .PHONY: ci lint lint-verilator lint-slang elab test mutants clean check-tools
 
-ci: lint test elab mutants formal
+ci: lint test coverage elab mutants formal
 
 lint: lint-verilator lint-slang
 
@@ -59,14 +63,16 @@ elab:
 	@echo "elab: passed"
 
 test:
-	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh "$(TEST_BUILDS)" $(TESTS)
+	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) TEST_BUILD_FIRST="$(TEST_BUILD_FIRST)" \
+	  TOP_HARNESS_JOBS=$(TOP_HARNESS_JOBS) COVERAGE=$(COVERAGE) COVERAGE_DATA=$(COVERAGE_DATA) \
+	  scripts/run_tests.sh "$(TEST_BUILDS)" $(TESTS)
 
 mutants:
 	@JOBS=$(JOBS) scripts/mutants/run.sh --units dv/mutants/units.txt
 
 check-tools:
 	@missing=0; \
-	for tool in $(VERILATOR) $(SLANG) $(TOOLS_REQUIRED) $(FORMAL_TOOLS); do \
+	for tool in $(VERILATOR) $(VERILATOR_COVERAGE_TOOL) $(SLANG) $(TOOLS_REQUIRED) $(FORMAL_TOOLS); do \
 	  if command -v $$tool >/dev/null; then echo "found $$tool"; \
 	  else echo "missing tool: $$tool" >&2; missing=1; fi; \
 	done; \

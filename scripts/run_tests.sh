@@ -3,7 +3,9 @@
 #
 # Usage: run_tests.sh "SHARED_BUILDS" TEST...
 # A test passes when its make target exits 0. Tests named in dv/known_failures.txt are
-# reported but do not fail the run.
+# reported but do not fail the run. TEST_BUILD_FIRST names shared products that build alone
+# before the others, and every run of an instrumented testbench writes its coverage counts
+# to its own file in COVERAGE_DATA, named after the test.
 set -uo pipefail
 
 shared_builds=$1
@@ -12,6 +14,8 @@ jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-900}
 log_dir=build/logs
 known_file=dv/known_failures.txt
+data_dir=${COVERAGE_DATA:-build/coverage/data}
+first_builds=${TEST_BUILD_FIRST:-}
 
 # Sub-makes start clean rather than joining the caller's job server
 unset MAKEFLAGS MFLAGS MAKELEVEL
@@ -19,17 +23,40 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 mkdir -p "$log_dir"
 rm -f "$log_dir"/*.status
 
+# Start with no counts, so that every data file comes from this run
+rm -rf "$data_dir"
+mkdir -p "$data_dir"
+
 if [ $# -eq 0 ]; then
   echo "test: no tests listed"
   echo "0 passed, 1 failed"
   exit 1
 fi
 
-# Build shared products once so parallel tests do not race on them
-if [ -n "${shared_builds// /}" ]; then
-  echo "test: building shared products: $shared_builds"
+# Build the largest products alone, because their own compile uses every core
+: >"$log_dir/shared-builds.log"
+for product in $first_builds; do
+  echo "test: building $product"
+  start=$(date +%s)
+  if make --no-print-directory "$product" >>"$log_dir/shared-builds.log" 2>&1; then
+    echo "test: built $product in $(($(date +%s) - start)) s"
+  else
+    echo "test: the build of $product failed, see $log_dir/shared-builds.log"
+  fi
+done
+
+# Build the other shared products once so parallel tests do not race on them
+rest=""
+for product in $shared_builds; do
+  [[ " $first_builds " == *" $product "* ]] || rest+=" $product"
+done
+if [ -n "${rest// /}" ]; then
+  echo "test: building shared products:$rest"
+  start=$(date +%s)
   # shellcheck disable=SC2086
-  if ! make --no-print-directory -j "$jobs" $shared_builds >"$log_dir/shared-builds.log" 2>&1; then
+  if make --no-print-directory -j "$jobs" $rest >>"$log_dir/shared-builds.log" 2>&1; then
+    echo "test: built the shared products in $(($(date +%s) - start)) s"
+  else
     echo "test: a shared build failed, see $log_dir/shared-builds.log"
   fi
 fi
@@ -39,7 +66,8 @@ run_one() {
   local start status rc summary
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout "$TEST_TIMEOUT_S" make --no-print-directory $SHARED_OLD "$name" >"$LOG_DIR/$name.log" 2>&1
+  PL_COVERAGE_DIR=$DATA_DIR PL_COVERAGE_TEST=$name \
+    timeout "$TEST_TIMEOUT_S" make --no-print-directory $SHARED_OLD "$name" >"$LOG_DIR/$name.log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then
     status=passed
@@ -58,7 +86,9 @@ shared_old=""
 for product in $shared_builds; do
   shared_old+=" -o $product"
 done
-export TEST_TIMEOUT_S=$timeout_s LOG_DIR=$log_dir SHARED_OLD=$shared_old
+data_path=$data_dir
+[[ $data_path == /* ]] || data_path=$PWD/$data_path
+export TEST_TIMEOUT_S=$timeout_s LOG_DIR=$log_dir SHARED_OLD=$shared_old DATA_DIR=$data_path
 
 echo "test: running $# tests, $jobs at a time, logs in $log_dir"
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}

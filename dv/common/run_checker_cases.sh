@@ -38,10 +38,11 @@ else
   "${command[@]}" +scenario=legal 2>&1 | tail -n 5
 fi
 
+# Count no coverage of broken rules, because a run stopped by its assertion writes no counts
 for entry in "${cases[@]}"; do
   scenario=${entry%%|*}
   message=${entry#*|}
-  output=$("${command[@]}" +scenario="$scenario" 2>&1)
+  output=$(env -u PL_COVERAGE_DIR "${command[@]}" +scenario="$scenario" 2>&1)
   rc=$?
   if [ $rc -ne 0 ] && grep -qF "$message" <<<"$output"; then
     passed=$((passed + 1))

@@ -24,10 +24,11 @@ TESTS += test-common-reset-4state
 define common_sv_test
 build-test-common-$(1): $(COMMON_BUILD)/$(1)/Vtb
 
-$(COMMON_BUILD)/$(1)/Vtb: $(COMMON_RTL) $(COMMON_CHECKERS) $(2) rtl/common/lint.vlt
+$(COMMON_BUILD)/$(1)/Vtb: $(COMMON_RTL) $(COMMON_CHECKERS) $(2) rtl/common/lint.vlt $(COVERAGE_DEPS)
 	@mkdir -p $$(@D)
 	@echo "build: $(3) in $$(@D)"
-	@$(COMMON_VERILATOR) --binary $(2) --top-module $(3) -Mdir $$(@D) -o Vtb \
+	@$(COMMON_VERILATOR) --binary $(2) --top-module $(3) $$(call VERILATOR_COVERAGE,$(3)) \
+	  -Mdir $$(@D) -o Vtb \
 	  >$$(@D)/build.out 2>&1 || { tail -n 20 $$(@D)/build.out; exit 1; }
 
 test-common-$(1): build-test-common-$(1)
@@ -53,11 +54,12 @@ $(eval $(call common_sv_test,reset,$(COMMON_RESET_TB),pl_reset_sync_tb))
 # CRC against zlib in a C++ harness
 build-test-common-crc: $(COMMON_BUILD)/crc/Vtb
 
-$(COMMON_BUILD)/crc/Vtb: rtl/common/pl_crc32_64.sv dv/common/pl_crc32_64_tb.cpp
+$(COMMON_BUILD)/crc/Vtb: rtl/common/pl_crc32_64.sv dv/common/pl_crc32_64_tb.cpp $(COVERAGE_DEPS)
 	@mkdir -p $(@D)
 	@echo "build: pl_crc32_64 harness in $(@D)"
 	@$(VERILATOR) --cc --exe --build --assert -O2 -Wno-fatal -j $(VERILATOR_JOBS) \
 	  rtl/common/pl_crc32_64.sv dv/common/pl_crc32_64_tb.cpp --top-module pl_crc32_64 \
+  $(call VERILATOR_COVERAGE,pl_crc32_64) \
 	  -Mdir $(@D) -o Vtb -LDFLAGS -lz >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 test-common-crc: build-test-common-crc
@@ -71,11 +73,12 @@ TESTS += test-common-checkers test-common-checkers-4state
 
 build-test-common-checkers: $(COMMON_BUILD)/checkers/Vtb
 
-$(COMMON_BUILD)/checkers/Vtb: $(COMMON_RTL) $(COMMON_CHECKERS) $(COMMON_CHECKERS_TB) rtl/common/lint.vlt
+$(COMMON_BUILD)/checkers/Vtb: $(COMMON_RTL) $(COMMON_CHECKERS) $(COMMON_CHECKERS_TB) rtl/common/lint.vlt \
+  $(COVERAGE_DEPS)
 	@mkdir -p $(@D)
 	@echo "build: pl_checkers_tb in $(@D)"
-	@$(COMMON_VERILATOR) --binary $(COMMON_CHECKERS_TB) --top-module pl_checkers_tb -Mdir $(@D) \
-	  -o Vtb >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
+	@$(COMMON_VERILATOR) --binary $(COMMON_CHECKERS_TB) --top-module pl_checkers_tb \
+	  $(call VERILATOR_COVERAGE,pl_checkers_tb) -Mdir $(@D) -o Vtb >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 test-common-checkers: build-test-common-checkers
 	dv/common/run_checker_cases.sh two-state $(COMMON_BUILD)/checkers/Vtb

@@ -14,11 +14,11 @@ $(CONTROL_BUILD)/files.f: $(CONTROL_SOURCES) rtl/control/files.f rtl/control/che
 	@printf '%s\n' $(CONTROL_SOURCES) >$@
 
 # Two-state build with random start values, so the ring RAM starts with junk
-$(CONTROL_BUILD)/Vtb: $(CONTROL_BUILD)/files.f rtl/control/lint.vlt
+$(CONTROL_BUILD)/Vtb: $(CONTROL_BUILD)/files.f rtl/control/lint.vlt $(COVERAGE_DEPS)
 	@echo "build: pl_control_tb in $(@D)"
 	@$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
 	  -timescale 1ns/1ps -Wno-fatal -j $(VERILATOR_JOBS) rtl/common/lint.vlt rtl/control/lint.vlt \
-	  -f $< --top-module pl_control_tb -Mdir $(@D)/obj -o ../Vtb \
+	  -f $< --top-module pl_control_tb $(call VERILATOR_COVERAGE,pl_control_tb) -Mdir $(@D)/obj -o ../Vtb \
 	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 TEST_BUILDS += $(CONTROL_BUILD)/Vtb $(CONTROL_BUILD)/kill/Vtb
@@ -50,11 +50,11 @@ $(CONTROL_BUILD)/kill/files.f: $(KILL_SOURCES) rtl/control/files.f rtl/control/c
 	@mkdir -p $(@D)
 	@printf '%s\n' $(KILL_SOURCES) >$@
 
-$(CONTROL_BUILD)/kill/Vtb: $(CONTROL_BUILD)/kill/files.f rtl/control/lint.vlt
+$(CONTROL_BUILD)/kill/Vtb: $(CONTROL_BUILD)/kill/files.f rtl/control/lint.vlt $(COVERAGE_DEPS)
 	@echo "build: pl_kill_tb in $(@D)"
 	@$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
 	  -timescale 1ns/1ps -Wno-fatal -j $(VERILATOR_JOBS) rtl/common/lint.vlt rtl/control/lint.vlt \
-	  -f $< --top-module pl_kill_tb -Mdir $(@D)/obj -o ../Vtb \
+	  -f $< --top-module pl_kill_tb $(call VERILATOR_COVERAGE,pl_kill_tb) -Mdir $(@D)/obj -o ../Vtb \
 	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 define control_kill_test

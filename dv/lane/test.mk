@@ -11,12 +11,13 @@ TEST_BUILDS += $(LANE_BUILD)/Vtb
 build-test-lane-random build-test-lane-full: $(LANE_BUILD)/Vtb
 
 $(LANE_BUILD)/Vtb: rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f rtl/lane/checkers.f) \
-  rtl/common/checkers/pl_axis_checker.sv $(LANE_TB)
+  rtl/common/checkers/pl_axis_checker.sv $(LANE_TB) $(COVERAGE_DEPS)
 	@mkdir -p $(@D)
 	@echo "build: pl_lane_tb in $(@D)"
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) rtl/pl_pkg.sv \
 	  -f rtl/common/files.f -f rtl/lane/files.f rtl/common/checkers/pl_axis_checker.sv \
-	  -f rtl/lane/checkers.f $(LANE_TB) --top-module pl_lane_tb -Mdir $(@D) -o Vtb \
+	  -f rtl/lane/checkers.f $(LANE_TB) --top-module pl_lane_tb $(call VERILATOR_COVERAGE,pl_lane_tb) \
+  -Mdir $(@D) -o Vtb \
 	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 # Random traffic, two seeds

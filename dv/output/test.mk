@@ -13,10 +13,11 @@ TESTS += test-output-$(1) test-output-$(1)-4state
 
 build-test-output-$(1): $(OUTPUT_BUILD)/$(1)/Vtb
 
-$(OUTPUT_BUILD)/$(1)/Vtb: $(OUTPUT_SOURCES) dv/output/$(2).sv
+$(OUTPUT_BUILD)/$(1)/Vtb: $(OUTPUT_SOURCES) dv/output/$(2).sv $(COVERAGE_DEPS)
 	@mkdir -p $$(@D)
 	@echo "build: $(2) in $$(@D)"
-	@$(OUTPUT_VERILATOR) --binary dv/output/$(2).sv --top-module $(2) -Mdir $$(@D) -o Vtb \
+	@$(OUTPUT_VERILATOR) --binary dv/output/$(2).sv --top-module $(2) $$(call VERILATOR_COVERAGE,$(2)) \
+	  -Mdir $$(@D) -o Vtb \
 	  >$$(@D)/build.out 2>&1 || { tail -n 20 $$(@D)/build.out; exit 1; }
 
 test-output-$(1): build-test-output-$(1)

@@ -7,11 +7,12 @@ WHEEL_SOURCES := rtl/pl_pkg.sv rtl/common/pl_ram_1r1w.sv rtl/lane/pl_ack_wheel.s
 
 # Build the testbench at one size. Arguments: name, parameter overrides.
 define wheel_build
-$(WHEEL_BUILD)/$(1)/Vtb: $(WHEEL_SOURCES)
+$(WHEEL_BUILD)/$(1)/Vtb: $(WHEEL_SOURCES) $(COVERAGE_DEPS)
 	@mkdir -p $$(@D)
 	@echo "build: pl_ack_wheel_tb ($(1)) in $$(@D)"
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -O2 -j $(VERILATOR_JOBS) $(2) \
-	  $(WHEEL_SOURCES) --top-module pl_ack_wheel_tb -Mdir $$(@D) -o Vtb \
+	  $(WHEEL_SOURCES) --top-module pl_ack_wheel_tb $$(call VERILATOR_COVERAGE,pl_ack_wheel_tb) \
+	  -Mdir $$(@D) -o Vtb \
 	  >$$(@D)/build.out 2>&1 || { tail -n 20 $$(@D)/build.out; exit 1; }
 endef
 

@@ -1,9 +1,12 @@
-// Coverage dump for C++ harnesses
+// Coverage data of one run
 
-// The harnesses with their own main never write the coverage counts, so this module,
-// bound into their top, writes them from its final block.
+// Bound into the top of every instrumented testbench. The C++ harnesses have their own
+// main, which never writes the counts, so the final block writes them for every build.
 module pl_coverage_dump;
+  import "DPI-C" context function void pl_coverage_open();
   import "DPI-C" context function void pl_coverage_write();
+
+  initial pl_coverage_open();
 
   final pl_coverage_write();
 endmodule

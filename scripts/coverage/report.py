@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from merged Verilator counts"""
+"""Line, branch and cover point coverage of the RTL from merged Verilator counts"""
 
 import argparse
 import os
+import re
 import sys
 from collections import defaultdict
 
-TARGET = 90.0
 AREAS = ["common", "ingress", "lane", "output", "control", "top"]
 
 
@@ -23,10 +23,16 @@ def area_of(path):
     return parts[1] if len(parts) > 2 else "top"
 
 
+def hierarchy(name):
+    """Scope name as written in the source, from Verilator's mangled form"""
+    return name.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+
+
 def read_points(path):
-    """Branch arms keyed by file, line, column and arm, summed over instances"""
+    """Branch arms keyed by file, line, column and arm, and the cover property points"""
     branches = defaultdict(int)
     point_lines = defaultdict(set)
+    covers = []
     records = 0
     with open(path, encoding="utf-8", errors="replace") as handle:
         for number, text in enumerate(handle, 1):
@@ -48,19 +54,29 @@ def read_points(path):
                 if key not in fields:
                     raise ReportError(f"{path}:{number}: no '{key}' field")
             records += 1
-            if not in_scope(fields["f"]):
+            name = os.path.normpath(fields["f"])
+
+            # Keep every cover property point, wherever it is, for the checker report
+            if fields["t"] == "user":
+                for key in ("o", "h"):
+                    if key not in fields:
+                        raise ReportError(f"{path}:{number}: cover point without an '{key}' field")
+                covers.append((name, fields["o"], hierarchy(fields["h"]), int(fields["l"]), count))
+                continue
+
+            if not in_scope(name):
                 continue
             line = int(fields["l"])
-            point_lines[fields["f"]].add(line)
+            point_lines[name].add(line)
             if fields["t"] not in ("line", "branch"):
                 raise ReportError(f"{path}:{number}: unexpected point type {fields['t']}")
 
             # Every point but a plain block is one arm of an if, case or conditional
             if fields.get("o", "block") != "block":
-                branches[(fields["f"], line, fields.get("n", ""), fields.get("o", ""))] += count
+                branches[(name, line, fields.get("n", ""), fields.get("o", ""))] += count
     if records == 0:
         raise ReportError(f"{path}: no coverage records")
-    return branches, point_lines
+    return branches, point_lines, covers
 
 
 def read_lines(path):
@@ -75,11 +91,16 @@ def read_lines(path):
             elif text.startswith("DA:"):
                 if current is None:
                     raise ReportError(f"{path}:{number}: DA record outside a file")
-                line, count = text[3:].split(",")[:2]
+                fields = text[3:].split(",")
+                if len(fields) < 2:
+                    raise ReportError(f"{path}:{number}: bad DA record")
+                line, count = int(fields[0]), int(fields[1])
                 if in_scope(current):
-                    lines[current][int(line)] = max(lines[current].get(int(line), 0), int(count))
+                    lines[current][line] = max(lines[current].get(line, 0), count)
             elif text == "end_of_record":
                 current = None
+    if not lines:
+        raise ReportError(f"{path}: no line records of the RTL")
     return lines
 
 
@@ -110,6 +131,36 @@ def read_exclusions(path):
     return entries
 
 
+COMMENT_OR_STRING = re.compile(r'//[^\n]*|/\*.*?\*/|"(?:\\.|[^"\\\n])*"', re.S)
+COVER = re.compile(r"(?:\b([A-Za-z_]\w*)\s*:\s*)?\bcover\b(\s*property\b)?")
+
+
+def blank(match):
+    """Comment or string replaced by spaces, keeping its line breaks"""
+    return re.sub(r"[^\n]", " ", match.group(0))
+
+
+def read_checker_covers(paths):
+    """Labelled cover properties of the checker sources, as (file, label) to line"""
+    points = {}
+    for path in paths:
+        with open(path, encoding="utf-8") as handle:
+            text = COMMENT_OR_STRING.sub(blank, handle.read())
+        for match in COVER.finditer(text):
+            line = text.count("\n", 0, match.start()) + 1
+            label = match.group(1)
+
+            # A block name ahead of an unlabelled cover reads like a label
+            if label and re.search(r"\b(begin|end)\s*$", text[:match.start(1)]):
+                label = None
+            if not match.group(2):
+                raise ReportError(f"{path}:{line}: a cover that is not a cover property is not counted")
+            if not label:
+                raise ReportError(f"{path}:{line}: cover property without a label")
+            points.setdefault((os.path.normpath(path), label), line)
+    return points
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -120,20 +171,64 @@ def cell(hit, total):
     return f"{hit:>6}/{total:<6} {percent(hit, total):6.1f}%"
 
 
+def cover_report(sources, covers, checker_files):
+    """Lines of the cover point report and the number of points that fail"""
+    out = ["cover points of the checkers (label, source, count, then each instance):"]
+    checker_set = {os.path.normpath(path) for path in checker_files}
+    instances = defaultdict(lambda: defaultdict(int))
+    others = defaultdict(int)
+    for name, label, scope, _, count in covers:
+        if name in checker_set:
+            instances[(name, label)][scope] += count
+        else:
+            others[(name, label, scope)] += count
+
+    failures = 0
+    for key in sorted(set(sources) | set(instances)):
+        name, label = key
+        if key not in sources:
+            failures += 1
+            out.append(f"  {label:<32} {name}: in the data but not in the sources, so a build is stale")
+            continue
+        where = f"{name}:{sources[key]}"
+        if key not in instances:
+            failures += 1
+            out.append(f"  {label:<32} {where:<48} NOT IN THE DATA, no counted test builds it")
+            continue
+        total = sum(instances[key].values())
+        verdict = "" if total > 0 else "  NOT HIT"
+        if total == 0:
+            failures += 1
+        out.append(f"  {label:<32} {where:<48} {total:>10}{verdict}")
+        for scope, count in sorted(instances[key].items()):
+            out.append(f"      {scope:<74} {count:>10}")
+    if not sources and not instances:
+        out.append("  none in the checker sources")
+    if others:
+        out.append("other cover points, outside the checkers and not checked:")
+        for (name, label, scope), count in sorted(others.items()):
+            out.append(f"  {label:<32} {name}  {scope}  {count}")
+    hit = sum(1 for key in sources if sum(instances.get(key, {}).values()) > 0)
+    return out, failures, hit, len(sources)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--info", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--output", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--checkers", nargs="*", default=[])
     args = parser.parse_args()
 
     try:
-        branches, point_lines = read_points(args.data)
+        branches, point_lines, covers = read_points(args.data)
         lines = read_lines(args.info)
         exclusions = read_exclusions(args.exclusions)
+        sources = read_checker_covers(args.checkers)
     except (OSError, ReportError, ValueError) as error:
-        print(f"coverage: cannot read the counts: {error}")
+        print(f"coverage: cannot read the counts or sources: {error}")
         return 2
 
     # Check that both sources name the same files
@@ -213,16 +308,23 @@ def main():
     out.append(f"exclusions: {len(exclusions)} entries from {args.exclusions}")
     for name, first, last, reason, number in stale:
         out.append(f"  warning: exclusion on line {number} ({name} {first}-{last}) matches nothing")
+    out.append("")
+
+    cover_lines, cover_failures, cover_hit, cover_total = cover_report(sources, covers, args.checkers)
+    out += cover_lines
+    out.append("")
 
     # State the verdict plainly
     line_percent = percent(totals[0], totals[1])
     branch_percent = percent(totals[2], totals[3])
-    if line_percent >= TARGET and branch_percent >= TARGET:
-        out.append(f"coverage: target of {TARGET:.0f}% lines and branches is met "
-                   f"(lines {line_percent:.1f}%, branches {branch_percent:.1f}%)")
-    else:
-        out.append(f"coverage: target of {TARGET:.0f}% lines and branches is NOT MET "
-                   f"(lines {line_percent:.1f}%, branches {branch_percent:.1f}%)")
+    met = line_percent >= args.target and branch_percent >= args.target
+    if totals[1] == 0 or totals[3] == 0:
+        out.append("coverage: no lines or no branches of the RTL were measured")
+        met = False
+    out.append(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, target "
+               f"{args.target:.0f}% {'met' if met else 'NOT MET'}")
+    out.append(f"coverage: {cover_hit} of {cover_total} cover points hit"
+               + (f", {cover_failures} FAILED" if cover_failures else ""))
 
     text = "\n".join(out) + "\n"
     sys.stdout.write(text)
@@ -236,7 +338,7 @@ def main():
             for item in missing[name]:
                 handle.write(f"{name}: {item}\n")
     print(f"coverage: report in {args.output}, every missed line and branch in {detail}")
-    return 0
+    return 0 if met and cover_failures == 0 else 1
 
 
 if __name__ == "__main__":
