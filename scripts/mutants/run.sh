@@ -25,6 +25,10 @@ done
 jobs=${JOBS:-$(nproc)}
 export MUTANT_BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1800}
 export MUTANT_RUN_TIMEOUT=${MUTANT_RUN_TIMEOUT:-300}
+
+# Build the copies without coverage counters, which only slow them, and keep the harness
+# compile to two jobs because several copies build at once
+export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-COVERAGE=0 TOP_HARNESS_JOBS=2}
 out=$root/build/mutants
 mkdir -p "$out"
 unset MAKEFLAGS MFLAGS MAKELEVEL
@@ -54,8 +58,10 @@ run_row() {
       exit 3
     fi
     echo "mutant $id: $file:$line: $new"
-    timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory "build-$test" || exit 4
-    timeout "$MUTANT_RUN_TIMEOUT" make --no-print-directory "$test"
+    # shellcheck disable=SC2086
+    timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory $MUTANT_MAKE_VARS "build-$test" || exit 4
+    # shellcheck disable=SC2086
+    timeout "$MUTANT_RUN_TIMEOUT" make --no-print-directory $MUTANT_MAKE_VARS "$test"
     rc=$?
     [ $rc -eq 124 ] && exit 5
     [ $rc -ne 0 ] && exit 1
