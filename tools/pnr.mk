@@ -29,7 +29,7 @@ pnr:
 	    done; } >$(PNR_BUILD)/syn/files.f; \
 	fi
 	@echo "pnr: synthesizing $(PNR_TOP) with sizes '$(PNR_SIZES)'"
-	@$(call SYN_RUN,$(PNR_TOP),$(PNR_BUILD)/syn/files.f,$(PNR_SDC),$(PNR_BUILD)/syn,$(PNR_SIZES))
+	@$(call SYN_RUN,$(PNR_TOP),$(PNR_BUILD)/syn/files.f,$(PNR_SDC),$(PNR_BUILD)/syn,$(PNR_SIZES),$(PNR_BUILD)/syn/stages)
 	@cp $(PNR_BUILD)/syn/$(PNR_TOP).v $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr: laying out $(PNR_TOP) in $(PNR_BUILD), log in $(PNR_BUILD)/flow.log"

@@ -14,10 +14,11 @@ SYN_ENV = SYN_LIBS="$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)" \
   SYN_DEFINES="PL_RAM_MACROS" \
   SYN_THREADS="$(SYN_THREADS)"
 
-# Run the synthesis script. Arguments: top, file list, constraints, output folder and
-# top-level parameters (SYN_PARAMS when not given).
+# Run the synthesis script. Arguments: top, file list, constraints, output folder,
+# top-level parameters (SYN_PARAMS when not given) and a folder for the inner stages
+# that guide the equivalence check (none when not given).
 SYN_RUN = SYN_TOP=$(1) SYN_FILELIST=$(2) SYN_SDC=$(3) SYN_OUT=$(4) $(SYN_ENV) \
-  SYN_PARAMS="$(or $(5),$(SYN_PARAMS))" \
+  SYN_PARAMS="$(or $(5),$(SYN_PARAMS))" SYN_STAGES="$(6)" \
   gatesyn tools/synth.tcl 2>&1 | tee $(4)/synth.log; exit $${PIPESTATUS[0]}
 
 .PHONY: synth synth-unit
@@ -42,3 +43,21 @@ synth-unit:
 	  fi; } >$(SYN_BUILD)/$(UNIT)/files.f
 	@echo "synth-unit: $(UNIT) at the slow corner, reports in $(SYN_BUILD)/$(UNIT)"
 	@$(call SYN_RUN,$(UNIT),$(SYN_BUILD)/$(UNIT)/files.f,syn/pl_unit.sdc,$(SYN_BUILD)/$(UNIT))
+
+# Every unit of the timing table, and the table itself from their summaries
+SYN_UNITS := pl_arb_sorter pl_arb_merger pl_arb_grant pl_arbiter pl_framer \
+  pl_lane_decision pl_exposure pl_order_table pl_symbol_table pl_lane pl_ack_wheel \
+  pl_egress pl_response pl_echo pl_kill pl_regfile pl_watchdog pl_stats
+
+.PHONY: synth-units synth-table $(addprefix synth-unit-,$(SYN_UNITS))
+
+synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
+
+$(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%:
+	@mkdir -p $(SYN_BUILD)
+	@$(MAKE) --no-print-directory synth-unit UNIT=$* >$(SYN_BUILD)/$*.log 2>&1 \
+	  && echo "synth-units: $* done" \
+	  || { echo "synth-units: $* FAILED, see $(SYN_BUILD)/$*.log" >&2; exit 1; }
+
+synth-table:
+	@python3 syn/synth_table.py $(SYN_BUILD) pl_top $(SYN_UNITS)

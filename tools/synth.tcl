@@ -82,6 +82,10 @@ if {$dont_use ne ""} {
 }
 set_thread_count [setting SYN_THREADS 2]
 
+# Registers store the value of the source, never its complement, so that the
+# equivalence check can pair them
+set_design_rules -same_polarity
+
 # Arrays over 4,096 bits must have gone to macros by now
 set_memory_limit 4096
 
@@ -100,8 +104,15 @@ link_design $top
 set pl_before_placement 1
 read_sdc $sdc
 
+# Inner stages guide the equivalence check and leave the netlist as it is
 puts "synth: building $top"
-synthesize -effort medium
+set stages [setting SYN_STAGES]
+if {$stages ne ""} {
+  file delete -force $stages
+  synthesize -effort medium -stages $stages
+} else {
+  synthesize -effort medium
+}
 write_netlist $out/$top.v
 
 # Reports
