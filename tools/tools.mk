@@ -21,3 +21,5 @@ SIM4_ELAB_CMD = poppy elab -f $(1) --top $(2) --timescale 1ns/1ps
 SIM4_RUN_CMD = poppy sim -f $(1) --top $(2) --seed $(3) --timescale 1ns/1ps
 include tools/synth.mk
 include tools/pnr.mk
+include tools/equiv.mk
+include tools/gls.mk

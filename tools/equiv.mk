@@ -1,0 +1,61 @@
+# Equivalence of the synthesized and routed netlists with the RTL
+
+EQCHECK ?= eqcheck
+EQUIV_BUDGET ?= 5400
+EQUIV_THREADS ?= 2
+EQUIV_BUILD = $(PNR_BUILD)/equiv
+EQUIV_SIZES = $(or $(PNR_SIZES),$(SYN_PARAMS))
+EQUIV_NETLISTS = synth:$(PNR_BUILD)/syn/$(PNR_TOP).v routed:$(PNR_RESULTS)/6_final.v
+
+# Write the job of one netlist. Arguments: job file, netlist name.
+define EQUIV_JOB
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/$(2).v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+  echo "verilog_design2_top: '$(PNR_TOP)'"; \
+  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)))]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "hints: ['in/stages']"; \
+  echo "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"; \
+  echo "threads: $(EQUIV_THREADS)"; \
+  echo "budget_wall_s: $(EQUIV_BUDGET)"; \
+  echo "report_json: report.json"; \
+  echo "log_file: eqcheck.log"; } >$(1)
+endef
+
+comma := ,
+space := $(subst ,, )
+
+.PHONY: equiv
+
+equiv:
+	@command -v $(EQCHECK) >/dev/null || { echo "equiv: $(EQCHECK) not found" >&2; exit 1; }
+	@test -f $(PNR_BUILD)/syn/files.f || { echo "equiv: run make pnr first" >&2; exit 1; }
+	@test -d $(PNR_BUILD)/syn/stages || { echo "equiv: $(PNR_BUILD)/syn/stages is missing" >&2; exit 1; }
+	@mkdir -p $(EQUIV_BUILD)
+	@echo "equiv: writing the reference of $(PNR_TOP) with sizes '$(EQUIV_SIZES)'"
+	@gatesyn ref --top $(PNR_TOP) -D PL_RAM_MACROS $(addprefix -G ,$(EQUIV_SIZES)) \
+	  $(addprefix --lib ,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  --findings $(EQUIV_BUILD)/findings.txt -o $(EQUIV_BUILD)/ref.v \
+	  -f $(PNR_BUILD)/syn/files.f >$(EQUIV_BUILD)/ref.log 2>&1 \
+	  || { tail -n 20 $(EQUIV_BUILD)/ref.log; exit 1; }
+	@status=0; \
+	for entry in $(EQUIV_NETLISTS); do \
+	  name=$${entry%%:*}; netlist=$${entry#*:}; work=$(EQUIV_BUILD)/$$name; \
+	  if [ ! -f $$netlist ]; then echo "equiv: $$netlist is missing" >&2; status=1; continue; fi; \
+	  rm -rf $$work; mkdir -p $$work/in; \
+	  cp $(EQUIV_BUILD)/ref.v $(EQUIV_BUILD)/ref.v.boxes $$work/in/; \
+	  cp $$netlist $$work/in/$$name.v; \
+	  cp -r $(PNR_BUILD)/syn/stages $$work/in/stages; \
+	  $(call EQUIV_JOB,$$work/job.yaml,$$name); \
+	  echo "equiv: proving the $$name netlist, log in $$work/eqcheck.log"; \
+	  ( cd $$work && $(EQCHECK) --config job.yaml >run.out 2>&1 ); result=$$?; \
+	  tail -n 5 $$work/run.out; \
+	  if [ $$result -eq 0 ]; then echo "equiv: $$name netlist equivalent"; \
+	  else echo "equiv: $$name netlist FAILED (exit $$result)" >&2; status=1; fi; \
+	done; \
+	exit $$status
