@@ -65,6 +65,7 @@ module pl_stats
   logic read_feed;
   logic [4:0] read_index;
   logic [$clog2(NUM_COUNTERS)-1:0] read_counter;
+  logic [2**$clog2(NUM_COUNTERS)-1:0][COUNTER_W-1:0] counter_padded;
   logic read_hit;
   logic [AXIL_DATA_W-1:0] rdata_q;
 
@@ -167,11 +168,14 @@ module pl_stats
     end
   end
 
+  // Pad the counters to a power of two so that no read passes the end
+  assign counter_padded = $bits(counter_padded)'(counter_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdata_q <= '0;
     end else begin
-      rdata_q <= read_hit ? counter_q[read_counter] : '0;
+      rdata_q <= read_hit ? counter_padded[read_counter] : '0;
     end
   end
 

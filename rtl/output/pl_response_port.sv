@@ -20,9 +20,11 @@ module pl_response_port
 );
 
   localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES);
+  localparam int unsigned SOURCE_SLOTS = 2 ** SOURCE_W;
 
   logic    [   SOURCE_W-1:0] last_grant_q;
   logic    [NUM_SOURCES-1:0] grant;
+  logic    [SOURCE_SLOTS-1:0] source_valid_padded;
   logic                      push;
   pl_rsp_t                   push_data;
   pl_rsp_t                   head;
@@ -37,16 +39,21 @@ module pl_response_port
   logic                      beat_load;
   logic                      pop;
 
+  // Pad the requests to a power of two so that no read passes the end
+  assign source_valid_padded = SOURCE_SLOTS'(source_valid);
+
   // Grant one other source round robin when the lane is not writing
   always_comb begin
     int candidate;
+    logic [SOURCE_W-1:0] candidate_index;
     grant = '0;
     for (int offset = NUM_SOURCES; offset >= 1; offset--) begin
       candidate = int'(last_grant_q) + offset;
       if (candidate >= NUM_SOURCES) begin
         candidate -= NUM_SOURCES;
       end
-      if (source_valid[candidate]) begin
+      candidate_index = SOURCE_W'(unsigned'(candidate));
+      if (source_valid_padded[candidate_index]) begin
         grant = '0;
         grant[candidate] = 1'b1;
       end
