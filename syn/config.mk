@@ -20,6 +20,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Keep M5 off the pin edge of the register-file macros (see the script)
+export PRE_GLOBAL_ROUTE_TCL = $(PL_ROOT)/syn/macro_pin_edge.tcl
+
+# Slacks at each corner and unrouted nets for the layout check
+export POST_FINAL_REPORT_TCL = $(PL_ROOT)/syn/signoff_report.tcl
+
 # Setup at the slow corner, hold at both
 export CORNER = WC
 export CORNERS = WC BC
