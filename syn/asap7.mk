@@ -25,7 +25,7 @@ ASAP7_MACRO_LIBS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).li
 ASAP7_MACRO_LEFS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LEF_DIR)/$(macro).lef)
 
 # Table sizes for the layout of the full design, which is far over 40,000 cells at
-# full size. The register-file macros leave router violations at their pin edge, so
-# these sizes keep every two-port table at 4,096 bits or fewer, in flops. The event
-# ring keeps its one-port macros.
-PNR_PARAMS := SLOT_DEPTH=16 SYMBOL_DEPTH=64 HANDLE_DEPTH=16
+# full size. They are the smallest at which the top-level harness still configures
+# its 64 slots and symbols 100 to 163, so the gate-level test runs on the same
+# netlist. Tables over 4,096 bits keep their macros.
+PNR_PARAMS := SLOT_DEPTH=64 SYMBOL_DEPTH=256 HANDLE_DEPTH=64
