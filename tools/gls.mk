@@ -14,7 +14,7 @@ gls: gls-reset gls-top
 
 # Netlist, cell and macro models, and the package the testbenches import
 $(GLS_BUILD)/netlist.f: FORCE
-	@test -f $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) is missing, run make pnr first" >&2; exit 1; }
+	@test -f $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) is missing, run make pnr-netlist first" >&2; exit 1; }
 	@mkdir -p $(@D)
 	@printf '%s\n' rtl/pl_pkg.sv $(GLS_CELLS) $$(cat dv/macros/models.f) $(GLS_NETLIST) >$@
 

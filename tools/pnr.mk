@@ -14,11 +14,11 @@ PNR_FLOW = $(MAKE) -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr
+.PHONY: pnr pnr-netlist
 
-pnr:
-	@command -v $(LAYPNR) >/dev/null || { echo "pnr: $(LAYPNR) not found" >&2; exit 1; }
-	@mkdir -p $(PNR_BUILD)/syn $(PNR_RESULTS)
+# Synthesize the block at the layout sizes, with the stages for the equivalence check
+pnr-netlist:
+	@mkdir -p $(PNR_BUILD)/syn
 	@if [ "$(PNR_TOP)" = pl_top ]; then \
 	  test -f rtl/pl_top.f || { echo "pnr: rtl/pl_top.f does not exist" >&2; exit 1; }; \
 	  printf '%s\n' "-f rtl/common/ram_macros.f" "-f rtl/pl_top.f" >$(PNR_BUILD)/syn/files.f; \
@@ -30,6 +30,10 @@ pnr:
 	fi
 	@echo "pnr: synthesizing $(PNR_TOP) with sizes '$(PNR_SIZES)'"
 	@$(call SYN_RUN,$(PNR_TOP),$(PNR_BUILD)/syn/files.f,$(PNR_SDC),$(PNR_BUILD)/syn,$(PNR_SIZES),$(PNR_BUILD)/syn/stages)
+
+pnr: pnr-netlist
+	@command -v $(LAYPNR) >/dev/null || { echo "pnr: $(LAYPNR) not found" >&2; exit 1; }
+	@mkdir -p $(PNR_RESULTS)
 	@cp $(PNR_BUILD)/syn/$(PNR_TOP).v $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr: laying out $(PNR_TOP) in $(PNR_BUILD), log in $(PNR_BUILD)/flow.log"
