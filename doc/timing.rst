@@ -83,8 +83,11 @@ Running synthesis
 
 ``make synth`` synthesizes ``pl_top`` under ``syn/pl_top.sdc``, and
 ``make synth-unit UNIT=<module>`` one module under ``syn/pl_unit.sdc``. Results go to
-``build/syn/<module>/``. ``summary.txt`` there gives the figures of the table below, and
-the tools used are listed in ``tools/README.rst``.
+``build/syn/<module>/``, and ``summary.txt`` there gives the figures of the table below.
+``make -j2 synth-units`` synthesizes every unit of the table, and ``make synth-table``
+then prints the table from the summaries of ``pl_top`` and those units. It fails on a
+missing summary or figure, so the table is only printed for a complete set of runs.
+The tools used are listed in ``tools/README.rst``.
 
 The worst slack is taken from the synthesis tool's estimate of the layout, which
 counts wires, the clock tree and buffers at the ports. The tool trades spare time for
@@ -96,7 +99,7 @@ you can see which paths depend on that repair.
 Results
 -------
 
-The first row was measured by ``make synth`` and the others by
+The first row was measured by ``make synth`` on the present tree and the others by
 ``make synth-unit UNIT=<unit>``, all at full table sizes. Slacks are setup slacks at
 1876 ps in picoseconds, and cells include registers and macros. The ``pl_top`` and
 ``pl_ack_wheel`` rows were measured on the design with the mass-cancel walk, the timer
@@ -107,7 +110,7 @@ before those were added and were not repeated, so the rows of ``pl_arbiter``,
 ================  ========  ==========  =====  ======================================  =======
 Unit              Slack     Unrepaired  Depth  Worst path                              Cells
 ================  ========  ==========  =====  ======================================  =======
-pl_top            27.2      -372.6      39     Static check carry to lane reason       928,083
+pl_top            51.0      -368.9      39     Static check carry to lane reason       926,924
 pl_arb_sorter     0.4       -189.6      32     Sort stage 3 to stage 4 words           14,443
 pl_arb_merger     17.9      -232.3      24     Sorted words in to merge stage 0        7,469
 pl_arb_grant      14.2      57.8        19     Merged words in to bucket refund out    3,736
@@ -128,10 +131,10 @@ pl_stats          370.9     311.7       31     Counter increment                
 pl_ack_wheel      32.0      -395.6      31     Written timer to next-pointer forward   371,352
 ================  ========  ==========  =====  ======================================  =======
 
-The full design has 194,975 registers and 620,929 um2 of cells and macros. Its worst
-unrepaired paths end at wide unbuffered nets, such as a framer's queue index that
-selects every bit of its cancel queue, and the read address of the order-entry macros,
-which reaches 512 macros. They meet once those nets are buffered, but the macro address
+The full design has 194,975 registers and 620,863 um2 of cells and macros. Its worst
+unrepaired paths end at wide unbuffered nets, such as the read index of an echo
+session's in-flight FIFO, which selects every entry for the age difference (-368.9 ps),
+and the read address of the order-entry macros, which reaches 512 macros. They meet once those nets are buffered, but the macro address
 is the path to watch in a layout at full size.
 
 An earlier run of the lane missed by 8.3 ps on a chain of 23 full adders from the
@@ -151,34 +154,34 @@ Layout
 ``make pnr`` lays out the full design with the OpenROAD flow from the synthesized
 netlist, under ``syn/config.mk`` and ``syn/pl_top.sdc``, and checks the result with
 ``syn/check_layout.py``. A layout passes with every net routed, no router DRC violation,
-a GDS file, and no negative setup or hold slack over the slow (WC) and fast (BC)
-corners. It is a release step and does not run in CI.
+a GDS file and a netlist, and no negative setup or hold slack at the slow (WC) and the
+fast (BC) corner. The check reads the router's metrics and violation report and a
+report that ``syn/signoff_report.tcl`` writes at the end of the flow, with the worst
+setup and hold slack of each corner and the count of unrouted nets. It fails on a
+missing report or section and on a line it does not recognise. The layout is a release
+step and does not run in CI. ``NUM_CORES`` sets its cores.
 
 The full design is far over 40,000 cells, so it is laid out at the reduced table sizes
-of ``PNR_PARAMS`` in ``syn/asap7.mk`` (``SLOT_DEPTH=16``, ``SYMBOL_DEPTH=64``,
-``HANDLE_DEPTH=16``). At these sizes every two-port table holds 4,096 bits or fewer and
-is built from flops, and the event ring keeps its four ``fakeram7_256x32`` macros.
-``PNR_TOP=<module>`` lays out a single module under ``syn/pl_unit.sdc`` instead, but most
-units have more ports (the configuration bus alone is about 10,000 bits) than a die of
-their size can place.
+of ``PNR_PARAMS`` in ``syn/asap7.mk``: ``SLOT_DEPTH=64``, ``SYMBOL_DEPTH=256`` and
+``HANDLE_DEPTH=64``. These are the smallest sizes at which the top-level harness can
+still configure its 64 slots and symbols 100 to 163, so the gate-level test runs on the
+netlist that is laid out. Tables over 4,096 bits keep their macros at these sizes (25 in
+all: the wheel's head table, the order entries, the slot table, the two symbol tables
+and the event ring). ``PNR_TOP=<module>`` lays out a single module under
+``syn/pl_unit.sdc`` instead, but most units have more ports (the configuration bus alone
+is about 10,000 bits) than a die of their size can place.
 
-The layout of the full design at these sizes, measured by ``make pnr``, passes:
+The ``fakeregfile`` macros place all their M4 pins on one edge, 144 nm apart, and one
+M5 track lies over that column. With the stock settings the router took each pin up to
+M5 in place, which put the M5 wires of neighbouring pins end to end on that track, and
+the M4 enclosure of the via reached the ends of the macro's own supply rails. A hook
+before global routing (``syn/macro_pin_edge.tcl``, set as ``PRE_GLOBAL_ROUTE_TCL``)
+therefore places an M5 routing blockage 240 nm either side of the pin edge of every
+``fakeregfile`` macro, as the macro is turned. The pins then leave on M4 into the halo
+before they turn. Blocking the free M4 strip behind the pins and barring vias inside
+M4 pins instead made the result worse (1,896 violations).
 
-========================================  ===========
-Figure                                    Value
-========================================  ===========
-Router DRC violations                     0
-Setup worst slack over WC and BC (ps)     49.4
-Hold worst slack over WC and BC (ps)      8.4
-Standard cells (without fill)             712,059
-Macros                                    4
-Die area (um2)                            214,791
-Run time on 8 cores                       39 minutes
-========================================  ===========
-
-Equivalence of the routed netlist with the RTL was not checked in this run.
-
-The two macro kinds were each laid out once in a wrapper of 512 words of 64 bits:
+Each macro kind was laid out in a wrapper of 512 words of 64 bits:
 
 .. list-table::
    :header-rows: 1
@@ -190,22 +193,61 @@ The two macro kinds were each laid out once in a wrapper of 512 words of 64 bits
    * - ``make pnr PNR_TOP=pl_ram_1rw SYN_PARAMS="WIDTH=64 DEPTH=512"``
      - 4 ``fakeram7_256x32``
      - 0
-     - 830.9 / 23.9
+     - 830.9 / 23.9 (before the blockage, which does not touch this macro)
    * - ``make pnr PNR_TOP=pl_ram_1r1w SYN_PARAMS="WIDTH=64 DEPTH=512"``
      - 4 ``fakeregfile_128x64``
-     - 293
-     - not reached
+     - 293 without the blockage, 0 with it
+     - 822.2 / 18.7
 
-The ``fakeregfile`` macros place their pins on M4 at one edge, 24 nm from the ends of
-their own M4 supply rails, and leave that strip free of obstruction. The router shorts
-and crowds signal wires against those rails there, and the parasitic extraction then
-refuses the layout. This is why the layout keeps the two-port tables in flops.
+The layout of the full design at these sizes was started with ``make pnr`` on four
+cores and had not finished when this document was last changed, so no figures of it
+are given here. The layout figures measured earlier, at sizes that kept every two-port
+table in flops and before the mass-cancel walk and the timer wheel, no longer apply.
+
+Equivalence
+-----------
+
+``make equiv`` runs after ``make pnr``. It writes a reference of the RTL at the same
+table sizes and proves both the synthesized netlist and the routed netlist equal to it,
+with registers matched freely and macros compared at their pins. The inner stages that
+the synthesis writes guide the proof. Only a proof passes, and a run that ends without
+an answer fails. On the 512-word wrapper of ``fakeregfile_128x64`` both netlists were
+proved equal, and a copy of the routed netlist with one OR gate changed to an AND gate
+was found different.
+
+On the full design at the layout sizes the proof of the synthesized netlist was started
+and had not finished when this document was last changed, and the routed netlist waits
+for the layout.
+
+Gate-level simulation
+---------------------
+
+Two targets run the synthesized netlist of ``make pnr-netlist`` (the one that is laid
+out) with the platform's RVT cell models and the macro models of ``dv/macros``:
+
+* ``make gls-top`` builds the top-level C++ harness on the netlist and runs
+  ``--scenario=idle-latency``. The scenario goes through the harness's whole
+  configuration, so a register that the harness comes to write there is exercised on
+  the netlist once the netlist (``make pnr-netlist``) and the harness are rebuilt from
+  the same tree. ``GLS_SCENARIO`` picks another scenario.
+* ``make gls-reset`` runs ``dv/gls/pl_gls_reset_tb.sv`` without timing checks. Every
+  register starts unknown, reset is held for 16 cycles with every valid input low, and
+  the test fails if any tready, tvalid, session inhibit or AXI4-Lite ready or valid
+  output is unknown on any of the 2,000 cycles after release, or if the ingress ports
+  never become ready.
+
+Both passed on the netlist at the layout sizes. ``idle-latency`` gave the same
+latencies as the RTL (26 cycles to the first egress beat and to a lane reject,
+7 cycles to a framer reject), and ``--scenario=one-port`` also passed. After reset the
+ingress ports were ready 260 cycles after release. With reset never asserted, the same
+testbench failed with every control output unknown.
 
 Known issues
 ------------
 
-* A layout with ``fakeregfile`` macros does not close: the router leaves violations at
-  the macros' pin edge (see above). The two-port tables are laid out in flops at reduced
-  sizes until a routable two-port macro view exists. Synthesis and timing still use the
-  macros at full size.
 * Narrow two-port tables (the free list) use a quarter of each macro word.
+* The ``fakeregfile`` macros route clean only with the M5 blockage at their pin edge.
+  A routable macro view would make the hook unnecessary.
+* At full size the unrepaired paths of the echo comparator (-368.9 ps) and of the
+  symbol table's held write (from an admission queue's read address, -295.0 ps) depend
+  on the buffering of wide fan-out nets, which only a layout at full size would show.
