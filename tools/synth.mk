@@ -25,7 +25,7 @@ SYN_RUN = SYN_TOP=$(1) SYN_FILELIST=$(2) SYN_SDC=$(3) SYN_OUT=$(4) $(SYN_ENV) \
 
 synth:
 	@test -f rtl/pl_top.f || { echo "synth: rtl/pl_top.f does not exist" >&2; exit 1; }
-	@mkdir -p $(SYN_BUILD)/pl_top
+	@mkdir -p $(SYN_BUILD)/pl_top && rm -f $(SYN_BUILD)/pl_top/summary.txt
 	@printf '%s\n' "-f rtl/common/ram_macros.f" "-f rtl/pl_top.f" >$(SYN_BUILD)/pl_top/files.f
 	@echo "synth: pl_top at the slow corner, reports in $(SYN_BUILD)/pl_top"
 	@$(call SYN_RUN,pl_top,$(SYN_BUILD)/pl_top/files.f,syn/pl_top.sdc,$(SYN_BUILD)/pl_top)
@@ -33,7 +33,7 @@ synth:
 # A unit reads the shipped file list once it exists, else every area's list
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>" >&2; exit 1; }
-	@mkdir -p $(SYN_BUILD)/$(UNIT)
+	@mkdir -p $(SYN_BUILD)/$(UNIT) && rm -f $(SYN_BUILD)/$(UNIT)/summary.txt
 	@{ echo "-f rtl/common/ram_macros.f"; \
 	  if [ -f rtl/pl_top.f ]; then echo "-f rtl/pl_top.f"; \
 	  else echo rtl/pl_pkg.sv; \
