@@ -213,6 +213,7 @@ Env::Env(const Options& options) : opt(options), rng(options.seed) {
   for (int s = 0; s < kSessions; s++) sessions[s].index = s;
   masters[DESK].name = "desk";
   masters[SAFETY].name = "safety";
+  model->ring_sync = [this](uint64_t upto) { ring_sync(upto); };
   cycle_limit = options.watchdog ? options.watchdog : options.cycles * 20 + 200000;
   // Start with reset released so that asserting it is an edge, as on a real power-up
   dut->clk = 0;
@@ -449,6 +450,7 @@ void Env::tick() {
   dut->eval();
   sample_outputs();
   model->tick(cycle);
+  if (!in_reset) ring_watch_step();
   dut->clk = 1;
   dut->eval();
   cycle++;
@@ -483,6 +485,8 @@ void Env::reset(int cycles) {
 }
 
 void Env::dut_reset_begin() {
+  // Read the reports made before the reset while the ring still holds them
+  if (!in_reset) model->settle(cycle);
   dut->rst_n = 0;
   dut->eval();
   in_reset = true;
@@ -492,6 +496,7 @@ void Env::dut_reset_begin() {
   exchange.clear();
   for (auto& m : masters) m.clear();
   for (int s = 0; s < kSessions; s++) inhibit[s] = true;
+  ring_watch.clear();
   model->reset(cycle);
 }
 
@@ -507,6 +512,81 @@ void Env::finish() {
   run(4);
   model->settle(cycle);
   model->final_check(cycle);
+}
+
+// Event ring watch
+
+namespace {
+// Cycles within which a trip record is in the ring after its time, with the writer behind and a read in its way
+constexpr uint64_t kRingLag = 64;
+constexpr uint64_t kRingPoll = 128;
+}  // namespace
+
+void RingWatch::clear() {
+  seen = count = 0;
+  phase = 0;
+  next_poll = 0;
+  urgent = false;
+  count_op.reset();
+  ops.clear();
+}
+
+// Each poll reads RING_COUNT, then every record written since the last one. A record whose time is kRingLag
+// cycles before the count read is sure to be counted, so the model then knows every report up to that cycle
+void Env::ring_watch_step() {
+  RingWatch& w = ring_watch;
+  if (w.phase == 0) {
+    bool due = w.urgent ? cycle >= w.wanted + kRingLag : cycle >= w.next_poll && model->ring_needed(cycle);
+    if (!due || !masters[SAFETY].idle()) return;
+    w.count_op = post_read(SAFETY, reg::RING_BASE);
+    w.phase = 1;
+    return;
+  }
+  if (w.phase == 1) {
+    if (!w.count_op->done) return;
+    w.asked = w.count_op->issue_cycle;
+    w.count = w.count_op->rdata;
+    if (w.count_op->resp) report.fail(cycle, "ring watch: RING_COUNT read answered SLVERR");
+    if (w.count - w.seen > uint32_t(kRingDepth)) {
+      report.fail(cycle, "ring watch: %u records written since the last poll, more than the ring holds",
+                  w.count - w.seen);
+      w.seen = w.count - kRingDepth;
+    }
+    for (uint32_t n = w.seen; n != w.count; n++) {
+      w.ops.push_back(post_write(SAFETY, reg::RING_BASE + 4, n % kRingDepth));
+      for (int i = 0; i < 4; i++) w.ops.push_back(post_read(SAFETY, reg::RING_BASE + 0x10 + 4 * i));
+    }
+    w.phase = 2;
+  }
+  for (const auto& op : w.ops)
+    if (!op->done) return;
+  for (size_t i = 0; i + 5 <= w.ops.size(); i += 5) {
+    uint32_t words[4];
+    for (int k = 0; k < 4; k++) words[k] = w.ops[i + 1 + k]->rdata;
+    TripRecord r = unpack_trip(words);
+    uint32_t n = w.seen + uint32_t(i / 5);
+    if (r.serial != uint8_t(n))
+      report.fail(cycle, "ring watch: record %u reads serial %u", n, r.serial);
+    model->on_ring_record(r, cycle);
+  }
+  w.ops.clear();
+  w.seen = w.count;
+  if (w.asked >= kRingLag && w.asked - kRingLag > model->ring_horizon) model->ring_horizon = w.asked - kRingLag;
+  w.phase = 0;
+  w.urgent = false;
+  w.next_poll = cycle + kRingPoll;
+}
+
+// Runs the simulation until every missed-deadline report up to upto has been read
+void Env::ring_sync(uint64_t upto) {
+  if (in_reset) return;
+  ring_watch.wanted = std::max(ring_watch.wanted, upto);
+  if (ring_watch.phase == 0) ring_watch.urgent = true;
+  run_until([&] {
+    if (model->ring_horizon >= upto) return true;
+    if (ring_watch.phase == 0) ring_watch.urgent = true;
+    return false;
+  }, upto + kRingLag + 4000 - std::min(upto, cycle), "the event ring's missed-deadline records");
 }
 
 // Register access
@@ -741,7 +821,7 @@ void Env::exchange_on_egress(int session, const std::vector<uint64_t>& beats) {
   uint64_t token = m.token & kTokenMask;
 
   // The book follows every order even while the exchange stays silent
-  if (!p.enabled) {
+  if (!p.enabled || ((p.silent_sessions >> session) & 1)) {
     if (m.type == MSG_NEW) {
       ExchangeOrder o;
       o.token = token;

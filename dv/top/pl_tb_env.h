@@ -145,6 +145,7 @@ struct ExchangePolicy {
   double overfill_prob = 0.0;
   double unknown_token_prob = 0.0;
   double gap_prob = 0.0;
+  uint32_t silent_sessions = 0;
 };
 
 struct ExchangeOrder {
@@ -166,6 +167,20 @@ struct Exchange {
   StreamSource dropcopy;
   StreamSource refprice;
   uint32_t px_seq = 0;
+  void clear();
+};
+
+// Reads the event ring on the safety port while the model waits for missed-deadline reports
+struct RingWatch {
+  uint32_t seen = 0;
+  uint32_t count = 0;
+  int phase = 0;
+  uint64_t next_poll = 0;
+  uint64_t asked = 0;
+  uint64_t wanted = 0;
+  bool urgent = false;
+  std::shared_ptr<AxilMaster::Op> count_op;
+  std::vector<std::shared_ptr<AxilMaster::Op>> ops;
   void clear();
 };
 
@@ -193,6 +208,7 @@ class Env {
   uint64_t cycle_limit = 0;
   bool hung = false;
   bool inhibit[kSessions] = {};
+  RingWatch ring_watch;
 
   // Simulation control
   void tick();
@@ -226,6 +242,8 @@ class Env {
   void exchange_step();
   void traffic_step();
   void exchange_on_egress(int session, const std::vector<uint64_t>& beats);
+  void ring_watch_step();
+  void ring_sync(uint64_t upto);
 };
 
 }  // namespace pl

@@ -115,6 +115,10 @@ int main(int argc, char** argv) {
               (unsigned long long)env.cycle, (unsigned long long)m.responses, (unsigned long long)m.decisions,
               (unsigned long long)m.egress_messages, (unsigned long long)m.dropcopy_applied,
               (unsigned long long)m.echoes);
+  if (m.deadline_reports)
+    std::printf("missed-deadline reports: %llu, latest %llu cycles after its due time, closest %llu cycles inside its "
+                "window\n", (unsigned long long)m.deadline_reports, (unsigned long long)m.deadline_latest,
+                (unsigned long long)(m.deadline_margin == UINT64_MAX ? 0 : m.deadline_margin));
   if (!m.reason_count.empty()) {
     std::printf("rejects by reason:");
     for (const auto& kv : m.reason_count) std::printf(" %s %llu", reason_name(kv.first), (unsigned long long)kv.second);

@@ -20,6 +20,15 @@ constexpr uint64_t kEgressKillDelay = 4;
 // Cycles from a scope change to the event ring record time
 constexpr uint64_t kRingDelay = 2;
 
+// Missed-deadline report window: the bucket length, the cost of each other timer in the bucket and of each
+// earlier report waiting for a lane slot, and the starts all start queues can hold
+constexpr uint64_t kBucketCycles = 256;
+constexpr uint64_t kBucketTimerCycles = 3;
+constexpr uint64_t kWaitingReportCycles = 16;
+constexpr uint64_t kQueuedStarts = 32;
+// Cycles a report already made may take to reach the lane after the wheel is stopped
+constexpr uint64_t kStopGrace = 16;
+
 int beats_of(int type) {
   switch (type) {
     case MSG_NEW:
@@ -45,6 +54,17 @@ Model::Model(const Options& options) : opt(options) {
 
 void Model::reset(uint64_t cycle) {
   settle(cycle);
+
+  // Timers die with the reset, so nothing waits for their reports
+  timers.clear();
+  handle_timers.clear();
+  timers_by_due.clear();
+  unfinished.clear();
+  waiting.clear();
+  wheel_starts.clear();
+  wheel_answers.clear();
+  wheel_reports.clear();
+  ring_horizon = cycle;
   for (auto& s : sent)
     if (s.accepted && s.expects_response && !s.responded) s.expects_response = false;
   for (auto& s : sent) {
@@ -122,10 +142,35 @@ void Model::advance(uint64_t now) {
   if (now > lag) run_events(now - lag);
 }
 
-void Model::settle(uint64_t now) { run_events(now + 1); }
+void Model::settle(uint64_t now) {
+  syncing = true;
+  run_events(now + 1);
+  syncing = false;
+}
+
+// A cycle with a timer due is processed only once every missed-deadline report up to it has been read from the
+// event ring
+bool Model::ring_needed(uint64_t now) const { return !unfinished.empty() && unfinished.begin()->first <= now; }
 
 void Model::run_events(uint64_t until) {
-  while (!events.empty() && std::get<0>(events.begin()->first) < until) {
+  if (until == 0) return;
+  while (true) {
+    bool more = !events.empty() && std::get<0>(events.begin()->first) < until;
+    uint64_t next = more ? std::get<0>(events.begin()->first) : until - 1;
+    if (next > ring_horizon && ring_needed(next)) {
+      if (!syncing || !ring_sync) return;
+      uint64_t before = ring_horizon;
+      syncing = false;
+      ring_sync(next);
+      syncing = true;
+      if (ring_horizon <= before) return;
+      continue;
+    }
+    if (!more) {
+      check_windows(next);
+      return;
+    }
+    if (next > 0) check_windows(next - 1);
     Event e = events.begin()->second;
     events.erase(events.begin());
     if (e.cycle > processed_until) processed_until = e.cycle;
@@ -139,7 +184,10 @@ void Model::process(const Event& e) {
       apply_trip(e.port, e.addr, e.cycle, e.data[0], e.data[1]);
       break;
     case EV_GATE: apply_gate(e.beats[0], e.port, e.cycle); break;
-    case EV_DEADLINE: apply_deadline(e.beats[0], e.port, e.beats[1]); break;
+    case EV_DEADLINE:
+      if (e.id >= 0) timer_due(e.id, e.cycle);
+      else apply_report(e.addr, e.port, e.cycle);
+      break;
     case EV_CONFIG: apply_config(e.port, e.addr, e.data[0], e.cycle); break;
     case EV_TABLE:
       if (e.port == TABLE_ORDER) apply_release(e.addr, e.data, e.id, e.cycle);
@@ -357,13 +405,7 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
   if (m.session != session) report.fail(cycle, "egress %d: message names session %d", session, m.session);
   if (beats[beats.size() - 1] & kTokenRsvdMask)
     report.fail(cycle, "egress %d: token beat has reserved bits set", session);
-  if (ack_timeout && type != MSG_HEARTBEAT) {
-    // The wheel reports at most 256 cycles after the due time, plus queueing
-    Event e;
-    e.beats = {m.token & kTokenMask, start};
-    e.port = type == MSG_CANCEL || type == MSG_GATE_CANCEL;
-    push_event(start + ack_timeout + 256 + 64, EV_DEADLINE, e);
-  }
+  if (ack_timeout && type != MSG_HEARTBEAT) start_timer(m.token & kTokenMask, type == MSG_CANCEL || type == MSG_GATE_CANCEL, start);
   EgressRecord rec;
   rec.session = session;
   rec.start = start;
@@ -688,6 +730,8 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
     for (int i = 0; i < 21; i++) kill_action[32 + i] = (data >> i) & 1;
   } else if (addr == reg::RESET_WINDOW) {
     reset_window = data;
+  } else if (addr == reg::ACK_TIMEOUT && port == DESK) {
+    if (data == 0) stop_timers(cycle);
   } else if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
     int p = (addr - reg::PORT_BASE) / reg::PORT_STRIDE;
     PortCfg& c = ports[p];
@@ -1226,20 +1270,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   }
   set_held(o);
   free_if_done(o, h, cycle);
-}
-
-// A request whose answer never came within the ack timeout
-void Model::apply_deadline(uint64_t token, bool cancel, uint64_t start) {
-  Order& o = orders[token_handle(token)];
-  bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
-  if (!current) return;
-  if (cancel ? (!o.cancel_pending || o.cancel_expired || o.cancel_start != start)
-             : (o.request == REQ_NONE || o.request_expired || o.request_start != start))
-    return;
-  if (cancel) o.cancel_expired = true;
-  else o.request_expired = true;
-  uint32_t detail = token_handle(token) | (cancel ? 1u << 20 : 0);
-  apply_trip(scope_of_account(o.account), CAUSE_DC_ACK_DEADLINE, start + ack_timeout + 150, detail, 160);
+  close_timers(h, cycle);
 }
 
 // Release command on the order table
@@ -1256,36 +1287,13 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
   o.request = REQ_NONE;
   o.cancel_pending = false;
   free_if_done(o, handle, cycle);
-}
-
-// Applies, ahead of their late bound, the account's missed deadlines already due by this cycle
-void Model::apply_due_deadlines(int account, uint64_t cycle) {
-  std::vector<Event> due;
-  for (auto it = events.begin(); it != events.end();) {
-    const Event& e = it->second;
-    if (e.kind == EV_DEADLINE && e.beats[1] + ack_timeout <= cycle &&
-        orders[token_handle(e.beats[0])].account == account) {
-      due.push_back(e);
-      it = events.erase(it);
-    } else {
-      ++it;
-    }
-  }
-  std::sort(due.begin(), due.end(), [](const Event& a, const Event& b) { return a.beats[1] < b.beats[1]; });
-  for (const Event& e : due) apply_deadline(e.beats[0], e.port, e.beats[1]);
+  close_timers(handle, cycle);
 }
 
 // A gate cancel was written for an order of a walked scope
 void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
   Order& o = orders[token_handle(token)];
   bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
-
-  // Deadline reports are applied at the late end of their window, but a report made early can trip a
-  // cancel-on-kill scope, and the walk's gate cancel then names a walked order or an expired cancel
-  bool walked_now = walked[scope_of_port(o.port)] || walked[scope_of_account(o.account)] ||
-                    walked[scope_of_session(o.session)] || walked[kScopeGlobal];
-  if (ack_timeout && current && (!walked_now || (o.cancel_pending && !o.cancel_expired)))
-    apply_due_deadlines(o.account, cycle);
   if (!current || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired) || o.session != session) {
     report.fail(cycle, "gate cancel on session %d for token 0x%012llx, which is not a live order of that session "
                 "without a cancel (Mass-cancel walk)", session, (unsigned long long)token);
@@ -1298,6 +1306,216 @@ void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
   o.cancel_pending = true;
   o.cancel_expired = false;
   o.cancel_start = cycle;
+  close_timers(token_handle(token), cycle);
+}
+
+// Ack-deadline wheel
+
+void Model::start_timer(uint64_t token, bool cancel, uint64_t start) {
+  Timer t;
+  t.token = token;
+  t.cancel = cancel;
+  t.start = start;
+  t.due = start + ack_timeout;
+  size_t index = timers.size();
+  timers.push_back(t);
+  handle_timers[token_handle(token)].push_back(index);
+  timers_by_due.emplace(t.due, index);
+  unfinished.emplace(t.due, index);
+  wheel_starts.insert(std::upper_bound(wheel_starts.begin(), wheel_starts.end(), start), start);
+  Event e;
+  e.id = int(index);
+  push_event(t.due, EV_DEADLINE, e, 0);
+}
+
+bool Model::timer_open(const Timer& t) const {
+  const Order& o = orders[token_handle(t.token)];
+  if (!o.allocated || o.state == ORDER_FREE || o.token != t.token) return false;
+  if (t.cancel) return o.cancel_pending && !o.cancel_expired && o.cancel_start == t.start;
+  return o.request != REQ_NONE && !o.request_expired && o.request_start == t.start;
+}
+
+void Model::finish_timer(size_t index, uint64_t cycle) {
+  Timer& t = timers[index];
+  if (t.closed == UINT64_MAX) t.closed = cycle;
+  t.waiting = false;
+  auto range = unfinished.equal_range(t.due);
+  for (auto it = range.first; it != range.second; ++it)
+    if (it->second == index) {
+      unfinished.erase(it);
+      break;
+    }
+  waiting.erase(std::remove(waiting.begin(), waiting.end(), index), waiting.end());
+}
+
+// The lane cleared a request or a cancel, which unlinks its timer
+void Model::close_timers(uint32_t handle, uint64_t cycle) {
+  auto it = handle_timers.find(handle);
+  if (it == handle_timers.end()) return;
+  for (size_t index : it->second) {
+    Timer& t = timers[index];
+    if (t.closed != UINT64_MAX || t.start > cycle || timer_open(t)) continue;
+    wheel_answers.push_back(cycle);
+    finish_timer(index, cycle);
+  }
+}
+
+// The timer falls due; from here the block may report it
+void Model::timer_due(size_t index, uint64_t cycle) {
+  Timer& t = timers[index];
+  if (t.closed != UINT64_MAX) return;
+  if (!timer_open(t)) {
+    finish_timer(index, cycle);
+    return;
+  }
+  t.waiting = true;
+  waiting.push_back(index);
+
+  // Other timers linked in the bucket, whichever way the buckets are aligned, and the starts still queued
+  uint64_t others = 0;
+  auto last = timers_by_due.upper_bound(t.due + kBucketCycles - 1);
+  for (auto it = timers_by_due.lower_bound(t.due >= kBucketCycles ? t.due - kBucketCycles + 1 : 0); it != last; ++it)
+    if (it->second != index && timers[it->second].closed >= t.due) others++;
+  uint64_t from = t.due > kBucketCycles ? t.due - kBucketCycles : 0;
+  uint64_t queued = std::upper_bound(wheel_starts.begin(), wheel_starts.end(), t.due - 1) -
+                    std::lower_bound(wheel_starts.begin(), wheel_starts.end(), from);
+  t.base = t.due + kBucketCycles + kBucketTimerCycles * others + std::min<uint64_t>(kQueuedStarts, queued);
+  report.debug("[%8llu] model: %s timer of handle %u due, started in cycle %llu", (unsigned long long)cycle,
+               t.cancel ? "cancel" : "request", token_handle(t.token), (unsigned long long)t.start);
+}
+
+// First cycle after the report window of a due timer, from what is known through cycle known. The window grows
+// with the starts, answers and reports that come after the due time, so the end is the least fixed point
+uint64_t Model::window_end(size_t index, uint64_t known) const {
+  const Timer& t = timers[index];
+  uint64_t due = t.due;
+  auto count = [](const std::vector<uint64_t>& v, uint64_t from, uint64_t to) {
+    if (to < from) return uint64_t(0);
+    return uint64_t(std::upper_bound(v.begin(), v.end(), to) - std::lower_bound(v.begin(), v.end(), from));
+  };
+  uint64_t x = due;
+  while (true) {
+    uint64_t grown = count(wheel_starts, due, x) + count(wheel_answers, due, x) +
+                     kWaitingReportCycles * (x > due ? count(wheel_reports, due, x - 1) : 0);
+    uint64_t g = t.base + 1 + grown;
+    if (g <= x || x > known) return x;
+    x = g;
+  }
+}
+
+// A due timer whose window has closed without a report
+void Model::check_windows(uint64_t upto) {
+  if (waiting.empty()) return;
+  std::vector<size_t> list = waiting;
+  for (size_t index : list) {
+    Timer& t = timers[index];
+    if (!timer_open(t)) {
+      finish_timer(index, upto);
+      continue;
+    }
+    uint64_t end = window_end(index, upto);
+    if (end > upto) continue;
+    report.fail(end, "ack deadline: %s of handle %u started in cycle %llu, due in cycle %llu, has no missed-deadline "
+                "report by cycle %llu, the end of its window (Ack-deadline wheel)", t.cancel ? "cancel" : "request",
+                token_handle(t.token), (unsigned long long)t.start, (unsigned long long)t.due,
+                (unsigned long long)(end - 1));
+    t.window_end = end;
+    finish_timer(index, end);
+  }
+}
+
+// ACK_TIMEOUT set to 0 stops every running timer
+void Model::stop_timers(uint64_t cycle) {
+  std::vector<size_t> running;
+  for (const auto& kv : unfinished)
+    if (timers[kv.second].start < cycle) running.push_back(kv.second);
+  for (size_t index : running) {
+    timers[index].stopped = true;
+    finish_timer(index, cycle);
+  }
+}
+
+// Every missed-deadline trip record read from the event ring becomes a report in its lane decision cycle
+void Model::on_ring_record(const TripRecord& record, uint64_t cycle) {
+  if (record.kind != 1 || record.cause != CAUSE_DC_ACK_DEADLINE) return;
+  uint64_t decision = record.tod - tod_offset - 1;
+  if (decision < processed_until) {
+    report.fail(cycle, "missed-deadline record of handle %u with time %llu was read after the model passed cycle "
+                "%llu", record.detail & 0x3FFF, (unsigned long long)record.tod, (unsigned long long)processed_until);
+    return;
+  }
+  Event e;
+  e.id = -1;
+  e.addr = record.detail;
+  e.port = record.scope;
+  push_event(decision, EV_DEADLINE, e, 1);
+}
+
+// The block reported a missed deadline in this lane decision cycle
+void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
+  uint32_t handle = detail & 0x3FFF;
+  bool cancel = (detail >> 20) & 1;
+  const char* kind = cancel ? "cancel" : "request";
+  deadline_reports++;
+
+  // The timer of that handle and kind started last before the report
+  size_t found = SIZE_MAX;
+  auto it = handle_timers.find(handle);
+  if (it != handle_timers.end())
+    for (size_t index : it->second)
+      if (timers[index].cancel == cancel && timers[index].start < cycle) found = index;
+  if (found == SIZE_MAX || (detail & ~0x103FFFu)) {
+    report.fail(cycle, "missed-deadline trip of %s with detail 0x%08x names no %s timer that has started "
+                "(Ack-deadline wheel)", scope_name(scope).c_str(), detail, kind);
+    if (it != handle_timers.end())
+      for (size_t index : it->second)
+        report.info("  %s timer of token 0x%012llx started in cycle %llu", timers[index].cancel ? "cancel" : "request",
+                    (unsigned long long)timers[index].token, (unsigned long long)timers[index].start);
+    apply_trip(scope, CAUSE_DC_ACK_DEADLINE, cycle, detail);
+    return;
+  }
+  Timer& t = timers[found];
+  Order& o = orders[handle];
+  bool open = timer_open(t);
+  if (cycle < t.due)
+    report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, %llu cycles before its due "
+                "time %llu (start %llu plus ack timeout %llu) (Ack-deadline wheel)", kind, handle,
+                (unsigned long long)cycle, (unsigned long long)(t.due - cycle), (unsigned long long)t.due,
+                (unsigned long long)t.start, (unsigned long long)(t.due - t.start));
+  else if (t.reported != UINT64_MAX)
+    report.fail(cycle, "second missed-deadline report of the %s of handle %u, first in cycle %llu", kind, handle,
+                (unsigned long long)t.reported);
+  else if (t.stopped && cycle > t.closed + kStopGrace)
+    report.fail(cycle, "missed-deadline report of the %s of handle %u, whose timer ACK_TIMEOUT stopped in cycle "
+                "%llu (Ack-deadline wheel)", kind, handle, (unsigned long long)t.closed);
+  else if (!open && !t.stopped)
+    report.fail(cycle, "missed-deadline report of the %s of handle %u, which the lane had cleared in cycle %llu, so "
+                "the lane must discard it (Ack-deadline wheel)", kind, handle, (unsigned long long)t.closed);
+  else if (!t.stopped) {
+    uint64_t end = t.window_end != UINT64_MAX ? t.window_end : window_end(found, cycle);
+    if (cycle >= end)
+      report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, %llu cycles after its due "
+                  "time %llu, beyond its window, which ended in cycle %llu (Ack-deadline wheel)", kind, handle,
+                  (unsigned long long)cycle, (unsigned long long)(cycle - t.due), (unsigned long long)t.due,
+                  (unsigned long long)(end - 1));
+    if (cycle >= t.due && cycle - t.due > deadline_latest) deadline_latest = cycle - t.due;
+    if (cycle < end && end - cycle < deadline_margin) deadline_margin = end - cycle;
+  }
+  report.debug("[%8llu] model: missed-deadline report of the %s of handle %u, due %llu", (unsigned long long)cycle,
+               kind, handle, (unsigned long long)t.due);
+
+  // Follow the block from its report cycle
+  if (open) {
+    if (cancel) o.cancel_expired = true;
+    else o.request_expired = true;
+    if (scope != scope_of_account(o.account))
+      report.fail(cycle, "missed-deadline trip of handle %u names %s, the order's account is %d", handle,
+                  scope_name(scope).c_str(), o.account);
+  }
+  t.reported = cycle;
+  finish_timer(found, cycle);
+  wheel_reports.push_back(cycle);
+  apply_trip(scope, CAUSE_DC_ACK_DEADLINE, cycle, detail);
 }
 
 // Table access

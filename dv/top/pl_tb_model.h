@@ -3,6 +3,7 @@
 #pragma once
 
 #include <array>
+#include <functional>
 #include <set>
 #include <tuple>
 
@@ -136,6 +137,20 @@ struct ClosedInterval {
   uint64_t cause = 0;
 };
 
+// Ack-deadline timer, from its start on egress
+struct Timer {
+  uint64_t token = 0;
+  bool cancel = false;
+  uint64_t start = 0;
+  uint64_t due = 0;
+  uint64_t closed = UINT64_MAX;
+  uint64_t reported = UINT64_MAX;
+  uint64_t window_end = UINT64_MAX;
+  uint64_t base = 0;
+  bool stopped = false;
+  bool waiting = false;
+};
+
 struct InhibitChange {
   int session = 0;
   bool level = false;
@@ -175,6 +190,13 @@ class Model {
   void on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);
   void on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle);
   void on_inhibit(int session, bool level, uint64_t cycle);
+  void on_ring_record(const TripRecord& record, uint64_t cycle);
+
+  // Missed-deadline reports are known through ring_horizon; ring_sync runs the simulation until they are known
+  // through the given cycle
+  uint64_t ring_horizon = 0;
+  std::function<void(uint64_t)> ring_sync;
+  bool ring_needed(uint64_t now) const;
 
   // Checks called by scenarios once the model has settled
   void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
@@ -238,6 +260,9 @@ class Model {
   uint64_t handles_freed = 0;
   uint64_t handles_allocated = 0;
   uint64_t killed_at_egress = 0;
+  uint64_t deadline_reports = 0;
+  uint64_t deadline_latest = 0;
+  uint64_t deadline_margin = UINT64_MAX;
   int resets_done = 0;
   bool epoch_known = false;
   uint32_t epoch = 0;
@@ -308,8 +333,26 @@ class Model {
   uint32_t reset_window = 0;
   uint32_t echo_timeout = 0;
   uint32_t ack_timeout = 0;
-  void apply_deadline(uint64_t token, bool cancel, uint64_t start);
-  void apply_due_deadlines(int account, uint64_t cycle);
+
+  // Ack-deadline wheel
+  std::vector<Timer> timers;
+  std::map<uint32_t, std::vector<size_t>> handle_timers;
+  std::multimap<uint64_t, size_t> timers_by_due;
+  std::multimap<uint64_t, size_t> unfinished;
+  std::vector<size_t> waiting;
+  std::vector<uint64_t> wheel_starts;
+  std::vector<uint64_t> wheel_answers;
+  std::vector<uint64_t> wheel_reports;
+  bool syncing = false;
+  void start_timer(uint64_t token, bool cancel, uint64_t start);
+  bool timer_open(const Timer& t) const;
+  void finish_timer(size_t index, uint64_t cycle);
+  void close_timers(uint32_t handle, uint64_t cycle);
+  void timer_due(size_t index, uint64_t cycle);
+  void apply_report(uint32_t detail, int scope, uint64_t cycle);
+  uint64_t window_end(size_t index, uint64_t known) const;
+  void check_windows(uint64_t upto);
+  void stop_timers(uint64_t cycle);
   void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle);
   uint64_t last_trip_cycle = UINT64_MAX;
   uint64_t last_reset_done = UINT64_MAX;
