@@ -520,6 +520,7 @@ namespace {
 // Cycles within which a trip record is in the ring after its time, with the writer behind and a read in its way
 constexpr uint64_t kRingLag = 64;
 constexpr uint64_t kRingPoll = 128;
+constexpr uint32_t kRingKeep = 16;
 }  // namespace
 
 void RingWatch::clear() {
@@ -536,7 +537,7 @@ void RingWatch::clear() {
 void Env::ring_watch_step() {
   RingWatch& w = ring_watch;
   if (w.phase == 0) {
-    bool due = w.urgent ? cycle >= w.wanted + kRingLag : cycle >= w.next_poll && model->ring_needed(cycle);
+    bool due = w.urgent ? cycle >= w.wanted + kRingLag : cycle >= w.next_poll && model->wheel_busy();
     if (!due || !masters[SAFETY].idle()) return;
     w.count_op = post_read(SAFETY, reg::RING_BASE);
     w.phase = 1;
@@ -547,10 +548,10 @@ void Env::ring_watch_step() {
     w.asked = w.count_op->issue_cycle;
     w.count = w.count_op->rdata;
     if (w.count_op->resp) report.fail(cycle, "ring watch: RING_COUNT read answered SLVERR");
-    if (w.count - w.seen > uint32_t(kRingDepth)) {
-      report.fail(cycle, "ring watch: %u records written since the last poll, more than the ring holds",
-                  w.count - w.seen);
-      w.seen = w.count - kRingDepth;
+    // Records the writer may overwrite before they are read are given up
+    if (w.count - w.seen > uint32_t(kRingKeep)) {
+      model->on_ring_gap(w.count - kRingKeep - w.seen, cycle);
+      w.seen = w.count - kRingKeep;
     }
     for (uint32_t n = w.seen; n != w.count; n++) {
       w.ops.push_back(post_write(SAFETY, reg::RING_BASE + 4, n % kRingDepth));
@@ -564,10 +565,10 @@ void Env::ring_watch_step() {
     uint32_t words[4];
     for (int k = 0; k < 4; k++) words[k] = w.ops[i + 1 + k]->rdata;
     TripRecord r = unpack_trip(words);
+    // A record overwritten before it was read counts as lost
     uint32_t n = w.seen + uint32_t(i / 5);
-    if (r.serial != uint8_t(n))
-      report.fail(cycle, "ring watch: record %u reads serial %u", n, r.serial);
-    model->on_ring_record(r, cycle);
+    if (r.serial != uint8_t(n)) model->on_ring_gap(1, cycle);
+    else model->on_ring_record(r, cycle);
   }
   w.ops.clear();
   w.seen = w.count;

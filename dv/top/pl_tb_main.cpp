@@ -119,6 +119,10 @@ int main(int argc, char** argv) {
     std::printf("missed-deadline reports: %llu, latest %llu cycles after its due time, closest %llu cycles inside its "
                 "window\n", (unsigned long long)m.deadline_reports, (unsigned long long)m.deadline_latest,
                 (unsigned long long)(m.deadline_margin == UINT64_MAX ? 0 : m.deadline_margin));
+  if (m.ring_lost)
+    std::printf("ring watch: %llu trip records lost, %llu reports placed from the responses, %llu answers that may "
+                "have come after a report\n", (unsigned long long)m.ring_lost, (unsigned long long)m.deadline_inferred,
+                (unsigned long long)m.deadline_ambiguous);
   if (!m.reason_count.empty()) {
     std::printf("rejects by reason:");
     for (const auto& kv : m.reason_count) std::printf(" %s %llu", reason_name(kv.first), (unsigned long long)kv.second);

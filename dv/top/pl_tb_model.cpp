@@ -65,6 +65,10 @@ void Model::reset(uint64_t cycle) {
   wheel_answers.clear();
   wheel_reports.clear();
   ring_horizon = cycle;
+  blind.clear();
+  ambiguous_open = 0;
+  ambiguous_confirmed = 0;
+  account_last_pass.fill(0);
   for (auto& s : sent)
     if (s.accepted && s.expects_response && !s.responded) s.expects_response = false;
   for (auto& s : sent) {
@@ -1028,6 +1032,16 @@ void Model::decide(Sent& s, uint64_t cycle) {
 
   bool uk = false, ur = false, upx = false;
   int expected = predict(s, cycle, &uk, &ur, &upx);
+  int account = m.type == MSG_CANCEL ? s.cancel_account : m.account;
+  if (observed == RSN_KILLED && expected != RSN_KILLED && !uk && account >= 0 && !blind.empty()) {
+    uint64_t before = deadline_inferred;
+    infer_from_killed(account, cycle);
+    if (deadline_inferred != before) {
+      uk = ur = upx = false;
+      expected = predict(s, cycle, &uk, &ur, &upx);
+    }
+  }
+  if (observed != RSN_KILLED && account >= 0) account_last_pass[account] = cycle;
   report.debug("[%8llu] model: port %d %s seq %u decided %s, model %s, port bucket %llu, account bucket %llu",
                (unsigned long long)cycle, s.port, type_name(m.type), m.seq,
                observed ? reason_name(observed) : "ack", expected ? reason_name(expected) : "ack",
@@ -1356,6 +1370,16 @@ void Model::close_timers(uint32_t handle, uint64_t cycle) {
     Timer& t = timers[index];
     if (t.closed != UINT64_MAX || t.start > cycle || timer_open(t)) continue;
     wheel_answers.push_back(cycle);
+
+    // Answered in its window while the ring watch was blind, so the block may have reported it first
+    uint64_t from = 0, to = 0;
+    if (t.waiting && cycle > t.due && blind_overlap(t.due, cycle - 1, &from, &to)) {
+      t.ambiguous = true;
+      deadline_ambiguous++;
+      ambiguous_open++;
+      t.infer_low = std::max(t.due, from);
+      t.infer_high = std::min(cycle - 1, to);
+    }
     finish_timer(index, cycle);
   }
 }
@@ -1369,6 +1393,7 @@ void Model::timer_due(size_t index, uint64_t cycle) {
     return;
   }
   t.waiting = true;
+  t.account = orders[token_handle(t.token)].account;
   waiting.push_back(index);
 
   // Other timers linked in the bucket, whichever way the buckets are aligned, and the starts still queued
@@ -1393,10 +1418,17 @@ uint64_t Model::window_end(size_t index, uint64_t known) const {
     if (to < from) return uint64_t(0);
     return uint64_t(std::upper_bound(v.begin(), v.end(), to) - std::lower_bound(v.begin(), v.end(), from));
   };
+  // A lost record may be a report anywhere in its span
+  auto lost = [&](uint64_t to) {
+    uint64_t n = 0;
+    for (const auto& span : blind)
+      if (span.to >= due && span.from <= to) n += span.lost;
+    return n;
+  };
   uint64_t x = due;
   while (true) {
     uint64_t grown = count(wheel_starts, due, x) + count(wheel_answers, due, x) +
-                     kWaitingReportCycles * (x > due ? count(wheel_reports, due, x - 1) : 0);
+                     kWaitingReportCycles * (x > due ? count(wheel_reports, due, x - 1) + lost(x - 1) : 0);
     uint64_t g = t.base + 1 + grown;
     if (g <= x || x > known) return x;
     x = g;
@@ -1415,6 +1447,14 @@ void Model::check_windows(uint64_t upto) {
     }
     uint64_t end = window_end(index, upto);
     if (end > upto) continue;
+    uint64_t from = 0, to = 0;
+    if (blind_overlap(t.due, end - 1, &from, &to)) {
+      uint64_t low = std::max(t.due, from);
+      uint64_t pass = account_last_pass[t.account];
+      if (pass > 3 && pass - 3 > low) low = pass - 3;
+      infer_report(index, low, std::min(end - 1, to), "its window ended");
+      continue;
+    }
     report.fail(end, "ack deadline: %s of handle %u started in cycle %llu, due in cycle %llu, has no missed-deadline "
                 "report by cycle %llu, the end of its window (Ack-deadline wheel)", t.cancel ? "cancel" : "request",
                 token_handle(t.token), (unsigned long long)t.start, (unsigned long long)t.due,
@@ -1437,8 +1477,9 @@ void Model::stop_timers(uint64_t cycle) {
 
 // Every missed-deadline trip record read from the event ring becomes a report in its lane decision cycle
 void Model::on_ring_record(const TripRecord& record, uint64_t cycle) {
-  if (record.kind != 1 || record.cause != CAUSE_DC_ACK_DEADLINE) return;
   uint64_t decision = record.tod - tod_offset - 1;
+  if (blind_open()) blind.back().to = std::max(blind.back().from, decision);
+  if (record.kind != 1 || record.cause != CAUSE_DC_ACK_DEADLINE) return;
   if (decision < processed_until) {
     report.fail(cycle, "missed-deadline record of handle %u with time %llu was read after the model passed cycle "
                 "%llu", record.detail & 0x3FFF, (unsigned long long)record.tod, (unsigned long long)processed_until);
@@ -1449,6 +1490,140 @@ void Model::on_ring_record(const TripRecord& record, uint64_t cycle) {
   e.addr = record.detail;
   e.port = record.scope;
   push_event(decision, EV_DEADLINE, e, 1);
+}
+
+// The ring watch lost records, whose times lie from the last known cycle up to the next record it reads
+void Model::on_ring_gap(uint32_t lost, uint64_t cycle) {
+  ring_lost += lost;
+  if (!blind_open()) {
+    BlindSpan span;
+    span.from = ring_horizon + 1;
+    blind.push_back(span);
+  }
+  blind.back().lost += lost;
+  report.info("[%8llu] ring watch: %u trip records lost from cycle %llu, so reports there are taken from the "
+              "responses", (unsigned long long)cycle, lost, (unsigned long long)blind.back().from);
+}
+
+bool Model::blind_overlap(uint64_t low, uint64_t high, uint64_t* from, uint64_t* to) const {
+  bool any = false;
+  auto take = [&](uint64_t a, uint64_t b) {
+    if (b < low || a > high) return;
+    *from = any ? std::min(*from, a) : a;
+    *to = any ? std::max(*to, b) : b;
+    any = true;
+  };
+  for (const auto& span : blind) take(span.from, span.to);
+  return any;
+}
+
+// A report the ring watch could not read, placed in the span the ports allow
+void Model::infer_report(size_t index, uint64_t low, uint64_t high, const char* why) {
+  Timer& t = timers[index];
+  uint32_t handle = token_handle(t.token);
+  if (high < low) {
+    report.fail(high, "ack deadline: the %s of handle %u, due in cycle %llu, must have been reported (%s), but no "
+                "cycle from %llu to %llu fits the responses of account %d (Ack-deadline wheel)",
+                t.cancel ? "cancel" : "request", handle, (unsigned long long)t.due, why, (unsigned long long)low,
+                (unsigned long long)high, t.account);
+    low = high;
+  }
+  // An answered timer that NONCE already showed as reported does not step it again
+  bool counted = false;
+  if (t.ambiguous) {
+    t.ambiguous = false;
+    if (ambiguous_confirmed) {
+      ambiguous_confirmed--;
+      counted = true;
+    } else {
+      ambiguous_open--;
+    }
+  }
+  if (timer_open(t)) {
+    Order& o = orders[handle];
+    if (t.cancel) o.cancel_expired = true;
+    else o.request_expired = true;
+  }
+  t.inferred = true;
+  t.infer_low = low;
+  t.infer_high = high;
+  if (t.reported == UINT64_MAX) t.reported = high;
+  if (t.waiting) finish_timer(index, high);
+  deadline_inferred++;
+  report.debug("[%8llu] model: %s of handle %u reported between cycles %llu and %llu (%s)",
+               (unsigned long long)high, t.cancel ? "cancel" : "request", handle, (unsigned long long)low,
+               (unsigned long long)high, why);
+  uint32_t detail = handle | (t.cancel ? 1u << 20 : 0);
+  // Reports come in different cycles, so each one steps the nonce
+  uint32_t kept = nonce;
+  nonce_changed_cycle = UINT64_MAX;
+  apply_trip(scope_of_account(t.account), CAUSE_DC_ACK_DEADLINE, low + (high - low) / 2, detail,
+             int((high - low + 1) / 2 + 1));
+  expected_ring.back().placed = true;
+  if (counted) nonce = kept;
+}
+
+// An account the block shows tripped while the model holds it armed was tripped by a report the ring watch lost
+void Model::on_scope_state(int scope, int state, uint64_t cycle) {
+  if (scope < kScopeAccountBase || scope >= kScopeSessionBase) return;
+  if (state != SCOPE_TRIPPED || scopes[scope] != SCOPE_ARMED) return;
+  int account = scope - kScopeAccountBase;
+  uint64_t pass = account_last_pass[account];
+  uint64_t floor = pass > 3 ? pass - 3 : 0;
+  size_t best = SIZE_MAX;
+  for (size_t i = 0; i < timers.size(); i++) {
+    const Timer& t = timers[i];
+    if (t.ambiguous && t.account == account && t.infer_high >= floor &&
+        (best == SIZE_MAX || t.due < timers[best].due))
+      best = i;
+  }
+  if (best == SIZE_MAX) return;
+  infer_report(best, std::max(timers[best].infer_low, floor), std::min(timers[best].infer_high, cycle),
+               "SCOPE_STATE");
+}
+
+// A KILLED response for an account the model holds open means a report the ring watch did not see
+void Model::infer_from_killed(int account, uint64_t cycle) {
+  if (cycle < 2) return;
+  uint64_t pass = account_last_pass[account];
+  uint64_t floor = pass > 3 ? pass - 3 : 0;
+  size_t best = SIZE_MAX;
+  uint64_t best_low = 0, best_high = 0;
+  auto consider = [&](size_t index, uint64_t low, uint64_t high) {
+    low = std::max(low, floor);
+    if (low > high || (best != SIZE_MAX && timers[index].due >= timers[best].due)) return;
+    best = index;
+    best_low = low;
+    best_high = high;
+  };
+  uint64_t from = 0, to = 0;
+  for (const auto& kv : unfinished) {
+    if (kv.first > cycle - 2) break;
+    const Timer& t = timers[kv.second];
+    if (t.waiting && t.account == account && blind_overlap(t.due, cycle - 2, &from, &to))
+      consider(kv.second, std::max(t.due, from), std::min(cycle - 2, to));
+  }
+  for (size_t i = 0; i < timers.size(); i++) {
+    const Timer& t = timers[i];
+    if (t.ambiguous && t.account == account) consider(i, t.infer_low, std::min(t.infer_high, cycle - 2));
+  }
+  if (best != SIZE_MAX) infer_report(best, best_low, best_high, "a KILLED response");
+}
+
+// NONCE is read at the two-key reset. Reports of timers answered in a blind span may have stepped it
+void Model::check_nonce(uint32_t read, uint64_t cycle) {
+  uint32_t ahead = (read - nonce) & 0xFFFFFF;
+  if (ahead == 0) return;
+  if (ahead > ambiguous_open) {
+    report.fail(cycle, "NONCE reads 0x%06x, model has 0x%06x", read, nonce);
+    return;
+  }
+  report.info("[%8llu] NONCE is %u ahead of the model, so %u of the %u timers answered while the ring watch was blind "
+              "were reported first", (unsigned long long)cycle, ahead, ahead, ambiguous_open);
+  ambiguous_open -= ahead;
+  ambiguous_confirmed += ahead;
+  nonce = read;
+  keys[0].valid = keys[1].valid = false;
 }
 
 // The block reported a missed deadline in this lane decision cycle
@@ -1476,6 +1651,13 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
   }
   Timer& t = timers[found];
   Order& o = orders[handle];
+  if (t.inferred) {
+    if (cycle < t.infer_low || cycle > t.infer_high)
+      report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, outside cycles %llu to %llu, "
+                  "where the responses placed it (Ack-deadline wheel)", kind, handle, (unsigned long long)cycle,
+                  (unsigned long long)t.infer_low, (unsigned long long)t.infer_high);
+    return;
+  }
   bool open = timer_open(t);
   if (cycle < t.due)
     report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, %llu cycles before its due "
@@ -1659,6 +1841,10 @@ void Model::check_stats(const uint32_t port_stats[][4], const uint32_t session_s
 // Event ring
 
 void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle) {
+  if (deadline_inferred || deadline_ambiguous || ring_lost) {
+    check_ring_loose(records, count, cycle);
+    return;
+  }
   if (count != expected_ring.size()) {
     report.fail(cycle, "event ring holds %u records, model expects %zu", count, expected_ring.size());
   }
@@ -1680,6 +1866,84 @@ void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, u
                   first + i, got.serial, got.kind, scope_name(got.scope).c_str(), cause_name(got.cause), got.detail,
                   (unsigned long long)got.tod, want.kind, scope_name(want.scope).c_str(), cause_name(want.cause),
                   want.detail, (unsigned long long)want_tod);
+  }
+}
+
+// With reports placed from the responses, missed-deadline records are matched by handle within their span, and
+// reports of timers answered in a blind span may add records
+void Model::check_ring_loose(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle) {
+  uint64_t low = expected_ring.size() + ambiguous_confirmed;
+  if (count < low || count > low + ambiguous_open)
+    report.fail(cycle, "event ring holds %u records, model expects %llu to %llu", count, (unsigned long long)low,
+                (unsigned long long)(low + ambiguous_open));
+  if (records.empty()) return;
+  auto want_tod = [&](const Trip& t) {
+    bool lane_cause = t.kind == 1 && t.cause >= CAUSE_DC_UNKNOWN_TOKEN;
+    return t.cycle + (lane_cause ? kRingDelay - 1 : kRingDelay) + tod_offset;
+  };
+  auto is_deadline = [](int kind, int cause) { return kind == 1 && cause == CAUSE_DC_ACK_DEADLINE; };
+  uint64_t first_tod = records.front().tod, last_tod = records.back().tod;
+  std::vector<bool> used(expected_ring.size(), false);
+  std::vector<bool> matched(records.size(), false);
+  size_t next_other = 0;
+  for (size_t i = 1; i < records.size(); i++)
+    if (records[i].serial != uint8_t(records[i - 1].serial + 1))
+      report.fail(cycle, "event ring record serial %u follows serial %u", records[i].serial, records[i - 1].serial);
+
+  // Exact records first, then reports of answered timers, then placed reports, which name the earliest timer of
+  // their account that fits and so are matched by account alone
+  for (int pass = 0; pass < 3; pass++)
+    for (size_t i = 0; i < records.size(); i++) {
+      const TripRecord& got = records[i];
+      if (matched[i]) continue;
+      if (!is_deadline(got.kind, got.cause)) {
+        if (pass) continue;
+        for (size_t k = next_other; k < expected_ring.size() && !matched[i]; k++) {
+          const Trip& want = expected_ring[k];
+          if (used[k] || is_deadline(want.kind, want.cause)) continue;
+          uint64_t tod = want_tod(want);
+          bool tod_ok = want.kind == 1 ? (got.tod + want.slack >= tod && got.tod <= tod + want.slack)
+                                       : (got.tod >= want.cycle + tod_offset && got.tod <= want.cycle + 8 + tod_offset);
+          if (want.kind == got.kind && want.scope == got.scope && want.cause == got.cause &&
+              want.detail == got.detail && tod_ok) {
+            used[k] = matched[i] = true;
+            next_other = k + 1;
+          }
+        }
+        continue;
+      }
+      if (pass == 1) {
+        for (const Timer& t : timers)
+          if (t.ambiguous && (token_handle(t.token) | (t.cancel ? 1u << 20 : 0)) == got.detail &&
+              got.tod >= t.infer_low + 1 + tod_offset && got.tod <= t.infer_high + 1 + tod_offset)
+            matched[i] = true;
+        continue;
+      }
+      for (size_t k = 0; k < expected_ring.size() && !matched[i]; k++) {
+        const Trip& want = expected_ring[k];
+        if (used[k] || !is_deadline(want.kind, want.cause) || want.scope != got.scope ||
+            (pass == 0 && want.detail != got.detail) || (pass == 2 && !want.placed))
+          continue;
+        uint64_t tod = want_tod(want);
+        if (got.tod + want.slack >= tod && got.tod <= tod + want.slack) used[k] = matched[i] = true;
+      }
+    }
+  for (size_t i = 0; i < records.size(); i++) {
+    const TripRecord& got = records[i];
+    if (matched[i]) continue;
+    report.fail(cycle, "event ring record serial %u: kind %d %s cause %s detail 0x%x tod %llu matches no record the "
+                "model expects (Event ring)", got.serial, got.kind, scope_name(got.scope).c_str(),
+                cause_name(got.cause), got.detail, (unsigned long long)got.tod);
+  }
+
+  // Every expected record well inside the span read must be there
+  for (size_t k = 0; k < expected_ring.size(); k++) {
+    const Trip& want = expected_ring[k];
+    uint64_t tod = want_tod(want);
+    if (used[k] || want.placed || tod < first_tod + want.slack + 8 || tod + want.slack + 8 > last_tod) continue;
+    report.fail(cycle, "event ring has no record of kind %d %s cause %s detail 0x%x near tod %llu (Event ring)",
+                want.kind, scope_name(want.scope).c_str(), cause_name(want.cause), want.detail,
+                (unsigned long long)tod);
   }
 }
 

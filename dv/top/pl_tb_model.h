@@ -112,6 +112,7 @@ struct Bucket {
 
 // Expected or observed trip
 struct Trip {
+  bool placed = false;
   int kind = 1;
   int slack = 0;
   uint64_t cycle = 0;
@@ -147,8 +148,13 @@ struct Timer {
   uint64_t reported = UINT64_MAX;
   uint64_t window_end = UINT64_MAX;
   uint64_t base = 0;
+  int account = 0;
+  uint64_t infer_low = 0;
+  uint64_t infer_high = 0;
   bool stopped = false;
   bool waiting = false;
+  bool inferred = false;
+  bool ambiguous = false;
 };
 
 struct InhibitChange {
@@ -191,12 +197,16 @@ class Model {
   void on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle);
   void on_inhibit(int session, bool level, uint64_t cycle);
   void on_ring_record(const TripRecord& record, uint64_t cycle);
+  void on_ring_gap(uint32_t lost, uint64_t cycle);
+  void check_nonce(uint32_t read, uint64_t cycle);
 
   // Missed-deadline reports are known through ring_horizon; ring_sync runs the simulation until they are known
   // through the given cycle
   uint64_t ring_horizon = 0;
   std::function<void(uint64_t)> ring_sync;
   bool ring_needed(uint64_t now) const;
+  bool wheel_busy() const { return !unfinished.empty(); }
+  void on_scope_state(int scope, int state, uint64_t cycle);
 
   // Checks called by scenarios once the model has settled
   void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
@@ -263,6 +273,9 @@ class Model {
   uint64_t deadline_reports = 0;
   uint64_t deadline_latest = 0;
   uint64_t deadline_margin = UINT64_MAX;
+  uint64_t deadline_inferred = 0;
+  uint64_t deadline_ambiguous = 0;
+  uint64_t ring_lost = 0;
   int resets_done = 0;
   bool epoch_known = false;
   uint32_t epoch = 0;
@@ -344,6 +357,21 @@ class Model {
   std::vector<uint64_t> wheel_answers;
   std::vector<uint64_t> wheel_reports;
   bool syncing = false;
+
+  // Spans of cycles whose trip records the ring watch lost, and what the ports then tell of the reports in them
+  struct BlindSpan {
+    uint64_t from = 0;
+    uint64_t to = UINT64_MAX;
+    uint64_t lost = 0;
+  };
+  std::vector<BlindSpan> blind;
+  bool blind_open() const { return !blind.empty() && blind.back().to == UINT64_MAX; }
+  uint32_t ambiguous_open = 0;
+  uint32_t ambiguous_confirmed = 0;
+  std::array<uint64_t, kAccounts> account_last_pass{};
+  bool blind_overlap(uint64_t low, uint64_t high, uint64_t* from, uint64_t* to) const;
+  void infer_report(size_t index, uint64_t low, uint64_t high, const char* why);
+  void infer_from_killed(int account, uint64_t cycle);
   void start_timer(uint64_t token, bool cancel, uint64_t start);
   bool timer_open(const Timer& t) const;
   void finish_timer(size_t index, uint64_t cycle);
@@ -394,6 +422,7 @@ class Model {
   void apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle);
   void apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack = 0);
   void nonce_step(uint64_t cycle);
+  void check_ring_loose(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle);
   void ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle, int slack = 0);
   void closed_set(int scope, int state, uint64_t cause_cycle, int slack = 0);
   bool expected_write_resp(int port, uint32_t addr, uint32_t data, int* resp) const;

@@ -220,7 +220,7 @@ void scenario_faults(Env& env) {
     stop_traffic(env);
     env.wait_quiet(40000);
     env.run(400);
-    env.model->settle(env.cycle);
+    reconcile_scopes(env);
     int reset = 0;
     for (int scope = 0; scope < kScopes; scope++) {
       if (env.model->scope_state(scope) == SCOPE_ARMED) continue;

@@ -241,6 +241,16 @@ void check_ring(Env& env) {
   env.model->check_ring(records, count, env.cycle);
 }
 
+// Lets the model place the reports of scopes it cannot otherwise tell are tripped
+void reconcile_scopes(Env& env) {
+  env.model->settle(env.cycle);
+  for (int word = 0; word * 16 < kScopes; word++) {
+    uint32_t bits = env.read(DESK, reg::SCOPE_STATE + 4 * word);
+    for (int i = 0; i < 16 && word * 16 + i < kScopes; i++)
+      env.model->on_scope_state(word * 16 + i, (bits >> (2 * i)) & 3, env.cycle);
+  }
+}
+
 int read_scope_state(Env& env, int scope) {
   uint32_t word = env.read(DESK, reg::SCOPE_STATE + 4 * (scope / 16));
   return (word >> (2 * (scope % 16))) & 3;
@@ -264,8 +274,7 @@ bool two_key_reset(Env& env, int scope, int gap) {
   uint32_t safety_nonce = env.read(SAFETY, reg::NONCE) & 0xFFFFFF;
   if (nonce != safety_nonce) report.fail(env.cycle, "NONCE reads 0x%06x on desk, 0x%06x on safety", nonce, safety_nonce);
   env.model->settle(env.cycle);
-  if (nonce != env.model->current_nonce())
-    report.fail(env.cycle, "NONCE reads 0x%06x, model has 0x%06x", nonce, env.model->current_nonce());
+  env.model->check_nonce(nonce, env.cycle);
   uint32_t key = (uint32_t(scope) << 24) | nonce;
   auto desk = env.post_write(DESK, reg::RESET_KEY, key);
   if (gap) env.run(gap);

@@ -58,6 +58,7 @@ std::vector<TripRecord> read_ring(Env& env, int port, uint32_t* count);
 void print_ring(const std::vector<TripRecord>& records, uint32_t count);
 void check_ring(Env& env);
 void check_stats(Env& env);
+void reconcile_scopes(Env& env);
 int read_scope_state(Env& env, int scope);
 void expect_scope(Env& env, int scope, int state, const char* when);
 bool two_key_reset(Env& env, int scope, int gap = 0);
