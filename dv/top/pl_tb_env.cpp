@@ -520,7 +520,7 @@ namespace {
 // Cycles within which a trip record is in the ring after its time, with the writer behind and a read in its way
 constexpr uint64_t kRingLag = 64;
 constexpr uint64_t kRingPoll = 128;
-constexpr uint32_t kRingKeep = 16;
+constexpr uint32_t kRingKeep = 64;
 }  // namespace
 
 void RingWatch::clear() {
@@ -565,9 +565,10 @@ void Env::ring_watch_step() {
     uint32_t words[4];
     for (int k = 0; k < 4; k++) words[k] = w.ops[i + 1 + k]->rdata;
     TripRecord r = unpack_trip(words);
-    // A record overwritten before it was read counts as lost
+    // A record overwritten before it was read counts as lost. Its serial can be the same, but its time is then
+    // later than the count read
     uint32_t n = w.seen + uint32_t(i / 5);
-    if (r.serial != uint8_t(n)) model->on_ring_gap(1, cycle);
+    if (r.serial != uint8_t(n) || r.tod > w.asked + opt.tod_offset + kRingLag) model->on_ring_gap(1, cycle);
     else model->on_ring_record(r, cycle);
   }
   w.ops.clear();

@@ -1560,6 +1560,7 @@ void Model::infer_report(size_t index, uint64_t low, uint64_t high, const char* 
   apply_trip(scope_of_account(t.account), CAUSE_DC_ACK_DEADLINE, low + (high - low) / 2, detail,
              int((high - low + 1) / 2 + 1));
   expected_ring.back().placed = true;
+  closed.back().placed = true;
   if (counted) nonce = kept;
 }
 
@@ -1652,11 +1653,49 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
   Timer& t = timers[found];
   Order& o = orders[handle];
   if (t.inferred) {
-    if (cycle < t.infer_low || cycle > t.infer_high)
+    if (cycle >= t.infer_low && cycle <= t.infer_high) return;
+
+    // The placed report was another timer's of the same account, whose record was lost
+    size_t other = SIZE_MAX;
+    uint64_t from = 0, to = 0;
+    for (size_t i = 0; i < timers.size() && other == SIZE_MAX; i++) {
+      const Timer& u = timers[i];
+      if (i == found || u.account != t.account || u.inferred) continue;
+      if ((u.waiting && u.due <= t.infer_high && blind_overlap(u.due, t.infer_high, &from, &to)) ||
+          (u.ambiguous && u.infer_low <= t.infer_high && u.infer_high >= t.infer_low))
+        other = i;
+    }
+    if (other == SIZE_MAX) {
       report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, outside cycles %llu to %llu, "
                   "where the responses placed it (Ack-deadline wheel)", kind, handle, (unsigned long long)cycle,
                   (unsigned long long)t.infer_low, (unsigned long long)t.infer_high);
-    return;
+      return;
+    }
+    Timer& u = timers[other];
+    if (u.ambiguous) {
+      u.ambiguous = false;
+      if (ambiguous_confirmed) ambiguous_confirmed--;
+      else ambiguous_open--;
+    }
+    if (timer_open(u)) {
+      Order& uo = orders[token_handle(u.token)];
+      if (u.cancel) uo.cancel_expired = true;
+      else uo.request_expired = true;
+    }
+    u.inferred = true;
+    u.infer_low = std::max(t.infer_low, u.due);
+    u.infer_high = t.infer_high;
+    if (u.reported == UINT64_MAX) u.reported = t.infer_high;
+    if (u.waiting) finish_timer(other, t.infer_high);
+    report.debug("[%8llu] model: placed report moved from handle %u to handle %u", (unsigned long long)cycle, handle,
+                 token_handle(u.token));
+    t.inferred = false;
+    t.reported = UINT64_MAX;
+    t.closed = UINT64_MAX;
+    if (o.allocated && o.token == t.token) {
+      if (t.cancel && o.cancel_pending && o.cancel_start == t.start) o.cancel_expired = false;
+      if (!t.cancel && o.request != REQ_NONE && o.request_start == t.start) o.request_expired = false;
+    }
   }
   bool open = timer_open(t);
   if (cycle < t.due)
@@ -2055,7 +2094,7 @@ void Model::check_kill_bound(uint64_t upto) {
       for (const auto& c : closed) {
         if (c.scope != x) continue;
         if (!(c.state == SCOPE_TRIPPED || (order && c.state == SCOPE_CANCEL_ONLY))) continue;
-        if (rec.start <= c.cause + kKillBound) continue;
+        if (rec.start <= c.cause + kKillBound + (c.placed ? c.slack : 0)) continue;
         // Open again before the start?
         bool reopened = false;
         for (const auto& d : closed)

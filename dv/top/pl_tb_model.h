@@ -132,6 +132,7 @@ struct EgressRecord {
 };
 
 struct ClosedInterval {
+  bool placed = false;
   int slack = 0;
   int scope = 0;
   int state = 0;

@@ -550,6 +550,70 @@ void scenario_kill(Env& env) {
   env.model->check_ring(records, count, env.cycle);
 }
 
+// Many orders the exchange never answers, started together on two silent sessions, under traffic on the others
+void scenario_deadline_burst(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  uint32_t timeout = env.opt.ack_timeout ? env.opt.ack_timeout : 2000;
+  if (!env.opt.ack_timeout) env.write(DESK, reg::ACK_TIMEOUT, timeout);
+  set_backpressure(env, false);
+  env.exchange.policy.fill_prob = 0.1;
+  env.exchange.policy.unsolicited_prob = 0;
+  env.exchange.policy.silent_sessions = 0xC;
+  for (int p = 0; p < 12; p++) start_traffic(env, p, env.opt.load, {0, 1});
+  env.run(3000);
+
+  // Ports 12 to 15 send their orders back to back, alternating between sessions 2 and 3
+  const int per_port = 12;
+  std::vector<int> ids;
+  for (int k = 0; k < per_port; k++)
+    for (int p = 12; p < kPorts; p++) ids.push_back(env.send(p, new_order(p + 16 * (k % 4), k % 2, 5, 2 + k % 2)));
+  report.info("[%8llu] %zu orders on the silent sessions", (unsigned long long)env.cycle, ids.size());
+  env.run_until([&] {
+    for (int id : ids)
+      if (!env.model->sent[id].responded) return false;
+    return true;
+  }, 4000, "answers to the burst");
+
+  std::vector<uint64_t> tokens;
+  uint64_t first = UINT64_MAX, last = 0;
+  for (int id : ids) {
+    const Sent& m = env.model->sent[id];
+    if (!m.responded || m.rsp.kind != RSP_ACK || !m.egressed) continue;
+    tokens.push_back(m.rsp.token);
+    first = std::min(first, m.egress_start);
+    last = std::max(last, m.egress_start);
+  }
+  if (tokens.size() != ids.size())
+    report.fail(env.cycle, "%zu of the %zu burst orders were sent, expected all", tokens.size(), ids.size());
+  if (tokens.empty()) return;
+  report.info("[%8llu] %zu burst orders started from cycle %llu to %llu, due from %llu", (unsigned long long)env.cycle,
+              tokens.size(), (unsigned long long)first, (unsigned long long)last,
+              (unsigned long long)(first + timeout));
+
+  // Outlast the deadlines and their reports under traffic
+  uint64_t reports = env.model->deadline_reports;
+  env.run(timeout + 4000);
+  stop_traffic(env);
+  env.wait_quiet(40000);
+  env.run(400);
+  reconcile_scopes(env);
+  int expired = 0;
+  for (uint64_t t : tokens) {
+    const Order* o = env.model->order_by_token(t);
+    if (o && o->request_expired) expired++;
+  }
+  report.info("[%8llu] %d of %zu burst orders expired, %llu missed-deadline reports read", (unsigned long long)env.cycle,
+              expired, tokens.size(), (unsigned long long)(env.model->deadline_reports - reports));
+  if (expired != int(tokens.size()))
+    report.fail(env.cycle, "%d of %zu burst orders expired, expected all (Ack-deadline wheel)", expired,
+                tokens.size());
+  readback_orders(env, tokens);
+  check_ring(env);
+  check_stats(env);
+}
+
 const ScenarioEntry kScenarios[] = {
     {"idle-latency", scenario_idle_latency},
     {"one-port", scenario_one_port},
@@ -559,6 +623,7 @@ const ScenarioEntry kScenarios[] = {
     {"faults", scenario_faults},
     {"flood", scenario_flood},
     {"kill", scenario_kill},
+    {"deadline-burst", scenario_deadline_burst},
 };
 
 std::vector<ScenarioEntry> all_scenarios() {
