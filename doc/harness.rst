@@ -45,8 +45,8 @@ Option                 Meaning
                        cancel-on-kill halfway through the run
 ``--ack-timeout=N``    Ack timeout in cycles, written at bring-up. 0, the
                        default, leaves the ack-deadline wheel off
-``--load=R``           Random scenario: messages offered by each port per cycle
-                       (0.04 by default)
+``--load=R``           Random and deadline-burst scenarios: messages offered by
+                       each traffic port per cycle (0.04 by default)
 ``--targets``          Random scenario: fail when a port's 99th-percentile gate
                        latency is above 96 cycles
 ``--no-backpressure``  Keep every ready high and every source continuous
@@ -91,6 +91,11 @@ kill                 Trips one scope under traffic, lists the gate cancels,
 expired-cancel-walk  Lets a strategy cancel miss its ack deadline, so the
                      deadline trips a cancel-on-kill account, and checks that
                      the walk cancels the order and its handle is freed
+deadline-burst       Ports 12 to 15 send 48 orders on sessions 2 and 3, which
+                     the exchange never answers, all started within about 130
+                     cycles, while ports 0 to 11 trade on sessions 0 and 1.
+                     Every burst order must expire. The ack timeout is 2,000
+                     cycles unless ``--ack-timeout`` is given
 reasons              Every framer and lane reject reason
 lifecycle            Acks, fills, cancels, replaces, exchange rejects and the
                      crossings of cancels and replaces with fills
@@ -126,6 +131,13 @@ pairs                Back-to-back messages on one slot where the first is
                      rejected, and replaces at an account's notional limit
 ==================== ==========================================================
 
+The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults
+and random scenarios with ack timeouts of 2,000 to 5,000 cycles. The
+drop-copy stream cannot carry an answer for every message at that load, so
+answers fall behind and many deadlines are missed. Two more run the
+deadline-burst scenario, at a load the drop-copy stream keeps up with and at
+full load.
+
 What the model checks
 =====================
 
@@ -155,6 +167,57 @@ It checks:
   a message of the closed scope;
 * the event ring, the scope states, the nonce and the statistics counters.
 
+Missed ack deadlines
+--------------------
+
+The model starts a timer for every message that starts on egress while
+``ack_timeout`` is not 0, due at the start cycle plus the timeout. The block
+may report the missed deadline in any cycle of a window, so the model does
+not guess the cycle. While a timer is due, the harness reads the event ring
+on the safety port (RING_COUNT every 128 cycles, then every new record), and
+each missed-deadline record gives the report's lane decision cycle, one cycle
+before its time field. The model checks that the cycle is no earlier than the
+due time and inside the window, then applies the report in that cycle: the
+expired bit, the account trip, the nonce step and the ring record. Events
+are held back until the ring has been read past them, and a check that
+settles the model first waits for that read.
+
+The window is counted as in *Puelo-PTR Interface Specification*, section
+*Ack-deadline wheel*. The model does not know how the buckets are aligned,
+so it counts as linked in the same bucket every other timer due within 255
+cycles that was still open at the due time. It counts the starts taken in
+the window plus up to 32 starts still queued at the due time, every request
+or cancel the lane cleared in the window, and every report read or lost in
+the window as an earlier waiting report. The run fails when a report comes
+before the due time or after the window, names a timer the lane had already
+cleared, or comes twice, and when a window closes on an open timer with no
+report.
+
+Under a storm of reports, with one every two cycles, the ring is
+overwritten long before the control port can read it (a record takes about
+22 cycles to read). The harness then skips to the newest 64 records and the
+model marks the span of the lost records. For a timer that falls due in
+such a span, the model takes the report from what the other ports show:
+
+* a KILLED response for an account the model holds armed places a report of
+  that account's earliest due timer between its due time, the last response
+  that passed for the account, and two cycles before the KILLED decision;
+* a SCOPE_STATE read that shows the account tripped does the same;
+* a window that closes on an open timer places its report inside the
+  window, after the account's last passing response.
+
+A placed trip carries its span as slack in the kill bound, the lane
+decisions and the ring check. A timer answered inside a lost span may or may
+not have been reported first. NONCE and RING_COUNT may then run ahead of the
+model by at most the number of such timers, and a NONCE read adopts the
+block's value within that bound. The final ring check matches a record of
+such a timer by handle and span, and a placed report by account and span.
+When a record read later shows that a placed report was another timer's,
+the placement moves to that timer and the record is checked as usual.
+
+Other choices
+-------------
+
 Where the specification leaves a choice to the block, the model checks the
 rule instead of a value. Any free handle may be issued, but it must be free,
 carry the next generation and carry the epoch of the last reset. The
@@ -169,6 +232,12 @@ A message dropped on egress by a kill has its KILLED reject stamped at the
 drop, so its earlier lane pass is not seen. The model treats it as never
 admitted and from then on accepts either outcome of a rate check on its port
 and account until the bucket is full again. It also stops checking the
-generation of handles issued after such a drop. The missed-deadline report
-of the ack wheel is made somewhere in a window of about 300 cycles, so its
-trip is checked against that window.
+generation of handles issued after such a drop.
+
+Inside a span of lost ring records the model knows that a report was made
+but not always which timer of the account it named, so the ring check then
+matches it by account. A report of an account that has no decision, no
+SCOPE_STATE read and no open timer near it leaves no trace at the ports, and
+is only counted. The ring watch adds control port reads while a timer is
+due, so the timing of other register accesses in those runs shifts by a few
+cycles.

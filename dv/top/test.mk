@@ -63,6 +63,12 @@ TOP_TESTS := \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
   expired-cancel-walk@--scenario=expired-cancel-walk~--ack-timeout=1000~--seed=61~+verilator+seed+61 \
+  deadline-reset@--scenario=reset~--seed=5~--cycles=20000~+verilator+seed+5~--ack-timeout=4000 \
+  deadline-faults@--scenario=faults~--seed=51~--cycles=30000~+verilator+seed+51~--ack-timeout=5000 \
+  deadline-random-2000@--scenario=random~--seed=1~--cycles=40000~+verilator+seed+1~--ack-timeout=2000 \
+  deadline-random-3000@--scenario=random~--seed=2~--cycles=40000~+verilator+seed+2~--ack-timeout=3000 \
+  deadline-burst@--scenario=deadline-burst~--seed=71~--load=0.015~+verilator+seed+71 \
+  deadline-burst-full@--scenario=deadline-burst~--seed=72~--load=0.06~+verilator+seed+72 \
   registers@--scenario=registers \
   pairs@--scenario=pairs \
   watchdogs@--scenario=watchdogs \
