@@ -527,6 +527,7 @@ void RingWatch::clear() {
   seen = count = 0;
   phase = 0;
   next_poll = 0;
+  wanted = 0;
   urgent = false;
   count_op.reset();
   ops.clear();
@@ -588,7 +589,7 @@ void Env::ring_sync(uint64_t upto) {
     if (model->ring_horizon >= upto) return true;
     if (ring_watch.phase == 0) ring_watch.urgent = true;
     return false;
-  }, upto + kRingLag + 4000 - std::min(upto, cycle), "the event ring's missed-deadline records");
+  }, (upto > cycle ? upto - cycle : 0) + kRingLag + 4000, "the event ring's missed-deadline records");
 }
 
 // Register access
