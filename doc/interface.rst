@@ -68,8 +68,7 @@ Port      Dir    Width  Meaning
 ========= ====== ====== ======================================================
 clk       in     1      Clock, 533 MHz
 rst_n     in     1      Reset, active low, asynchronous assertion
-tod       in     64     Time of day, sampled for stamps, the token epoch and
-                        the event ring
+tod       in     64     Time of day, sampled for stamps and the event ring
 ========= ====== ====== ======================================================
 
 Streams
@@ -186,17 +185,21 @@ Bits     Field      Meaning
 ======== ========== ==========================================================
 [13:0]   handle     Index of the order's entry in the order table
 [23:14]  generation Incremented (modulo 1024) each time the handle is freed
-[47:24]  epoch      ``tod[23:0]`` sampled in the first cycle after reset
-                    release
+[47:24]  epoch      The EPOCH register when the token is issued
 ======== ========== ==========================================================
 
-A token is *current* when its epoch equals the epoch captured at the last
-reset, its handle has been allocated since that reset and is not free, and its
-generation equals the entry's generation. Every other token is *unknown*. The
-epoch makes tokens issued before a reset unknown afterwards, even though the
-handle counter and the generations start again from zero. Two resets whose
-release cycles see the same ``tod[23:0]`` reuse an epoch, and the gate cannot
-tell their tokens apart.
+A token is *current* when its epoch equals EPOCH, its handle has been
+allocated since the last reset and is not free, and its generation equals the
+entry's generation. Every other token is *unknown*. The epoch makes tokens
+issued before a reset unknown afterwards, even though the handle counter and
+the generations start again from zero.
+
+The gate cannot remember an epoch across its own reset, so the desk supplies
+it. After every reset you must write EPOCH, once, with a value that has not
+been used since the start of the trading day (a count of resets will do).
+Until EPOCH is written, no session can be set live or cancel-only (see
+`Common registers`_), so no token is issued without it. If an epoch is used
+twice, tokens from before the reset can be taken as current.
 
 In a beat that carries a token, the token is placed in ``[47:0]`` and
 ``[63:48]`` is reserved.
@@ -716,7 +719,8 @@ An inhibited session rejects every strategy message with SESSION_MODE. A
 cancel-only session rejects new orders and replaces with SESSION_MODE. The
 mode is checked only in the lane, so messages already written into an egress
 FIFO are still sent after a mode change. Gate cancels are never subject to
-the session mode.
+the session mode. A session cannot leave the inhibited mode until EPOCH has
+been written after reset.
 
 Static checks
 -------------
@@ -1340,12 +1344,23 @@ entry's cancel bit like any cancel.
 The walk repeats passes. A session's walk is *complete* after one full pass
 that left no order of that session. When a scope joins during a walk, every
 session's walk becomes incomplete again, and the walk must cover every handle
-once more from its current position before any session can complete. The
-walk ends when every session is complete, and the set of walked scopes is
-then cleared. A full order table has no effect on the walk, because the walk
-allocates no handles. Gate cancels are sent whatever the session's mode and
-scope states. A scope that is reset during a walk stays in the walked set
-until the walk ends.
+once more from its current position before any session can complete. A full
+order table has no effect on the walk, because the walk allocates no handles.
+Gate cancels are sent whatever the session's mode and scope states.
+
+The walk ends when every session is complete. With a non-zero
+``walk_timeout`` it also ends once ``walk_timeout`` cycles have passed since
+the last cancel-on-kill trip joined it, counted from the cycle in which that
+trip changes the scope state (*c* + 3 of the kill path). The walk then gives
+up on every session that is not complete. It issues no further reads, and
+the orders it has not cancelled stay live at the exchange, so you must take
+them out another way. A read that the lane has already taken can still write
+its gate cancel, and gate cancels already written are sent. With a
+``walk_timeout`` of 0 only completion ends the walk.
+
+When the walk ends the set of walked scopes is cleared. While it runs, a
+two-key reset of a walked scope is refused (see `Two-key reset`_), so every
+walked scope stays TRIPPED until the walk has ended.
 
 A trip of any scope while the walk runs holds back further reads until the
 unwinds of that trip's flush have passed through the lane, because a read
@@ -1380,7 +1395,8 @@ together:
    current nonce in ``[23:0]``.
 2. The second key must be accepted at most ``reset_window`` cycles after the
    first (with 0, in the same cycle), name the same scope, and arrive while
-   the scope is TRIPPED and its cause has cleared.
+   the scope is TRIPPED, its cause has cleared and it is not in the set of
+   walked scopes of a running mass-cancel walk.
 
 The scope then becomes CANCEL_ONLY, the nonce changes, both keys are cleared
 and an event ring record is written. The desk then re-arms the scope with an
@@ -1391,9 +1407,16 @@ with any trip or reset. Each port holds at most one key. A key is compared
 with the nonce at the start of its cycle. A key with the wrong nonce is
 discarded, a new key from the same port replaces the old one, and every held
 key is discarded when the nonce changes or its window expires. When the second
-key finds the scope not tripped or its cause not cleared, the reset is
-refused and both keys are cleared. A trip of any scope in the same cycle as
-the second key wins, and the reset is refused.
+key finds the scope not tripped, its cause not cleared or the scope walked,
+the reset is refused and both keys are cleared. A trip of any scope in the
+same cycle as the second key wins, and the reset is refused.
+
+A walked scope is refused for as long as the walk runs because a reset would
+reopen the scope to cancels and, after the ARM, to new orders while gate
+cancels for its orders are still being written. The walk ends by completion or
+by ``walk_timeout`` (see `Mass-cancel walk`_). A pair of keys whose second key
+is written after a read of ``STATUS[2]`` has returned 0 is no longer refused
+for the walk.
 
 
 Ack-deadline wheel
@@ -1524,7 +1547,9 @@ Offset Name           Type   Reset       Fields
 0x0004 VERSION        RO     0x00010000  Version
 0x0008 STATUS         RO     0           [0] initialization done,
                                          [1] some scope tripped,
-                                         [2] mass-cancel walk active
+                                         [2] mass-cancel walk active,
+                                         [3] event ring overflowed,
+                                         [4] EPOCH written
 0x0010 HEARTBEAT      W                  Any write feeds this port's
                                          watchdog
 0x0014 NONCE          RO     0           [23:0] arm nonce
@@ -1536,6 +1561,8 @@ Offset Name           Type   Reset       Fields
 0x002C ACK_TIMEOUT    RW     0           Ack deadline in cycles, 0 off
 0x0030 WALK_TIMEOUT   RW     0           Walk timeout in cycles, 0 off
 0x0034 ERROR_ADDR     RO P   0           [15:0] address of the last SLVERR
+0x0038 EPOCH          WD     0           [23:0] epoch of the tokens issued
+                                         from now on
 0x0040 SESSION_MODE   RW     2           [1:0] mode of session *s* at
        + 4 *s*                           0x0040 + 4 *s*: 0 live, 1
                                          cancel-only, 2 inhibited (3 reads
@@ -1550,6 +1577,14 @@ Offset Name           Type   Reset       Fields
 An ARM write moves a CANCEL_ONLY scope to ARMED and does nothing to a scope
 in another state. A TRIP write in the same cycle as an ARM of the same scope
 wins.
+
+EPOCH can be written once after each reset. A second write gets SLVERR and
+has no effect. ``STATUS[4]`` reads 1 from the first write until the next
+reset, and ``STATUS[3]`` from the first lost event ring record until the next
+reset (see `Event ring`_). Until EPOCH has been written, a SESSION_MODE write
+of live (0) or cancel-only (1) gets SLVERR and has no effect. A write of 2 or
+3 is accepted as usual. EPOCH and SESSION_MODE are both written from the desk
+port, which handles one write at a time, so the two never meet.
 
 Port registers
 --------------
@@ -1753,6 +1788,8 @@ Offset Name           Type  Reset  Fields
 ====== ============== ===== ====== ===========================================
 0x1300 RING_COUNT     RO    0      Records written since reset
 0x1304 RING_SELECT    RW P  0      [7:0] index to read
+0x1308 RING_LOST      RO    0      Records lost since reset, stopping at
+                                   0xFFFFFFFF
 0x1310 RING_WORD      RO           Word *i* (*i* = 0 to 3) of the selected
        + 4 *i*                     record
 ====== ============== ===== ====== ===========================================
@@ -1790,10 +1827,20 @@ Records of one cycle are written in the order desk trip, safety trip,
 watchdogs 0 to 23, echo sessions 0 to 3, lane, two-key reset, re-arm.
 
 Records are written one per cycle, so the ring can fall behind the scope
-states. The kill controller buffers the records of up to 8 cycles that have
-events. Should more than that wait at once, the later records are lost.
-RING_COUNT counts only records written. A ring read takes the RAM ahead of
-the writer and delays it by one cycle.
+states. The kill controller queues the records of up to 8 cycles that have
+events, counting the cycle whose records are being written. A cycle's records
+leave the queue when its last record is taken for writing. When a cycle with
+events finds 8 cycles queued and none leaves in that cycle, every record of
+that cycle is lost. The records lost are therefore always the newest, and the
+records written keep their order.
+
+Each lost record adds 1 to RING_LOST and sets ``STATUS[3]`` until reset.
+RING_COUNT counts only records written, and *n* above counts written records,
+so the serials have no gaps. Once the queue has drained, RING_COUNT plus
+RING_LOST equals the number of trips, completed two-key resets and re-arms
+since reset. The scope states, the nonce, the kill path and the inhibit
+outputs never wait for the ring, so a lost record changes nothing else. A
+ring read takes the RAM ahead of the writer and delays it by one cycle.
 
 
 Watchdogs
@@ -1859,6 +1906,13 @@ Register access error               SLVERR without effect (`Access rules`_)
 Table command error                 Error bit without effect (`Table
                                     access`_)
 Wrong reset key                     Key discarded (`Two-key reset`_)
+Reset of a scope during its walk    Reset refused (`Two-key reset`_)
+Session enabled before EPOCH        SLVERR without effect (`Common
+                                    registers`_)
+Second EPOCH write                  SLVERR without effect (`Common
+                                    registers`_)
+Event ring queue full               Newest records lost and counted (`Event
+                                    ring`_)
 Order table full                    TABLE_FULL for new orders, and the walk is
                                     unaffected (`Handles`_)
 =================================== ==========================================
@@ -1917,6 +1971,8 @@ debit and a refund                timed as under `Request words`_, and the
                                   count is capped at the depth
 Scope state: a trip and the       The trip wins and the reset is refused
 second key
+Scope state: the second key and   The reset is refused, also in the cycle in
+a running walk over the scope     which the walk ends
 Scope state: a trip and an ARM    The trip wins
 Scope state: TRIP writes from     Both are applied, the desk's record first
 both ports
@@ -1938,6 +1994,8 @@ Configuration write and a lane    Free, until the write response is sent
 decision
 Event ring: a register read and   The read takes the RAM first and the record
 a record write                    is written one cycle later
+Event ring: a cycle's records and The cycle's records are lost unless a queued
+a full queue                      cycle leaves in the same cycle
 ERROR_ADDR: a write and a read    The write's address is kept
 SLVERR
 Ack-deadline wheel: a start and   An answer that arrives while its start is
@@ -1967,9 +2025,8 @@ Cycle 0 below is the first rising edge of ``clk`` with ``rst_n`` high.
 ========================== ===================================================
 Cycle                      Event
 ========================== ===================================================
-2                          Internal reset released. The token epoch is
-                           sampled from ``tod[23:0]`` at this edge, and
-                           initialization starts
+2                          Internal reset released, and initialization
+                           starts
 4                          The control ports accept transfers (their ready
                            signals are low until then). Registers read their
                            reset values
@@ -1986,16 +2043,17 @@ cycles. No input stream accepts a transfer before it is done.
 Reset leaves nothing from before it observable, whatever the RAMs still hold:
 
 * the order table is empty, handles come from the counter from 0, and tokens
-  carry the new epoch;
+  carry the epoch that the desk writes after the reset;
 * slot and symbol entries read as zero, and the price valid vector is clear;
 * all queues and FIFOs are empty, and all response and session credits are
   free;
 * all scopes are armed, the nonce is 0 and no key is held;
-* all sessions are inhibited, and the other configuration registers are 0;
+* all sessions are inhibited, EPOCH is 0 and can be written again, and the
+  other configuration registers are 0;
 * the rate and cancel buckets are empty, each port expects sequence number
   0, and the price feed's expected number is unset;
-* the wheel, the event ring, the watchdog counts and the statistics are
-  cleared.
+* the wheel, the event ring, RING_LOST, ``STATUS[3]``, the watchdog counts and
+  the statistics are cleared.
 
 
 Latency and targets
