@@ -369,6 +369,7 @@ package pl_pkg;
     logic [TIMEOUT_W-1:0]                    ack_timeout;
     logic [TIMEOUT_W-1:0]                    walk_timeout;
     logic [TIMEOUT_W-1:0]                    reset_window;
+    logic [EPOCH_W-1:0]                      epoch;
   } pl_cfg_t;
 
   // Register map, byte offsets, identical on both control ports
@@ -385,6 +386,7 @@ package pl_pkg;
   localparam logic [15:0] REG_ACK_TIMEOUT = 16'h002C;
   localparam logic [15:0] REG_WALK_TIMEOUT = 16'h0030;
   localparam logic [15:0] REG_ERROR_ADDR = 16'h0034;
+  localparam logic [15:0] REG_EPOCH = 16'h0038;
   localparam logic [15:0] REG_SESSION_MODE = 16'h0040;
   localparam logic [15:0] REG_KILL_ACTION = 16'h0060;
   localparam logic [15:0] REG_SCOPE_STATE = 16'h0070;

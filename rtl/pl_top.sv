@@ -192,6 +192,8 @@ module pl_top
   logic             [              7:0]                 reg_kill_ring_select;
   pl_event_t                                            kill_reg_ring_record;
   logic             [             31:0]                 kill_reg_ring_count;
+  logic             [             31:0]                 kill_reg_ring_lost;
+  logic                                                 kill_reg_ring_overflow;
   logic                                                 kill_reg_walk_active;
 
   // Mass-cancel walk
@@ -475,6 +477,8 @@ module pl_top
       .reg_kill_ring_select(reg_kill_ring_select),
       .kill_reg_ring_record(kill_reg_ring_record),
       .kill_reg_ring_count (kill_reg_ring_count),
+      .kill_reg_ring_lost  (kill_reg_ring_lost),
+      .kill_reg_ring_overflow(kill_reg_ring_overflow),
       .lane_kill_handle_count(lane_kill_handle_count),
       .egr_kill_unwind_idle(egr_kill_unwind_idle),
       .kill_lane_walk_valid(kill_lane_walk_valid),
@@ -546,6 +550,8 @@ module pl_top
       .reg_kill_ring_select  (reg_kill_ring_select),
       .kill_reg_ring_record  (kill_reg_ring_record),
       .kill_reg_ring_count   (kill_reg_ring_count),
+      .kill_reg_ring_lost    (kill_reg_ring_lost),
+      .kill_reg_ring_overflow(kill_reg_ring_overflow),
       .kill_reg_walk_active  (kill_reg_walk_active),
       .reg_lane_req_valid    (reg_lane_req_valid),
       .reg_lane_req          (reg_lane_req),

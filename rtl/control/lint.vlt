@@ -10,6 +10,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_control_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_kill.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_watchdog.sv" -match "*'cfg'*"
 
+// EPOCH is write-only, so the read multiplexer returns every configuration field but the epoch.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_reg_read.sv" -match "*'cfg'*"
+
 // AXI protection attributes are accepted and ignored, as every register is open to both ports.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_axil_slave.sv" -match "*prot'*"
 

@@ -71,6 +71,7 @@ package pl_control_pkg;
     SEL_ACK_TIMEOUT,
     SEL_WALK_TIMEOUT,
     SEL_ERROR_ADDR,
+    SEL_EPOCH,
     SEL_SESSION_MODE,
     SEL_KILL_ACTION,
     SEL_SCOPE_STATE,
@@ -86,6 +87,7 @@ package pl_control_pkg;
     SEL_FEED_STATS,
     SEL_RING_COUNT,
     SEL_RING_SELECT,
+    SEL_RING_LOST,
     SEL_RING_RECORD
   } pl_reg_select_e;
 
@@ -161,6 +163,7 @@ package pl_control_pkg;
           REG_ACK_TIMEOUT[7:0]: decode.select = SEL_ACK_TIMEOUT;
           REG_WALK_TIMEOUT[7:0]: decode.select = SEL_WALK_TIMEOUT;
           REG_ERROR_ADDR[7:0]: decode.select = SEL_ERROR_ADDR;
+          REG_EPOCH[7:0]: decode.select = SEL_EPOCH;
           default: decode.select = SEL_NONE;
         endcase
       end
@@ -210,6 +213,8 @@ package pl_control_pkg;
         decode.select = SEL_RING_COUNT;
       end else if (addr[3:2] == 2'd1) begin
         decode.select = SEL_RING_SELECT;
+      end else if (addr[3:2] == 2'd2) begin
+        decode.select = SEL_RING_LOST;
       end
     end else if (addr[15:4] == REG_RING_BASE[15:4] + 12'd1) begin
       decode.select = SEL_RING_RECORD;
@@ -229,7 +234,7 @@ package pl_control_pkg;
   function automatic logic pl_reg_desk_only(pl_reg_select_e select);
     case (select)
       SEL_ARM, SEL_RESET_WINDOW, SEL_ECHO_TIMEOUT, SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT,
-          SEL_SESSION_MODE, SEL_KILL_ACTION, SEL_PORT, SEL_WATCHDOG, SEL_ACCOUNT:
+          SEL_EPOCH, SEL_SESSION_MODE, SEL_KILL_ACTION, SEL_PORT, SEL_WATCHDOG, SEL_ACCOUNT:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -239,7 +244,7 @@ package pl_control_pkg;
   function automatic logic pl_reg_writable(pl_reg_decode_t decode);
     case (decode.select)
       SEL_HEARTBEAT, SEL_RESET_KEY, SEL_TRIP, SEL_ARM, SEL_RESET_WINDOW, SEL_ECHO_TIMEOUT,
-          SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT, SEL_SESSION_MODE, SEL_KILL_ACTION,
+          SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT, SEL_EPOCH, SEL_SESSION_MODE, SEL_KILL_ACTION,
           SEL_TABLE_CMD, SEL_TABLE_INDEX, SEL_TABLE_DATA, SEL_PORT, SEL_WATCHDOG,
           SEL_RING_SELECT:
       return 1'b1;

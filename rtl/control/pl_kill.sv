@@ -29,10 +29,12 @@ module pl_kill
     input  logic           [                  7:0]              reg_kill_ring_select,
     output pl_event_t                                           kill_reg_ring_record,
     output logic           [                 31:0]              kill_reg_ring_count,
-    input  logic           [         HANDLE_W:0]                lane_kill_handle_count,
+    output logic           [                 31:0]              kill_reg_ring_lost,
+    output logic                                                kill_reg_ring_overflow,
+    input  logic           [           HANDLE_W:0]              lane_kill_handle_count,
     input  logic                                                egr_kill_unwind_idle,
     output logic                                                kill_lane_walk_valid,
-    output logic           [       HANDLE_W-1:0]                kill_lane_walk_handle,
+    output logic           [         HANDLE_W-1:0]              kill_lane_walk_handle,
     input  logic                                                lane_kill_walk_ready,
     output logic           [       NUM_SCOPES-1:0]              kill_lane_walked,
     input  logic                                                lane_kill_walk_done,
@@ -79,6 +81,7 @@ module pl_kill
   logic [NUM_SCOPES-1:0] arm_hit_s1;
   logic arm_applied_s1;
   logic [NONCE_W-1:0] nonce;
+  logic [NUM_SCOPES-1:0] walk_scopes;
 
   // Scope latches, the registered kill state
   logic [NUM_SCOPES-1:0] tripped_q;
@@ -224,6 +227,7 @@ module pl_kill
       .trip_any         (trip_any_s1),
       .scope_tripped    (tripped_q),
       .scope_cause_clear(cause_clear_s1),
+      .scope_walked     (walk_scopes),
       .nonce            (nonce),
       .reset_valid      (reset_valid_s1),
       .reset_scope      (reset_scope_s1)
@@ -281,6 +285,7 @@ module pl_kill
       .clk                   (clk),
       .rst_n                 (rst_n),
       .kill_action           (cfg.kill_action),
+      .walk_timeout          (cfg.walk_timeout),
       .trip_hit              (trip_hit_s1),
       .lane_kill_handle_count(lane_kill_handle_count),
       .egr_kill_unwind_idle  (egr_kill_unwind_idle),
@@ -294,6 +299,7 @@ module pl_kill
       .lane_kill_walk_session(lane_kill_walk_session),
       .egr_kill_gate_done    (egr_kill_gate_done),
       .walk_active           (kill_reg_walk_active),
+      .walk_scopes           (walk_scopes),
       .walk_session_clear    (walk_session_clear)
   );
 
@@ -379,25 +385,27 @@ module pl_kill
 
   // Record events in the ring
   pl_kill_ring u_ring (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tod         (tod),
-      .manual_valid(manual_applied_s1),
-      .manual_scope(manual_scope_s1),
-      .wdog_valid  (wdog_expire_s1),
-      .echo_valid  (echo_applied_s1),
-      .echo_trip   (echo_trip_s1),
-      .lane_valid  (lane_applied_s1),
-      .lane_trip   (lane_trip_s1),
-      .reset_valid (reset_valid_s1),
-      .reset_scope (reset_scope_s1),
-      .reset_nonce (nonce),
-      .arm_valid   (arm_applied_s1),
-      .arm_scope   (arm_scope_s1),
-      .ring_read   (reg_kill_ring_read),
-      .ring_select (reg_kill_ring_select),
-      .ring_record (kill_reg_ring_record),
-      .ring_count  (kill_reg_ring_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tod          (tod),
+      .manual_valid (manual_applied_s1),
+      .manual_scope (manual_scope_s1),
+      .wdog_valid   (wdog_expire_s1),
+      .echo_valid   (echo_applied_s1),
+      .echo_trip    (echo_trip_s1),
+      .lane_valid   (lane_applied_s1),
+      .lane_trip    (lane_trip_s1),
+      .reset_valid  (reset_valid_s1),
+      .reset_scope  (reset_scope_s1),
+      .reset_nonce  (nonce),
+      .arm_valid    (arm_applied_s1),
+      .arm_scope    (arm_scope_s1),
+      .ring_read    (reg_kill_ring_read),
+      .ring_select  (reg_kill_ring_select),
+      .ring_record  (kill_reg_ring_record),
+      .ring_count   (kill_reg_ring_count),
+      .ring_lost    (kill_reg_ring_lost),
+      .ring_overflow(kill_reg_ring_overflow)
   );
 
 endmodule

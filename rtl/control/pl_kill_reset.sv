@@ -15,6 +15,7 @@ module pl_kill_reset
     input  logic                                          trip_any,
     input  logic [       NUM_SCOPES-1:0]                  scope_tripped,
     input  logic [       NUM_SCOPES-1:0]                  scope_cause_clear,
+    input  logic [       NUM_SCOPES-1:0]                  scope_walked,
     output logic [          NONCE_W-1:0]                  nonce,
     output logic                                          reset_valid,
     output logic [          SCOPE_W-1:0]                  reset_scope
@@ -24,6 +25,13 @@ module pl_kill_reset
   logic [NUM_CONTROL_PORTS-1:0] held_valid_q;
   logic [NUM_CONTROL_PORTS-1:0][KEY_SCOPE_W-1:0] held_scope_q;
   logic [NUM_CONTROL_PORTS-1:0][TIMEOUT_W-1:0] held_age_q;
+
+  // Scope flags padded to every value of a scope number
+  localparam int unsigned SCOPE_SLOTS = 2 ** SCOPE_W;
+
+  logic [SCOPE_SLOTS-1:0] tripped_slots;
+  logic [SCOPE_SLOTS-1:0] clear_slots;
+  logic [SCOPE_SLOTS-1:0] walked_slots;
 
   logic [NUM_CONTROL_PORTS-1:0] key_current;
   logic [NUM_CONTROL_PORTS-1:0] held_live;
@@ -48,7 +56,13 @@ module pl_kill_reset
   assign pair_match = (|key_current) && (&effective_valid)
       && effective_scope[CONTROL_DESK] == effective_scope[CONTROL_SAFETY];
   assign pair_scope = SCOPE_W'(effective_scope[CONTROL_DESK]);
-  assign scope_ready = scope_tripped[pair_scope] && scope_cause_clear[pair_scope];
+  assign tripped_slots = SCOPE_SLOTS'(scope_tripped);
+  assign clear_slots = SCOPE_SLOTS'(scope_cause_clear);
+  assign walked_slots = SCOPE_SLOTS'(scope_walked);
+
+  // Refuse a scope that a running walk still covers
+  assign scope_ready = tripped_slots[pair_scope] && clear_slots[pair_scope] &&
+      !walked_slots[pair_scope];
 
   // Refuse the reset when a trip arrives in the same cycle
   assign reset_valid = pair_match && scope_ready && !trip_any;

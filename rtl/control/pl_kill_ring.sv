@@ -25,7 +25,9 @@ module pl_kill_ring
     input  logic                                           ring_read,
     input  logic      [      RING_ADDR_W-1:0]              ring_select,
     output pl_event_t                                      ring_record,
-    output logic      [                 31:0]              ring_count
+    output logic      [                 31:0]              ring_count,
+    output logic      [                 31:0]              ring_lost,
+    output logic                                           ring_overflow
 );
 
   // Everything recorded in one cycle
@@ -42,14 +44,22 @@ module pl_kill_ring
 
   localparam int unsigned BATCH_W = $bits(batch_t);
   localparam int unsigned COUNT_W = $clog2(BATCH_DEPTH + 1);
+  localparam int unsigned LOST_W = 32;
+  localparam int unsigned SOURCES_W = $clog2(NUM_EVENT_SOURCES + 1);
 
   batch_t batch_in;
   batch_t batch_head;
+  logic batch_event;
   logic batch_push;
   logic batch_pop;
   logic batch_empty;
   logic batch_full;
   logic [COUNT_W-1:0] batch_count;
+  logic batch_drop;
+  logic [SOURCES_W-1:0] drop_records;
+  logic [LOST_W:0] lost_sum;
+  logic [LOST_W-1:0] lost_q;
+  logic overflow_q;
 
   logic [NUM_EVENT_SOURCES-1:0] done_q;
   logic [NUM_EVENT_SOURCES-1:0] pending;
@@ -88,7 +98,7 @@ module pl_kill_ring
     batch_in.arm_scope = arm_scope;
   end
 
-  assign batch_push = |batch_in.valid;
+  assign batch_event = |batch_in.valid;
 
   pl_fifo #(
       .WIDTH(BATCH_W),
@@ -104,6 +114,23 @@ module pl_kill_ring
       .full     (batch_full),
       .count    (batch_count)
   );
+
+  // Lose the newest cycle's records when the queue is full and nothing leaves it
+  assign batch_drop = batch_event && batch_full && !batch_pop;
+  assign batch_push = batch_event && !batch_drop;
+  assign drop_records = SOURCES_W'($countones(batch_in.valid));
+  assign lost_sum = {1'b0, lost_q} + (LOST_W + 1)'(drop_records);
+
+  // Count lost records, saturating, and flag the overflow until reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q     <= '0;
+      overflow_q <= 1'b0;
+    end else if (batch_drop) begin
+      lost_q     <= lost_sum[LOST_W] ? '1 : lost_sum[LOST_W-1:0];
+      overflow_q <= 1'b1;
+    end
+  end
 
   // Pick the first event of the head batch not yet written
   assign pending = batch_empty ? '0 : batch_head.valid & ~done_q;
@@ -219,6 +246,8 @@ module pl_kill_ring
   end
 
   assign ring_record = read_written_q ? pl_event_t'(ram_read_data) : '0;
-  assign ring_count  = count_q;
+  assign ring_count = count_q;
+  assign ring_lost = lost_q;
+  assign ring_overflow = overflow_q;
 
 endmodule

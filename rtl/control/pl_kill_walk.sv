@@ -3,23 +3,25 @@
 module pl_kill_walk
   import pl_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic [  NUM_SCOPES-1:0]              kill_action,
-    input  logic [  NUM_SCOPES-1:0]              trip_hit,
-    input  logic [    HANDLE_W:0]                lane_kill_handle_count,
-    input  logic                                 egr_kill_unwind_idle,
-    output logic                                 kill_lane_walk_valid,
-    output logic [  HANDLE_W-1:0]                kill_lane_walk_handle,
-    input  logic                                 lane_kill_walk_ready,
-    output logic [  NUM_SCOPES-1:0]              kill_lane_walked,
-    input  logic                                 lane_kill_walk_done,
-    input  logic                                 lane_kill_walk_left,
-    input  logic                                 lane_kill_walk_sent,
-    input  logic [   SESSION_W-1:0]              lane_kill_walk_session,
-    input  logic [NUM_SESSIONS-1:0]              egr_kill_gate_done,
-    output logic                                 walk_active,
-    output logic [NUM_SESSIONS-1:0]              walk_session_clear
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic [  NUM_SCOPES-1:0] kill_action,
+    input  logic [   TIMEOUT_W-1:0] walk_timeout,
+    input  logic [  NUM_SCOPES-1:0] trip_hit,
+    input  logic [      HANDLE_W:0] lane_kill_handle_count,
+    input  logic                    egr_kill_unwind_idle,
+    output logic                    kill_lane_walk_valid,
+    output logic [    HANDLE_W-1:0] kill_lane_walk_handle,
+    input  logic                    lane_kill_walk_ready,
+    output logic [  NUM_SCOPES-1:0] kill_lane_walked,
+    input  logic                    lane_kill_walk_done,
+    input  logic                    lane_kill_walk_left,
+    input  logic                    lane_kill_walk_sent,
+    input  logic [   SESSION_W-1:0] lane_kill_walk_session,
+    input  logic [NUM_SESSIONS-1:0] egr_kill_gate_done,
+    output logic                    walk_active,
+    output logic [  NUM_SCOPES-1:0] walk_scopes,
+    output logic [NUM_SESSIONS-1:0] walk_session_clear
 );
 
   localparam int unsigned FLUSH_W = 3;
@@ -38,38 +40,44 @@ module pl_kill_walk
     WALK_DRAIN = 2'd3
   } walk_state_e;
 
-  walk_state_e                                  state_q;
-  walk_state_e                                  state_next;
-  logic        [    NUM_SCOPES-1:0]             walked_q;
-  logic        [    NUM_SCOPES-1:0]             lane_walked_q;
-  logic        [       FLUSH_W-1:0]             flush_q;
-  logic        [ OUTSTANDING_W-1:0]             outstanding_q;
-  logic        [       COUNT_W-1:0]             count_q;
-  logic        [      HANDLE_W-1:0]             position_q;
-  logic        [      HANDLE_W-1:0]             checkpoint_q;
-  logic                                         restart_q;
-  logic        [  NUM_SESSIONS-1:0]             left_q;
-  logic        [  NUM_SESSIONS-1:0]             complete_q;
-  logic        [  NUM_SESSIONS-1:0][PENDING_W-1:0] pending_q;
+  walk_state_e                                    state_q;
+  walk_state_e                                    state_next;
+  logic        [   NUM_SCOPES-1:0]                walked_q;
+  logic        [   NUM_SCOPES-1:0]                lane_walked_q;
+  logic        [      FLUSH_W-1:0]                flush_q;
+  logic        [OUTSTANDING_W-1:0]                outstanding_q;
+  logic        [      COUNT_W-1:0]                count_q;
+  logic        [     HANDLE_W-1:0]                position_q;
+  logic        [     HANDLE_W-1:0]                checkpoint_q;
+  logic                                           restart_q;
+  logic        [ NUM_SESSIONS-1:0]                left_q;
+  logic        [ NUM_SESSIONS-1:0]                complete_q;
+  logic        [ NUM_SESSIONS-1:0][PENDING_W-1:0] pending_q;
+  logic        [    TIMEOUT_W-1:0]                join_age_q;
 
-  logic        [    NUM_SCOPES-1:0]             join_scopes;
-  logic                                         scope_joins;
-  logic                                         trip_any;
-  logic                                         issue;
-  logic        [      HANDLE_W-1:0]             position_next;
-  logic                                         round_issued;
-  logic                                         resume;
-  logic                                         settled;
-  logic        [  NUM_SESSIONS-1:0]             complete_next;
-  logic                                         finish;
+  logic        [   NUM_SCOPES-1:0]                join_scopes;
+  logic                                           scope_joins;
+  logic                                           trip_any;
+  logic                                           issue;
+  logic        [     HANDLE_W-1:0]                position_next;
+  logic                                           round_issued;
+  logic                                           resume;
+  logic                                           settled;
+  logic        [ NUM_SESSIONS-1:0]                complete_next;
+  logic                                           give_up;
+  logic                                           finish;
 
   // Scopes joining the walk: cancel-on-kill trips, the action read at the trip
   assign join_scopes = trip_hit & kill_action;
   assign scope_joins = |join_scopes;
   assign trip_any = |trip_hit;
 
+  // Give up once the timeout has passed since the last join
+  assign give_up = state_q != WALK_IDLE && walk_timeout != '0 && join_age_q >= walk_timeout &&
+      !scope_joins;
+
   // Step through the handles ever allocated, wrapping at the top
-  assign issue = state_q == WALK_READ && count_q != '0;
+  assign issue = state_q == WALK_READ && count_q != '0 && !give_up;
   assign position_next = (COUNT_W'(position_q) + 1'b1 == count_q) ? '0 : position_q + 1'b1;
   assign round_issued = issue && lane_kill_walk_ready && position_next == checkpoint_q;
 
@@ -80,7 +88,7 @@ module pl_kill_walk
   // A round is settled once its last read has left the lane
   assign settled = state_q == WALK_DRAIN && outstanding_q == '0;
   assign complete_next = complete_q | ~left_q;
-  assign finish = settled && !scope_joins && (&complete_next);
+  assign finish = (settled && !scope_joins && (&complete_next)) || (give_up && outstanding_q == '0);
 
   always_comb begin
     state_next = state_q;
@@ -107,13 +115,14 @@ module pl_kill_walk
       default: begin
         if (scope_joins) begin
           state_next = WALK_FLUSH;
-        end else if (finish) begin
-          state_next = WALK_IDLE;
         end else if (settled) begin
           state_next = WALK_FLUSH;
         end
       end
     endcase
+    if (finish) begin
+      state_next = WALK_IDLE;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,6 +149,17 @@ module pl_kill_walk
       end else if (resume) begin
         lane_walked_q <= walked_q;
       end
+    end
+  end
+
+  // Cycles since the last scope joined
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_age_q <= '0;
+    end else if (scope_joins || state_q == WALK_IDLE) begin
+      join_age_q <= '0;
+    end else if (join_age_q != '1) begin
+      join_age_q <= join_age_q + 1'b1;
     end
   end
 
@@ -236,5 +256,6 @@ module pl_kill_walk
   assign kill_lane_walk_handle = position_q;
   assign kill_lane_walked      = lane_walked_q;
   assign walk_active           = state_q != WALK_IDLE;
+  assign walk_scopes           = walked_q;
 
 endmodule

@@ -9,7 +9,8 @@ module pl_reg_config
     input  logic                             write_apply,
     input  pl_reg_decode_t                   write_decode,
     input  logic           [AXIL_DATA_W-1:0] write_data,
-    output pl_cfg_t                          cfg
+    output pl_cfg_t                          cfg,
+    output logic                             epoch_written
 );
 
   localparam int unsigned WORD_W = AXIL_DATA_W;
@@ -35,6 +36,8 @@ module pl_reg_config
   logic [TIMEOUT_W-1:0] ack_timeout_q;
   logic [TIMEOUT_W-1:0] walk_timeout_q;
   logic [TIMEOUT_W-1:0] reset_window_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic epoch_written_q;
 
   logic [WORD_W-1:0] data;
   logic write_single;
@@ -72,6 +75,17 @@ module pl_reg_config
       walk_timeout_q <= '0;
     end else if (write_single && write_decode.select == SEL_WALK_TIMEOUT) begin
       walk_timeout_q <= data;
+    end
+  end
+
+  // Store the token epoch. The register file refuses a second write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q         <= '0;
+      epoch_written_q <= 1'b0;
+    end else if (write_single && write_decode.select == SEL_EPOCH) begin
+      epoch_q         <= data[EPOCH_W-1:0];
+      epoch_written_q <= 1'b1;
     end
   end
 
@@ -271,5 +285,7 @@ module pl_reg_config
   assign cfg.ack_timeout = ack_timeout_q;
   assign cfg.walk_timeout = walk_timeout_q;
   assign cfg.reset_window = reset_window_q;
+  assign cfg.epoch = epoch_q;
+  assign epoch_written = epoch_written_q;
 
 endmodule

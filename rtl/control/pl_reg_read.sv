@@ -9,6 +9,8 @@ module pl_reg_read
     input  pl_cfg_t                                                  cfg,
     input  logic                                                     init_done,
     input  logic                                                     walk_active,
+    input  logic                                                     ring_overflow,
+    input  logic                                                     epoch_written,
     input  logic           [       NUM_SCOPES-1:0][             1:0] scope_state,
     input  logic           [          NONCE_W-1:0]                   nonce,
     input  logic           [NUM_CONTROL_PORTS-1:0][ AXIL_ADDR_W-1:0] error_addr,
@@ -20,6 +22,7 @@ module pl_reg_read
     input  logic           [NUM_CONTROL_PORTS-1:0][ AXIL_DATA_W-1:0] open_buy_high,
     input  logic           [NUM_CONTROL_PORTS-1:0][ AXIL_DATA_W-1:0] open_sell_high,
     input  logic           [                 31:0]                   ring_count,
+    input  logic           [                 31:0]                   ring_lost,
     input  logic           [NUM_CONTROL_PORTS-1:0][             7:0] ring_select,
     output logic           [      AXIL_DATA_W-1:0]                   read_data,
     output logic                                                     read_error,
@@ -30,18 +33,26 @@ module pl_reg_read
   localparam int unsigned WORD_W = AXIL_DATA_W;
   localparam int unsigned SCOPES_PER_WORD = WORD_W / 2;
 
+  // Word and index ranges padded to powers of two, so that no read passes an array's end
+  localparam int unsigned PORT_SLOTS = 2 ** 3;
+  localparam int unsigned ACCOUNT_SLOTS = 2 ** 4;
+  localparam int unsigned WATCHDOG_SLOTS = 2 ** 5;
+
   // STATUS bits
   localparam int unsigned STATUS_INIT_DONE = 0;
   localparam int unsigned STATUS_TRIPPED = 1;
   localparam int unsigned STATUS_WALK = 2;
+  localparam int unsigned STATUS_RING_OVERFLOW = 3;
+  localparam int unsigned STATUS_EPOCH_SET = 4;
 
   logic [WORD_W-1:0] status_word;
   logic [NUM_SCOPES-1:0] scope_tripped;
   logic [WORD_W-1:0] port_word;
   logic [WORD_W-1:0] account_word;
   logic [4:0] index;
-  logic [NUM_ACCOUNTS-1:0][ACCOUNT_WORDS-1:0][WORD_W-1:0] account_words;
-  logic [NUM_PORTS-1:0][PORT_WORDS-1:0][WORD_W-1:0] port_words;
+  logic [NUM_ACCOUNTS-1:0][ACCOUNT_SLOTS-1:0][WORD_W-1:0] account_words;
+  logic [NUM_PORTS-1:0][PORT_SLOTS-1:0][WORD_W-1:0] port_words;
+  logic [WATCHDOG_SLOTS-1:0][TIMEOUT_W-1:0] watchdog_timeouts;
   logic [2*WORD_W-1:0] kill_action_words;
   logic [SCOPES_PER_WORD*4-1:0][1:0] scope_state_padded;
 
@@ -57,6 +68,8 @@ module pl_reg_read
     status_word[STATUS_INIT_DONE] = init_done;
     status_word[STATUS_TRIPPED] = |scope_tripped;
     status_word[STATUS_WALK] = walk_active;
+    status_word[STATUS_RING_OVERFLOW] = ring_overflow;
+    status_word[STATUS_EPOCH_SET] = epoch_written;
   end
 
   // Gather port block words
@@ -67,6 +80,7 @@ module pl_reg_read
     assign port_words[p][PORT_CANCEL_RATE] = WORD_W'(cfg.port_cancel_rate[p]);
     assign port_words[p][PORT_CANCEL_DEPTH] = WORD_W'(cfg.port_cancel_depth[p]);
     assign port_words[p][PORT_QUOTA] = WORD_W'(cfg.port_quota[p]);
+    assign port_words[p][PORT_SLOTS-1:PORT_WORDS] = '0;
   end
 
   // Gather account block words
@@ -85,9 +99,12 @@ module pl_reg_read
     assign account_words[a][ACCOUNT_OPEN_BUY_HI] = open_buy_high[port];
     assign account_words[a][ACCOUNT_OPEN_SELL_LO] = open_sell_low[a];
     assign account_words[a][ACCOUNT_OPEN_SELL_HI] = open_sell_high[port];
+    assign account_words[a][ACCOUNT_SLOTS-1:ACCOUNT_WORDS] = '0;
   end
 
-  // Select within the block. The decoder admits only existing words, so these stay in range.
+  assign watchdog_timeouts = $bits(watchdog_timeouts)'(cfg.watchdog_timeout);
+
+  // Select within the block
   assign port_word = port_words[index[3:0]][decode.word[2:0]];
   assign account_word = account_words[index][decode.word];
 
@@ -110,6 +127,7 @@ module pl_reg_read
       SEL_ACK_TIMEOUT: read_data = cfg.ack_timeout;
       SEL_WALK_TIMEOUT: read_data = cfg.walk_timeout;
       SEL_ERROR_ADDR: read_data = WORD_W'(error_addr[port]);
+      SEL_EPOCH: read_data = '0;
       SEL_SESSION_MODE: read_data = WORD_W'(cfg.session_mode[index[1:0]]);
       SEL_KILL_ACTION: read_data = kill_action_words[index[0]*WORD_W+:WORD_W];
       SEL_SCOPE_STATE: read_data = scope_state_padded[index[1:0]*SCOPES_PER_WORD+:SCOPES_PER_WORD];
@@ -117,7 +135,7 @@ module pl_reg_read
       SEL_TABLE_INDEX: read_data = WORD_W'(table_index[port]);
       SEL_TABLE_DATA: read_data = table_data[port][index[2:0]*WORD_W+:WORD_W];
       SEL_PORT: read_data = port_word;
-      SEL_WATCHDOG: read_data = cfg.watchdog_timeout[index];
+      SEL_WATCHDOG: read_data = watchdog_timeouts[index];
       SEL_ACCOUNT: read_data = account_word;
       SEL_TENANT: begin
         if (cfg.account_tenant[index] == decode.tenant) begin
@@ -129,6 +147,7 @@ module pl_reg_read
       SEL_PORT_STATS, SEL_SESSION_STATS, SEL_FEED_STATS: read_stats = 1'b1;
       SEL_RING_COUNT: read_data = ring_count;
       SEL_RING_SELECT: read_data = WORD_W'(ring_select[port]);
+      SEL_RING_LOST: read_data = ring_lost;
       SEL_RING_RECORD: read_ring = 1'b1;
       SEL_HEARTBEAT, SEL_RESET_KEY, SEL_TRIP, SEL_ARM: read_data = '0;
       default: read_error = 1'b1;

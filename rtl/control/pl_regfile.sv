@@ -58,6 +58,8 @@ module pl_regfile
     output logic          [                  7:0]                 reg_kill_ring_select,
     input  pl_event_t                                             kill_reg_ring_record,
     input  logic          [                 31:0]                 kill_reg_ring_count,
+    input  logic          [                 31:0]                 kill_reg_ring_lost,
+    input  logic                                                  kill_reg_ring_overflow,
     input  logic                                                  kill_reg_walk_active,
     output logic                                                  reg_lane_req_valid,
     output pl_table_req_t                                         reg_lane_req,
@@ -124,6 +126,7 @@ module pl_regfile
   logic capture_buy_r1;
   logic capture_sell_r1;
   pl_cfg_t cfg_q;
+  logic epoch_written;
 
   // Connect the desk port
   pl_axil_slave u_desk (
@@ -207,6 +210,7 @@ module pl_regfile
     logic desk_only;
     logic rights_error;
     logic value_error;
+    logic epoch_error;
     logic table_locked;
 
     assign write_decode[p] = pl_reg_decode(write_addr[p]);
@@ -223,11 +227,15 @@ module pl_regfile
         && data[7:0] >= 8'(NUM_SCOPES))
         || (select == SEL_RESET_KEY && data[KEY_SCOPE_LSB+:KEY_SCOPE_W] >= 8'(NUM_SCOPES));
 
+    // Write the epoch once, and keep every session inhibited until it is written
+    assign epoch_error = (select == SEL_EPOCH && epoch_written)
+        || (select == SEL_SESSION_MODE && !epoch_written && !data[1]);
+
     // Lock the table registers while a command is out
     assign table_locked = table_busy[p]
         && (select == SEL_TABLE_CMD || select == SEL_TABLE_INDEX || select == SEL_TABLE_DATA);
 
-    assign write_error[p] = rights_error || value_error || table_locked;
+    assign write_error[p] = rights_error || value_error || epoch_error || table_locked;
     assign write_apply[p] = write_valid[p] && !write_error[p];
 
     // Send kill controller and watchdog requests
@@ -262,12 +270,13 @@ module pl_regfile
 
   // Store the configuration from desk writes
   pl_reg_config u_config (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_apply (write_apply[CONTROL_DESK]),
-      .write_decode(write_decode[CONTROL_DESK]),
-      .write_data  (write_data[CONTROL_DESK]),
-      .cfg         (cfg_q)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_apply  (write_apply[CONTROL_DESK]),
+      .write_decode (write_decode[CONTROL_DESK]),
+      .write_data   (write_data[CONTROL_DESK]),
+      .cfg          (cfg_q),
+      .epoch_written(epoch_written)
   );
 
   assign cfg = cfg_q;
@@ -304,6 +313,8 @@ module pl_regfile
       .cfg           (cfg_q),
       .init_done     (init_done),
       .walk_active   (kill_reg_walk_active),
+      .ring_overflow (kill_reg_ring_overflow),
+      .epoch_written (epoch_written),
       .scope_state   (kill_reg_scope_state),
       .nonce         (kill_reg_nonce),
       .error_addr    (error_addr),
@@ -315,6 +326,7 @@ module pl_regfile
       .open_buy_high (open_buy_high_q),
       .open_sell_high(open_sell_high_q),
       .ring_count    (kill_reg_ring_count),
+      .ring_lost     (kill_reg_ring_lost),
       .ring_select   (ring_select_q),
       .read_data     (local_data_r1),
       .read_error    (local_error_r1),

@@ -70,25 +70,16 @@ module pl_lane
 );
 
   // ---------------------------------------------------------------------------
-  // Reset epoch and initialization
+  // Token epoch and initialization
   // ---------------------------------------------------------------------------
 
-  logic               epoch_taken_q;
-  logic [EPOCH_W-1:0] epoch_q;
+  logic [EPOCH_W-1:0] epoch;
   logic               init_done_q;
   logic               exp_lane_init_done;
   logic               sym_lane_init_done;
 
-  // Sample the epoch in the first cycle out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      epoch_taken_q <= 1'b0;
-      epoch_q       <= '0;
-    end else if (!epoch_taken_q) begin
-      epoch_taken_q <= 1'b1;
-      epoch_q       <= tod[EPOCH_W-1:0];
-    end
-  end
+  // Take the epoch from its register
+  assign epoch = cfg.epoch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,7 +507,7 @@ module pl_lane
   ) u_order_match (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .epoch                    (epoch_q),
+      .epoch                    (epoch),
       .ord_match_fresh_count    (ord_lane_fresh_count),
       .lane_match_valid_s2      (valid_q[2]),
       .lane_match_op_s2         (op_q[2]),
@@ -790,7 +781,7 @@ module pl_lane
   pl_lane_output u_output (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .epoch                  (epoch_q),
+      .epoch                  (epoch),
       .lane_valid_s7          (valid_q[7]),
       .lane_op_s7             (op_q[7]),
       .lane_commit_s7         (commit_s7_q),

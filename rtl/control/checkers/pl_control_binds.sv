@@ -33,6 +33,7 @@ bind pl_kill_reset pl_kill_reset_checker u_reset_checker (
     .trip_any         (trip_any),
     .scope_tripped    (scope_tripped),
     .scope_cause_clear(scope_cause_clear),
+    .scope_walked     (scope_walked),
     .nonce            (nonce),
     .reset_valid      (reset_valid),
     .reset_scope      (reset_scope)
@@ -41,6 +42,7 @@ bind pl_kill_reset pl_kill_reset_checker u_reset_checker (
 bind pl_kill_ring pl_kill_ring_checker u_ring_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .batch_event   (batch_event),
     .batch_push    (batch_push),
     .batch_pop     (batch_pop),
     .batch_full    (batch_full),
@@ -49,7 +51,9 @@ bind pl_kill_ring pl_kill_ring_checker u_ring_checker (
     .record_valid_q(record_valid_q),
     .ram_write     (ram_write),
     .ring_read     (ring_read),
-    .count_q       (count_q)
+    .count_q       (count_q),
+    .ring_lost     (ring_lost),
+    .ring_overflow (ring_overflow)
 );
 
 bind pl_regfile pl_regfile_checker u_regfile_checker (
@@ -97,7 +101,9 @@ bind pl_regfile pl_regfile_checker u_regfile_checker (
     .reg_lane_req      (reg_lane_req),
     .lane_reg_req_ready(lane_reg_req_ready),
     .lane_reg_rsp_valid(lane_reg_rsp_valid),
-    .lane_reg_rsp      (lane_reg_rsp)
+    .lane_reg_rsp      (lane_reg_rsp),
+    .cfg               (cfg_q),
+    .epoch_written     (epoch_written)
 );
 
 bind pl_watchdog pl_watchdog_checker u_watchdog_checker (
@@ -123,5 +129,8 @@ bind pl_kill_walk pl_kill_walk_checker u_walk_checker (
     .lane_kill_walk_ready(lane_kill_walk_ready),
     .lane_kill_walk_done (lane_kill_walk_done),
     .egr_kill_gate_done  (egr_kill_gate_done),
+    .walk_timeout        (walk_timeout),
+    .kill_action         (kill_action),
+    .trip_hit            (trip_hit),
     .finish              (finish)
 );

@@ -12,6 +12,7 @@ module pl_kill_reset_checker
     input logic                               trip_any,
     input logic [NUM_SCOPES-1:0]              scope_tripped,
     input logic [NUM_SCOPES-1:0]              scope_cause_clear,
+    input logic [NUM_SCOPES-1:0]              scope_walked,
     input logic [   NONCE_W-1:0]              nonce,
     input logic                               reset_valid,
     input logic [   SCOPE_W-1:0]              reset_scope
@@ -64,6 +65,10 @@ module pl_kill_reset_checker
       reset_valid |-> scope_tripped[reset_scope] && scope_cause_clear[reset_scope])
   else $error("pl_kill_reset_checker: reset of scope %0d not tripped or not cleared", reset_scope);
 
+  // Never a scope that a running walk covers
+  assert property (@(posedge clk) disable iff (!rst_n) reset_valid |-> !scope_walked[reset_scope])
+  else $error("pl_kill_reset_checker: reset of scope %0d during its walk", reset_scope);
+
   // A trip in the same cycle wins
   assert property (@(posedge clk) disable iff (!rst_n) trip_any |-> !reset_valid)
   else $error("pl_kill_reset_checker: reset in a trip cycle");
@@ -83,7 +88,8 @@ module pl_kill_reset_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       key_now[0] && key_now[1] && key_scope[0] == key_scope[1] && key_scope[0] < 8'(NUM_SCOPES)
       && !trip_any && scope_tripped[key_scope[0][SCOPE_W-1:0]]
-      && scope_cause_clear[key_scope[0][SCOPE_W-1:0]] |-> reset_valid)
+      && scope_cause_clear[key_scope[0][SCOPE_W-1:0]]
+      && !scope_walked[key_scope[0][SCOPE_W-1:0]] |-> reset_valid)
   else $error("pl_kill_reset_checker: same-cycle matching keys refused");
 
 endmodule

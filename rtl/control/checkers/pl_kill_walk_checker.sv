@@ -3,23 +3,46 @@
 module pl_kill_walk_checker
   import pl_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [                      1:0]     state_q,
-    input logic [           NUM_SCOPES-1:0]     walked_q,
-    input logic [           NUM_SCOPES-1:0]     lane_walked_q,
-    input logic [                      4:0]     outstanding_q,
-    input logic [             HANDLE_W:0]       count_q,
-    input logic [           HANDLE_W-1:0]       position_q,
-    input logic [         NUM_SESSIONS-1:0][3:0] pending_q,
-    input logic                                 kill_lane_walk_valid,
-    input logic                                 lane_kill_walk_ready,
-    input logic                                 lane_kill_walk_done,
-    input logic [         NUM_SESSIONS-1:0]     egr_kill_gate_done,
-    input logic                                 finish
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [             1:0]      state_q,
+    input logic [  NUM_SCOPES-1:0]      walked_q,
+    input logic [  NUM_SCOPES-1:0]      lane_walked_q,
+    input logic [             4:0]      outstanding_q,
+    input logic [      HANDLE_W:0]      count_q,
+    input logic [    HANDLE_W-1:0]      position_q,
+    input logic [NUM_SESSIONS-1:0][3:0] pending_q,
+    input logic                         kill_lane_walk_valid,
+    input logic                         lane_kill_walk_ready,
+    input logic                         lane_kill_walk_done,
+    input logic [NUM_SESSIONS-1:0]      egr_kill_gate_done,
+    input logic [   TIMEOUT_W-1:0]      walk_timeout,
+    input logic [  NUM_SCOPES-1:0]      kill_action,
+    input logic [  NUM_SCOPES-1:0]      trip_hit,
+    input logic                         finish
 );
 
   localparam logic [1:0] WALK_IDLE = 2'd0;
+
+  logic               joins;
+  logic [TIMEOUT_W:0] since_join_q;
+  logic               timed_out;
+
+  // Cycles since the last cancel-on-kill trip joined, counted from the scope state change
+  assign joins = |(trip_hit & kill_action);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_join_q <= '0;
+    end else if (joins) begin
+      since_join_q <= '0;
+    end else if (since_join_q != '1) begin
+      since_join_q <= since_join_q + 1'b1;
+    end
+  end
+
+  assign timed_out = state_q != WALK_IDLE && walk_timeout != '0 && !joins &&
+      since_join_q >= (TIMEOUT_W + 1)'(walk_timeout);
 
   // Reads name handles that have been allocated
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -31,6 +54,22 @@ module pl_kill_walk_checker
       state_q == WALK_IDLE |-> walked_q == '0 && lane_walked_q == '0 && outstanding_q == '0 &&
       !kill_lane_walk_valid)
   else $error("pl_kill_walk_checker: idle walk with scopes or reads left");
+
+  // A running walk has scopes, and an idle one none
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == WALK_IDLE) == (walked_q == '0))
+  else $error("pl_kill_walk_checker: walked scopes disagree with the walk state");
+
+  // Past the timeout the walk reads nothing more, and ends once its reads are back
+  assert property (@(posedge clk) disable iff (!rst_n) timed_out |-> !kill_lane_walk_valid)
+  else $error("pl_kill_walk_checker: walk read after the timeout");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timed_out && outstanding_q == '0 |=> state_q == WALK_IDLE && walked_q == '0)
+  else $error("pl_kill_walk_checker: walk not ended after its timeout");
+
+  // Without the timeout, only completion ends the walk, after a settled round
+  assert property (@(posedge clk) disable iff (!rst_n) finish && !timed_out |-> state_q == 2'd3)
+  else $error("pl_kill_walk_checker: walk ended outside a settled round before its timeout");
 
   // The lane tests against scopes that have joined
   assert property (@(posedge clk) disable iff (!rst_n) (lane_walked_q & ~walked_q) == '0)

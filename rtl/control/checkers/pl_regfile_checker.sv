@@ -47,7 +47,9 @@ module pl_regfile_checker
     input pl_table_req_t                     reg_lane_req,
     input logic                              lane_reg_req_ready,
     input logic                              lane_reg_rsp_valid,
-    input pl_table_rsp_t                     lane_reg_rsp
+    input pl_table_rsp_t                     lane_reg_rsp,
+    input pl_cfg_t                           cfg,
+    input logic                              epoch_written
 );
 
   logic [1:0] table_out_q;
@@ -155,6 +157,21 @@ module pl_regfile_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_reg_rsp_valid && lane_reg_rsp.requester == 1'(p) |-> table_out_q[p])
     else $error("pl_regfile_checker: table response to port %0d without a command", p);
+  end
+
+  // The epoch is written once, and no session leaves inhibited before it
+  assert property (@(posedge clk) disable iff (!rst_n) $past(epoch_written) |-> epoch_written)
+  else $error("pl_regfile_checker: epoch written flag fell without a reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(epoch_written) |-> $stable(cfg.epoch))
+  else $error("pl_regfile_checker: epoch changed by a second write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !epoch_written |-> cfg.epoch == '0)
+  else $error("pl_regfile_checker: epoch set without its write");
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session_mode
+    assert property (@(posedge clk) disable iff (!rst_n) !cfg.session_mode[s][1] |-> epoch_written)
+    else $error("pl_regfile_checker: session %0d enabled before the epoch was written", s);
   end
 
   // Safety port never writes tables

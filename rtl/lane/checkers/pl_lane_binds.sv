@@ -14,8 +14,7 @@ bind pl_lane pl_lane_checker u_lane_checker (
     .reg_lane_req_valid   (reg_lane_req_valid),
     .lane_reg_req_ready   (lane_reg_req_ready),
     .lane_reg_rsp_valid   (lane_reg_rsp_valid),
-    .epoch_q              (epoch_q),
-    .epoch_taken_q        (epoch_taken_q),
+    .epoch                (epoch),
     .valid_s7             (valid_q[7]),
     .commit_s7_q          (commit_s7_q),
     .allocate_s7_q        (allocate_s7_q)

@@ -16,8 +16,7 @@ module pl_lane_checker
     input logic                    reg_lane_req_valid,
     input logic                    lane_reg_req_ready,
     input logic                    lane_reg_rsp_valid,
-    input logic [     EPOCH_W-1:0] epoch_q,
-    input logic                    epoch_taken_q,
+    input logic [     EPOCH_W-1:0] epoch,
     input logic                    valid_s7,
     input logic                    commit_s7_q,
     input logic                    allocate_s7_q
@@ -75,8 +74,8 @@ module pl_lane_checker
   assert property (@(posedge clk) disable iff (!rst_n) 32'(table_outstanding_q) <= LANE_CAPACITY)
   else $error("pl_lane_checker: table commands lost in the lane");
 
-  // The epoch is taken once
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_taken_q |=> $stable(epoch_q))
-  else $error("pl_lane_checker: epoch changed after reset");
+  // The epoch moves only from its reset value, by its one write
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(epoch) |-> $past(epoch) == '0)
+  else $error("pl_lane_checker: epoch changed after it was written");
 
 endmodule
