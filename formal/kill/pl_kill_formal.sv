@@ -66,6 +66,12 @@ module pl_kill_formal
   logic                                           expect_reset;
   logic           [  NUM_SCOPES-1:0]              arm_hit;
 
+  // Walked scopes: cancel-on-kill trips since the walk last ended. The walk's end is a free
+  // event taken from the walk itself, which this proof does not cover.
+  logic                                           walk_end;
+  logic           [  NUM_SCOPES-1:0]              model_walked;
+  logic           [  NUM_SCOPES-1:0]              walked_seen;
+
   // Key history kept without the pair rule, for the properties
   logic           [    NUM_KEYS-1:0]              last_valid;
   logic           [    NUM_KEYS-1:0][        7:0] last_scope;
@@ -83,6 +89,7 @@ module pl_kill_formal
   logic                                           past_trip_any;
   logic                                           past_pair;
   logic           [  NUM_SCOPES-1:0]              past_same_cycle_pair;
+  logic           [  NUM_SCOPES-1:0]              past_walked;
   logic           [  NUM_SCOPES-1:0]              left_tripped;
   logic           [  NUM_SCOPES-1:0]              became_armed;
   logic                                           any_reset;
@@ -114,6 +121,8 @@ module pl_kill_formal
       .reg_kill_ring_select(reg_kill_ring_select),
       .kill_reg_ring_record(ring_record),
       .kill_reg_ring_count (ring_count),
+      .kill_reg_ring_lost  (),
+      .kill_reg_ring_overflow(),
       .lane_kill_handle_count('0),
       .egr_kill_unwind_idle(1'b1),
       .kill_lane_walk_valid(),
@@ -207,7 +216,20 @@ module pl_kill_formal
   assign pair = (|key_now) && (&key_present) && key_present_scope[0] == key_present_scope[1];
   assign pair_scope = SCOPE_W'(key_present_scope[0]);
   assign expect_reset = pair && model_state[pair_scope] == TRIPPED && clear_q[pair_scope] &&
-      !trip_any;
+      !model_walked[pair_scope] && !trip_any;
+
+  // A cancel-on-kill trip joins the walked set, and the walk's end clears it
+  assign walk_end = u_kill.u_walk.finish;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_walked <= '0;
+      walked_seen  <= '0;
+    end else begin
+      model_walked <= walk_end ? '0 : model_walked | (trip_q & cfg.kill_action);
+      walked_seen  <= walked_seen | model_walked;
+    end
+  end
 
   for (genvar p = 0; p < NUM_KEYS; p++) begin : g_held
     always_ff @(posedge clk or negedge rst_n) begin
@@ -302,6 +324,7 @@ module pl_kill_formal
     past_trip_any        <= trip_any;
     past_pair            <= pair;
     past_same_cycle_pair <= same_cycle_pair;
+    past_walked          <= model_walked;
   end
 
   for (genvar i = 0; i < NUM_SCOPES; i++) begin : g_move
@@ -328,6 +351,9 @@ module pl_kill_formal
         last_age[p] == held_age[p]));
   end
 
+  inv_walked :
+  assert property (@(posedge clk) !rst_n || u_kill.u_walk.walked_q == model_walked);
+
   for (genvar i = 0; i < NUM_SCOPES; i++) begin : g_state_code
     inv_state_code :
     assert property (@(posedge clk) !rst_n || model_state[i] != 2'd3);
@@ -351,6 +377,11 @@ module pl_kill_formal
     assert property (@(posedge clk) !past_valid || !left_tripped[i] ||
         (scope_state[i] == CANCEL_ONLY && past_keys_ok[i] && past_clear[i] && !past_trip_any));
 
+    // A scope in the walked set stays TRIPPED while the walk runs
+    ast_walk_refused :
+    assert property (@(posedge clk) !past_valid || !past_walked[i] ||
+        !(past_state[i] == TRIPPED && scope_state[i] != TRIPPED));
+
     // ARM moves only CANCEL_ONLY to ARMED, and always does without a trip
     ast_arm_only :
     assert property (@(posedge clk) !past_valid || !became_armed[i] ||
@@ -363,7 +394,7 @@ module pl_kill_formal
     // Two matching keys in one cycle on a tripped, cleared scope reset it
     ast_pair_resets :
     assert property (@(posedge clk) !past_valid || !(past_same_cycle_pair[i] &&
-        past_state[i] == TRIPPED && past_clear[i] && !past_trip_any) ||
+        past_state[i] == TRIPPED && past_clear[i] && !past_walked[i] && !past_trip_any) ||
         scope_state[i] == CANCEL_ONLY);
 
     cov_leave_tripped :
@@ -395,6 +426,13 @@ module pl_kill_formal
 
   cov_same_cycle_pair :
   cover property (@(posedge clk) past_valid && |past_same_cycle_pair && any_reset);
+
+  cov_refused_walked :
+  cover property (@(posedge clk) rst_n && pair && model_state[pair_scope] == TRIPPED &&
+      clear_q[pair_scope] && model_walked[pair_scope] && !trip_any);
+
+  cov_reset_after_walk :
+  cover property (@(posedge clk) past_valid && |(left_tripped & walked_seen));
 
   cov_refused_not_clear :
   cover property (@(posedge clk) rst_n && pair && model_state[pair_scope] == TRIPPED &&

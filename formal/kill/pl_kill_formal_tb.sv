@@ -25,6 +25,8 @@ module pl_kill_formal_tb;
   logic [NUM_WATCHDOGS-1:0] wdog_clear = '1;
   int resets;
   int arms;
+  int walk_refusals;
+  int resets_after_walk;
 
   always #1 clk = ~clk;
 
@@ -88,11 +90,16 @@ module pl_kill_formal_tb;
     if ($urandom_range(999) == 0) begin
       cfg.reset_window = $urandom_range(6);
     end
+    if ($urandom_range(499) == 0) begin
+      cfg.kill_action  = {$urandom, $urandom};
+      cfg.walk_timeout = $urandom_range(12);
+    end
   endtask
 
   initial begin
     $display("pl_kill_formal_tb: %0d cycles of random keys, trips and arms", CYCLES);
     cfg.reset_window = 3;
+    cfg.kill_action  = {$urandom, $urandom};
     @(posedge clk);
     rst_n <= 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -100,13 +107,15 @@ module pl_kill_formal_tb;
       #0.5;
       drive();
       if (cycle % 5000 == 4999) begin
-        $display("pl_kill_formal_tb: cycle %0d, %0d resets, %0d arms", cycle + 1, resets, arms);
+        $display("pl_kill_formal_tb: cycle %0d, %0d resets, %0d arms, %0d refused for a walk",
+                 cycle + 1, resets, arms, walk_refusals);
       end
     end
-    if (resets == 0 || arms == 0) begin
-      $error("pl_kill_formal_tb: no reset or no arm was reached");
+    if (resets == 0 || arms == 0 || walk_refusals == 0 || resets_after_walk == 0) begin
+      $error("pl_kill_formal_tb: a reset, an arm, a walk refusal or a reset after a walk was not reached");
     end
-    $display("pl_kill_formal_tb: done, %0d resets and %0d arms", resets, arms);
+    $display("pl_kill_formal_tb: done, %0d resets (%0d after a walk), %0d arms, %0d refused for a walk",
+             resets, resets_after_walk, arms, walk_refusals);
     $finish;
   end
 
@@ -115,6 +124,14 @@ module pl_kill_formal_tb;
     if (u_formal.past_valid) begin
       resets <= resets + int'(u_formal.any_reset);
       arms   <= arms + int'(|u_formal.became_armed);
+      resets_after_walk <= resets_after_walk +
+          int'(|(u_formal.left_tripped & u_formal.walked_seen));
+    end
+    if (rst_n) begin
+      walk_refusals <= walk_refusals + int'(u_formal.pair &&
+          u_formal.model_state[u_formal.pair_scope] == 2'd1 &&
+          u_formal.clear_q[u_formal.pair_scope] && u_formal.model_walked[u_formal.pair_scope] &&
+          !u_formal.trip_any);
     end
   end
 

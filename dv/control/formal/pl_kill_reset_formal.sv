@@ -13,7 +13,8 @@ module pl_kill_reset_formal
     input logic [  NUM_KEYS-1:0][    NONCE_W-1:0] key_nonce,
     input logic                                   trip_any,
     input logic [NUM_SCOPES-1:0]                  scope_tripped,
-    input logic [NUM_SCOPES-1:0]                  scope_cause_clear
+    input logic [NUM_SCOPES-1:0]                  scope_cause_clear,
+    input logic [NUM_SCOPES-1:0]                  scope_walked
 );
 
   localparam int unsigned AGE_W = TIMEOUT_W + 1;
@@ -38,6 +39,7 @@ module pl_kill_reset_formal
       .trip_any         (trip_any),
       .scope_tripped    (scope_tripped),
       .scope_cause_clear(scope_cause_clear),
+      .scope_walked     (scope_walked),
       .nonce            (nonce),
       .reset_valid      (reset_valid),
       .reset_scope      (reset_scope)
@@ -94,14 +96,16 @@ module pl_kill_reset_formal
       assert (key_ok == '1);
       assert (key_now != '0);
       assert (scope_tripped[reset_scope] && scope_cause_clear[reset_scope]);
+      assert (!scope_walked[reset_scope]);
       assert (!trip_any);
     end
   end
 
-  // Two matching keys in one cycle reset a tripped, cleared scope unless a trip wins
+  // Two matching keys in one cycle reset a tripped, cleared, unwalked scope unless a trip wins
   always_comb begin
     if (rst_n && key_now == '1 && key_scope[0] == key_scope[1] && !trip_any
-        && scope_tripped[key_scope[0][SCOPE_W-1:0]] && scope_cause_clear[key_scope[0][SCOPE_W-1:0]])
+        && scope_tripped[key_scope[0][SCOPE_W-1:0]] && scope_cause_clear[key_scope[0][SCOPE_W-1:0]]
+        && !scope_walked[key_scope[0][SCOPE_W-1:0]])
     begin
       assert (reset_valid);
     end
