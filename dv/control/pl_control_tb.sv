@@ -70,6 +70,8 @@ module pl_control_tb;
   logic [7:0] reg_kill_ring_select;
   pl_event_t kill_reg_ring_record;
   logic [31:0] kill_reg_ring_count;
+  logic [31:0] kill_reg_ring_lost;
+  logic kill_reg_ring_overflow;
   logic kill_reg_walk_active;
   logic reg_lane_req_valid;
   pl_table_req_t reg_lane_req;
@@ -173,6 +175,8 @@ module pl_control_tb;
       .reg_kill_ring_select  (reg_kill_ring_select),
       .kill_reg_ring_record  (kill_reg_ring_record),
       .kill_reg_ring_count   (kill_reg_ring_count),
+      .kill_reg_ring_lost    (kill_reg_ring_lost),
+      .kill_reg_ring_overflow(kill_reg_ring_overflow),
       .kill_reg_walk_active  (kill_reg_walk_active),
       .reg_lane_req_valid    (reg_lane_req_valid),
       .reg_lane_req          (reg_lane_req),
@@ -213,6 +217,8 @@ module pl_control_tb;
       .reg_kill_ring_select(reg_kill_ring_select),
       .kill_reg_ring_record(kill_reg_ring_record),
       .kill_reg_ring_count (kill_reg_ring_count),
+      .kill_reg_ring_lost  (kill_reg_ring_lost),
+      .kill_reg_ring_overflow(kill_reg_ring_overflow),
       .lane_kill_handle_count('0),
       .egr_kill_unwind_idle(1'b1),
       .kill_lane_walk_valid(),
@@ -609,6 +615,47 @@ module pl_control_tb;
     check(session_inhibit == '0, "session_inhibit high after init with no trip");
   endtask
 
+  task automatic test_epoch();
+    $display("[%0d] test: token epoch, and session modes before it", cycle);
+    // No session leaves inhibited before the epoch is written
+    write_expect(DESK, REG_SESSION_MODE, 32'd0, SLVERR);
+    read_expect(DESK, REG_ERROR_ADDR, 32'(REG_SESSION_MODE));
+    write_expect(DESK, REG_SESSION_MODE + 16'h4, 32'd1, SLVERR);
+    write_expect(DESK, REG_SESSION_MODE + 16'h8, 32'h4, SLVERR);
+    read_expect(SAFETY, REG_SESSION_MODE + 16'h4, 2);
+    check(cfg.session_mode == {NUM_SESSIONS{MODE_INHIBITED}}, "session enabled before the epoch");
+    write_ok(DESK, REG_SESSION_MODE + 16'hC, 32'd3);
+    read_expect(SAFETY, REG_SESSION_MODE + 16'hC, 3);
+    write_ok(DESK, REG_SESSION_MODE + 16'hC, 32'd2);
+
+    // Only the desk writes the epoch, and it reads as zero
+    write_expect(SAFETY, REG_EPOCH, 32'h00AB_CDEF, SLVERR);
+    read_expect(SAFETY, REG_ERROR_ADDR, 32'(REG_EPOCH));
+    read_expect(SAFETY, REG_STATUS, 32'h1);
+    check(cfg.epoch == '0, "epoch taken from the safety port");
+    write_ok(DESK, REG_EPOCH, 32'hFFAB_CDEF);
+    check(cfg.epoch == 24'hAB_CDEF, "cfg.epoch not written");
+    read_expect(SAFETY, REG_STATUS, 32'h11);
+    read_expect(DESK, REG_EPOCH, 0);
+
+    // A second write is refused and changes nothing
+    write_expect(DESK, REG_EPOCH, 32'h0000_1234, SLVERR);
+    read_expect(DESK, REG_ERROR_ADDR, 32'(REG_EPOCH));
+    check(cfg.epoch == 24'hAB_CDEF, "second epoch write took effect");
+
+    // Sessions can now be enabled
+    write_ok(DESK, REG_SESSION_MODE, 32'd0);
+    write_ok(DESK, REG_SESSION_MODE + 16'h4, 32'd1);
+    check(cfg.session_mode[0] == MODE_LIVE && cfg.session_mode[1] == MODE_CANCEL_ONLY,
+          "session modes refused after the epoch");
+    write_ok(DESK, REG_SESSION_MODE, 32'd2);
+    write_ok(DESK, REG_SESSION_MODE + 16'h4, 32'd2);
+
+    // The lost record count is read only
+    read_expect(SAFETY, REG_RING_BASE + 16'h8, 0);
+    write_expect(DESK, REG_RING_BASE + 16'h8, 32'h1, SLVERR);
+  endtask
+
   task automatic test_config();
     logic [31:0] value;
     $display("[%0d] test: configuration registers", cycle);
@@ -687,7 +734,7 @@ module pl_control_tb;
     // Access errors and the error address
     write_expect(SAFETY, REG_PORT_BASE + 16'h4, 32'h1, SLVERR);
     read_expect(SAFETY, REG_ERROR_ADDR, 32'(REG_PORT_BASE + 16'h4));
-    read_expect(DESK, REG_ERROR_ADDR, 0);
+    read_expect(DESK, REG_ERROR_ADDR, 32'(REG_RING_BASE + 16'h8));
     write_expect(SAFETY, REG_ARM, 32'd3, SLVERR);
     write_expect(DESK, REG_ID, 32'h1, SLVERR);
     write_expect(DESK, REG_NONCE, 32'h1, SLVERR);
@@ -751,7 +798,7 @@ module pl_control_tb;
           "port scope 5 closed at cycle %0d, write accepted at %0d", seen, last_accept[DESK]));
     model_trip(5, CAUSE_MANUAL_DESK, 0, last_accept[DESK] + 2);
     model_nonce++;
-    read_expect(SAFETY, REG_STATUS, 32'h3);
+    read_expect(SAFETY, REG_STATUS, 32'h13);
     check_states("manual trip");
     check_ring("manual trip");
     check_record(SAFETY, 0);
@@ -1079,6 +1126,72 @@ module pl_control_tb;
     check_record(SAFETY, model_records.size() - 256);
   endtask
 
+  // Five records a cycle for 14 cycles, against a queue of 8 cycles that drains one record a cycle
+  task automatic test_ring_overflow();
+    localparam int QUEUE_CYCLES = 8;
+    int queue_left[$];
+    int first;
+    int lost;
+    logic [31:0] status;
+    $display("[%0d] test: event ring overflow", cycle);
+    wait_cycles(40);
+    first = model_records.size();
+    lost = 0;
+    for (int c = 0; c < 14 || queue_left.size() != 0; c++) begin
+      bit leaves = 0;
+      int start = model_records.size();
+      @(negedge clk);
+      echo_kill_trip_valid = '0;
+      lane_kill_trip_valid = 1'b0;
+      if (c < 14) begin
+        for (int s = 0; s < NUM_SESSIONS; s++) begin
+          echo_kill_trip_valid[s] = 1'b1;
+          echo_kill_trip[s].scope = SCOPE_W'(SCOPE_SESSION_BASE + s);
+          echo_kill_trip[s].cause = CAUSE_ECHO_EXTRA;
+          echo_kill_trip[s].detail = 32'(c * 16 + s);
+          echo_kill_clear[s] = 1'b0;
+          model_trip(SCOPE_SESSION_BASE + s, CAUSE_ECHO_EXTRA, c * 16 + s, cycle + 1);
+        end
+        lane_kill_trip_valid  = 1'b1;
+        lane_kill_trip.scope  = SCOPE_W'(SCOPE_ACCOUNT_BASE + c);
+        lane_kill_trip.cause  = CAUSE_DC_OVERFILL;
+        lane_kill_trip.detail = 32'(2000 + c);
+        model_trip(SCOPE_ACCOUNT_BASE + c, CAUSE_DC_OVERFILL, 2000 + c, cycle + 1);
+        model_nonce++;
+      end
+
+      // The queue model: the head writes one record, and a full queue that nothing leaves drops
+      if (queue_left.size() != 0) begin
+        queue_left[0]--;
+        leaves = queue_left[0] == 0;
+      end
+      if (model_records.size() != start) begin
+        if (queue_left.size() == QUEUE_CYCLES && !leaves) begin
+          lost += model_records.size() - start;
+          while (model_records.size() != start) void'(model_records.pop_back());
+        end else begin
+          queue_left.push_back(model_records.size() - start);
+        end
+      end
+      if (leaves) void'(queue_left.pop_front());
+    end
+    @(negedge clk);
+    echo_kill_trip_valid = '0;
+    lane_kill_trip_valid = 1'b0;
+    wait_cycles(20);
+    echo_kill_clear = '1;
+
+    // The lost count and flag, the written records in order, and the kill state untouched
+    check(lost > 0, "the burst lost no record");
+    read_expect(DESK, REG_RING_BASE + 16'h8, 32'(lost));
+    read_word(SAFETY, REG_STATUS, status);
+    check(status[3] == 1'b1, "STATUS[3] not set after an overflow");
+    check_ring("overflow");
+    check_states("overflow");
+    for (int n = first; n < model_records.size(); n++) check_record(n % 2, n);
+    $display("[%0d] test: event ring overflow lost %0d records", cycle, lost);
+  endtask
+
   task automatic test_tables();
     logic [31:0] word;
     pl_table_req_t request;
@@ -1351,10 +1464,19 @@ module pl_control_tb;
     end
     read_expect(DESK, REG_PORT_STATS_BASE + 16'h4, 0);
     read_expect(SAFETY, REG_ERROR_ADDR, 0);
+    read_expect(DESK, REG_RING_BASE + 16'h8, 0);
+    read_expect(SAFETY, REG_STATUS, 0);
+    check(cfg.epoch == '0, "epoch survived the reset");
     check_states("after reset");
     init_done = 1'b1;
     wait_cycles(2);
     check(session_inhibit == '0, "session_inhibit high after init");
+    // The epoch must be written again before a session is enabled
+    write_expect(DESK, REG_SESSION_MODE, 32'd0, SLVERR);
+    write_ok(DESK, REG_EPOCH, 32'h0000_0002);
+    read_expect(DESK, REG_STATUS, 32'h11);
+    write_ok(DESK, REG_SESSION_MODE, 32'd0);
+    check(cfg.epoch == 24'h2 && cfg.session_mode[0] == MODE_LIVE, "epoch not written after reset");
     // The unit works again
     begin
       axi_write(DESK, REG_TRIP, 32'd3);
@@ -1379,6 +1501,7 @@ module pl_control_tb;
     rst_n = 1'b1;
     wait_cycles(2);
     test_reset_values();
+    test_epoch();
     test_config();
     test_tenant();
     test_manual_trip();
@@ -1387,6 +1510,7 @@ module pl_control_tb;
     test_causes();
     test_burst();
     test_ring_wrap();
+    test_ring_overflow();
     test_tables();
     test_stats();
     test_backpressure();

@@ -50,6 +50,8 @@ module pl_kill_tb;
   logic [NONCE_W-1:0] nonce;
   pl_event_t ring_record;
   logic [31:0] ring_count;
+  logic [31:0] ring_lost;
+  logic ring_overflow;
   logic [NUM_SESSIONS-1:0] session_inhibit;
 
   // Walk side: a stand-in lane that reports each read a fixed time after it takes it
@@ -106,6 +108,8 @@ module pl_kill_tb;
       .reg_kill_ring_select(ring_select),
       .kill_reg_ring_record(ring_record),
       .kill_reg_ring_count (ring_count),
+      .kill_reg_ring_lost  (ring_lost),
+      .kill_reg_ring_overflow(ring_overflow),
       .lane_kill_handle_count(walk_count),
       .egr_kill_unwind_idle(1'b1),
       .kill_lane_walk_valid(walk_valid),
@@ -153,6 +157,14 @@ module pl_kill_tb;
   int resets_done = 0;
   int resets_refused = 0;
   int arms_done = 0;
+
+  // Event ring queue: records left to write in each queued cycle, the records written and lost
+  localparam int RING_QUEUE_CYCLES = 8;
+  int queue_left[$];
+  record_t written[$];
+  longint unsigned model_lost = 0;
+  int storm_left = 0;
+  int storms = 0;
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -278,6 +290,26 @@ module pl_kill_tb;
     history.push_back(snapshot);
   endfunction
 
+  // Queue one cycle's records: the head writes one record a cycle, and a cycle that finds the
+  // queue full while no queued cycle leaves loses all its records
+  function automatic void ring_step(int first);
+    bit leaves = 0;
+    int count = records.size() - first;
+    if (queue_left.size() != 0) begin
+      queue_left[0]--;
+      leaves = queue_left[0] == 0;
+    end
+    if (count != 0) begin
+      if (queue_left.size() == RING_QUEUE_CYCLES && !leaves) begin
+        model_lost += longint'(count);
+      end else begin
+        queue_left.push_back(count);
+        for (int n = first; n < records.size(); n++) written.push_back(records[n]);
+      end
+    end
+    if (leaves) void'(queue_left.pop_front());
+  endfunction
+
   // Compare the unit with the model state of LATENCY cycles ago
   task automatic compare(snapshot_t expected);
     logic [NUM_SCOPES-1:0] tripped;
@@ -372,8 +404,16 @@ module pl_kill_tb;
           pl_cause_e'($urandom_range(32'(CAUSE_DC_UNKNOWN_TOKEN), 32'(CAUSE_DC_ACK_DEADLINE)));
       lane_trip.detail = $urandom();
     end
+    // Now and then every watchdog expires in each of 12 cycles, more than the ring queue holds
+    if (!quiet && storm_left == 0 && $urandom_range(0, 2999) == 0) begin
+      storm_left = 12;
+      storms++;
+    end
     for (int w = 0; w < NUM_WATCHDOGS; w++) begin
-      if (!quiet && wdog_clear[w] && $urandom_range(0, 9999) < 4) begin
+      if (storm_left != 0) begin
+        wdog_expire[w] = 1'b1;
+        wdog_clear[w]  = 1'b0;
+      end else if (!quiet && wdog_clear[w] && $urandom_range(0, 9999) < 4) begin
         wdog_expire[w] = 1'b1;
         wdog_clear[w]  = 1'b0;
         if ($urandom_range(0, 1) == 0) target = wdog_scope(w);
@@ -381,6 +421,7 @@ module pl_kill_tb;
         wdog_clear[w] = 1'b1;
       end
     end
+    if (storm_left != 0) storm_left--;
     // The unit compares a key one cycle after it arrives, with the window of that cycle
     cfg.reset_window = TIMEOUT_W'(next_window);
     if ($urandom_range(0, 499) == 0) next_window = $urandom_range(0, 24);
@@ -466,6 +507,100 @@ module pl_kill_tb;
     $display("[%0d] pl_kill_tb: directed walk done", cycle);
   endtask
 
+  // Both keys for one scope in the same cycle, with the current nonce
+  task automatic send_key_pair(int scope);
+    key_valid = 2'b11;
+    key[0] = {8'(scope), nonce};
+    key[1] = {8'(scope), nonce};
+    @(negedge clk);
+    key_valid = 2'b00;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Wait for the walk to end, and give the cycle it was first seen idle
+  task automatic wait_walk_end(int limit, output longint unsigned seen);
+    for (int c = 0; c < limit && walk_active; c++) @(negedge clk);
+    check(!walk_active, $sformatf("walk still active after %0d cycles", limit));
+    seen = cycle;
+  endtask
+
+  // A walked scope is refused a reset until its walk ends, by completion or by the timeout
+  task automatic walk_reset_directed();
+    localparam int SESSION1 = SCOPE_SESSION_BASE + 1;
+    localparam int TIMEOUT = 200;
+    logic [NONCE_W-1:0] nonce_before;
+    longint unsigned first_join;
+    longint unsigned last_join;
+    longint unsigned ended;
+    $display("[%0d] pl_kill_tb: reset during a walk", cycle);
+    cfg = pl_cfg_t'('0);
+    cfg.reset_window = 6;
+    cfg.kill_action[SESSION1] = 1'b1;
+    cfg.kill_action[3] = 1'b1;
+    walk_count = (HANDLE_W + 1)'(8);
+    walk_ready = 1'b1;
+    walk_no_credit = 4'b0010;
+    walk_send = '0;
+    gate_done = '0;
+    restart();
+
+    // Session 1 has no credit, so its walk runs on and both keys are refused
+    trip_scope_now(SESSION1);
+    repeat (50) @(negedge clk);
+    check(walk_active && scope_state[SESSION1] == 2'(TRIPPED), "session 1 walk not running");
+    nonce_before = nonce;
+    send_key_pair(SESSION1);
+    check(scope_state[SESSION1] == 2'(TRIPPED) && nonce == nonce_before,
+          "reset of a walked scope accepted");
+
+    // The refused pair is cleared, so one more key does not complete it
+    key_valid = 2'b01;
+    key[0] = {8'(SESSION1), nonce};
+    @(negedge clk);
+    key_valid = 2'b00;
+    repeat (4) @(negedge clk);
+    check(scope_state[SESSION1] == 2'(TRIPPED), "a key of a refused pair was kept");
+
+    // Credit returns, the walk completes and the same keys now reset the scope
+    walk_no_credit = '0;
+    wait_walk_end(300, ended);
+    send_key_pair(SESSION1);
+    check(scope_state[SESSION1] == 2'(CANCEL_ONLY) && nonce == nonce_before + 1'b1,
+          "reset refused after the walk completed");
+
+    // With a timeout the walk gives up on session 1, counted from the last scope to join
+    cfg.walk_timeout = TIMEOUT;
+    walk_no_credit = 4'b0010;
+    first_join = cycle + 1;
+    trip_scope_now(SESSION1);
+    repeat (100) @(negedge clk);
+    nonce_before = nonce;
+    send_key_pair(SESSION1);
+    check(scope_state[SESSION1] == 2'(TRIPPED) && nonce == nonce_before,
+          "reset accepted before the walk timeout");
+    last_join = cycle + 1;
+    trip_scope_now(3);
+    while (cycle < first_join + TIMEOUT + 30) @(negedge clk);
+    check(walk_active, "walk timed out from the first join, not the last");
+    check(session_inhibit[1], "session 1 not inhibited after its own walk timeout");
+    nonce_before = nonce;
+    send_key_pair(SESSION1);
+    check(scope_state[SESSION1] == 2'(TRIPPED) && nonce == nonce_before,
+          "reset accepted while a later join keeps the walk running");
+    while (cycle < last_join + TIMEOUT - 1) @(negedge clk);
+    check(walk_active, "walk ended before its timeout");
+    wait_walk_end(WALK_LATENCY + 10, ended);
+    check(ended >= last_join + TIMEOUT && ended <= last_join + TIMEOUT + WALK_LATENCY + 4,
+          $sformatf("walk ended %0d cycles after the last join, timeout %0d", ended - last_join,
+                    TIMEOUT));
+    send_key_pair(SESSION1);
+    check(scope_state[SESSION1] == 2'(CANCEL_ONLY) && nonce == nonce_before + 1'b1,
+          "reset refused after the walk gave up");
+    check(scope_state[3] == 2'(TRIPPED), "port 3 left TRIPPED without keys");
+    walk_no_credit = '0;
+    $display("[%0d] pl_kill_tb: reset during a walk done", cycle);
+  endtask
+
   initial begin
     cfg = pl_cfg_t'('0);
     foreach (state[i]) state[i] = ARMED;
@@ -491,7 +626,12 @@ module pl_kill_tb;
       if ($urandom_range(0, 63) == 0) target = $urandom_range(0, NUM_SCOPES - 1);
       if ($urandom_range(0, 255) == 0) load = $urandom_range(0, 3);
       drive();
-      model_step();
+      begin
+        int first;
+        first = records.size();
+        model_step();
+        ring_step(first);
+      end
       if (history.size() > LATENCY) compare(history.pop_front());
       @(negedge clk);
     end
@@ -503,20 +643,28 @@ module pl_kill_tb;
     lane_valid  = 1'b0;
     wdog_expire = '0;
     for (int c = 0; c < 300; c++) begin
+      int first;
+      first = records.size();
       model_step();
+      ring_step(first);
       if (history.size() > LATENCY) compare(history.pop_front());
       @(negedge clk);
     end
-    check(ring_count == 32'(records.size()), $sformatf(
-          "ring count %0d, expected %0d", ring_count, records.size()));
-    for (int n = records.size() - 256; n < records.size(); n++) begin
+    check(ring_count == 32'(written.size()), $sformatf(
+          "ring count %0d, expected %0d", ring_count, written.size()));
+    check(ring_lost == 32'(model_lost) && ring_overflow == (model_lost != 0), $sformatf(
+          "ring lost %0d overflow %b, expected %0d", ring_lost, ring_overflow, model_lost));
+    check(64'(ring_count) + 64'(ring_lost) == 64'(records.size()),
+          "written and lost records do not add up to the records generated");
+    check(storms > 0 && model_lost > 0, "no ring overflow exercised");
+    for (int n = written.size() - 256; n < written.size(); n++) begin
       pl_event_t record;
       if (n < 0) continue;
       read_ring(8'(n), record);
       check(
-          record.serial == 8'(n) && record.reserved == '0 && record.kind == 8'(records[n].kind)
-            && record.cause == pl_cause_e'(records[n].cause) && record.scope == SCOPE_W'(records[n].scope)
-            && record.detail == 32'(records[n].detail) && record.time_of_day == records[n].tod,
+          record.serial == 8'(n) && record.reserved == '0 && record.kind == 8'(written[n].kind)
+            && record.cause == pl_cause_e'(written[n].cause) && record.scope == SCOPE_W'(written[n].scope)
+            && record.detail == 32'(written[n].detail) && record.time_of_day == written[n].tod,
           $sformatf(
           "record %0d: kind %0d cause %0d scope %0d detail %0h time %0d",
           n,
@@ -527,10 +675,13 @@ module pl_kill_tb;
           record.time_of_day
           ));
     end
-    $display("[%0d] pl_kill_tb: %0d records, %0d resets, %0d refused, %0d arms", cycle,
-             records.size(), resets_done, resets_refused, arms_done);
+    $display("[%0d] pl_kill_tb: %0d records, %0d written, %0d lost in %0d storms", cycle,
+             records.size(), written.size(), model_lost, storms);
+    $display("[%0d] pl_kill_tb: %0d resets, %0d refused, %0d arms", cycle, resets_done,
+             resets_refused, arms_done);
     check(resets_done > 20 && arms_done > 10 && resets_refused > 20, "too few resets exercised");
     walk_directed();
+    walk_reset_directed();
     if (errors == 0) begin
       $display("[%0d] pl_kill_tb: PASS (%0d checks)", cycle, checks);
       $finish;
