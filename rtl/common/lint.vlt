@@ -5,6 +5,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pl_pkg.sv"
 
 // The package's field helpers take a whole beat or message and read only some of its bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pl_pkg.sv"
-
-// Assertions use the asynchronous reset in disable iff, which lint reads as a synchronous use.
-lint_off -rule SYNCASYNCNET -file "*rtl/common/checkers/*.sv"

@@ -14,7 +14,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/pl_arb_tags.sv" -match "*'behind
 
 // Response stamps take the low 32 bits of the time of day.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/pl_framer.sv" -match "*'tod'*"
-
-// The ingress packages serve both the framer and the arbiter, so a build of one leaves constants unused.
-lint_off -rule UNUSEDPARAM -file "*rtl/ingress/pl_ingress_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/ingress/pl_arb_step_pkg.sv"

@@ -1,11 +1,5 @@
 `verilator_config
 
-// Package constants are shared by every unit
-lint_off -rule UNUSEDPARAM -file "*rtl/pl_pkg.sv"
-
-// Package beat helpers read only the fields of their own beat
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pl_pkg.sv"
-
 // FIFO occupancy and full outputs are left open where credits guarantee space
 lint_off -rule PINCONNECTEMPTY -file "*rtl/output/*.sv"
 
@@ -16,6 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/output/pl_egress.sv" -match "*'tod'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/output/pl_echo.sv" -match "*'cfg'*"
 
 // Each report reads only the entry fields it carries
-lint_off -rule UNUSEDSIGNAL -file "*rtl/output/pl_egress_session.sv" -match "*'head'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/output/pl_egress_session.sv" -match "*'rsp_body'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/output/pl_egress_session.sv" -match "*'unwind_body'*"
