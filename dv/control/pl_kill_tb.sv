@@ -580,17 +580,18 @@ module pl_kill_tb;
           "reset accepted before the walk timeout");
     last_join = cycle + 1;
     trip_scope_now(3);
-    while (cycle < first_join + TIMEOUT + 30) @(negedge clk);
+    while (cycle < first_join + longint'(TIMEOUT) + 30) @(negedge clk);
     check(walk_active, "walk timed out from the first join, not the last");
     check(session_inhibit[1], "session 1 not inhibited after its own walk timeout");
     nonce_before = nonce;
     send_key_pair(SESSION1);
     check(scope_state[SESSION1] == 2'(TRIPPED) && nonce == nonce_before,
           "reset accepted while a later join keeps the walk running");
-    while (cycle < last_join + TIMEOUT - 1) @(negedge clk);
+    while (cycle < last_join + longint'(TIMEOUT) - 1) @(negedge clk);
     check(walk_active, "walk ended before its timeout");
     wait_walk_end(WALK_LATENCY + 10, ended);
-    check(ended >= last_join + TIMEOUT && ended <= last_join + TIMEOUT + WALK_LATENCY + 4,
+    check(ended >= last_join + longint'(TIMEOUT) &&
+          ended <= last_join + longint'(TIMEOUT) + longint'(WALK_LATENCY) + 4,
           $sformatf("walk ended %0d cycles after the last join, timeout %0d", ended - last_join,
                     TIMEOUT));
     send_key_pair(SESSION1);
