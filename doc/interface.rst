@@ -1349,14 +1349,14 @@ order table has no effect on the walk, because the walk allocates no handles.
 Gate cancels are sent whatever the session's mode and scope states.
 
 The walk ends when every session is complete. With a non-zero
-``walk_timeout`` it also ends once ``walk_timeout`` cycles have passed since
-the last cancel-on-kill trip joined it, counted from the cycle in which that
-trip changes the scope state (*c* + 3 of the kill path). The walk then gives
-up on every session that is not complete. It issues no further reads, and
-the orders it has not cancelled stay live at the exchange, so you must take
-them out another way. A read that the lane has already taken can still write
-its gate cancel, and gate cancels already written are sent. With a
-``walk_timeout`` of 0 only completion ends the walk.
+``walk_timeout`` the walk also gives up once ``walk_timeout`` cycles have
+passed since the last cancel-on-kill trip joined it, counted from the cycle in
+which that trip changes the scope state (*c* + 3 of the kill path). It then
+issues no further reads and ends as soon as the reads that the lane has
+already taken have returned. A read taken before that point can still write
+its gate cancel, and gate cancels already written are sent. The orders that
+the walk has not cancelled stay live at the exchange, so you must take them
+out another way. With a ``walk_timeout`` of 0 only completion ends the walk.
 
 When the walk ends the set of walked scopes is cleared. While it runs, a
 two-key reset of a walked scope is refused (see `Two-key reset`_), so every
