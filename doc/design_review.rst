@@ -6,8 +6,9 @@ The architecture was reviewed before design work by working concrete cases
 through it. Each row below is a fault that was shown with a failing case,
 together with the fix now in the architecture and the interface
 specification. Rows DR-16 to DR-21 come from a later review of the same
-plan, and row DR-22 was found later with the top-level harness. The last
-column names the test or run that covers each row.
+plan, and row DR-22 was found later with the top-level harness. Rows DR-23 to
+DR-25 were found later in the kill controller's event ring, mass-cancel walk
+and token epoch. The last column names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -188,8 +189,8 @@ column names the test or run that covers each row.
        generations restarted from zero, a new order got the token of an order
        still resting, and that order's fill was applied to the new one.
      - High
-     - Each token carries an epoch sampled from the time of day at reset
-       release. A record with another epoch is an unknown token.
+     - Each token carries an epoch, which the desk now writes after every
+       reset (DR-25). A record with another epoch is an unknown token.
      - test-top-reset-stale-token, test-top-dc-epoch
    * - DR-21
      - Ten ports send one order each to one session in the same cycle. The
@@ -213,3 +214,43 @@ column names the test or run that covers each row.
        ahead of the virtual time.
      - test-arbiter-directed (priority cancels, priority lead), the
        backpressure scenario of the top-level harness at seeds 4001 and 4047
+   * - DR-23
+     - Every watchdog expires in each of 12 cycles in a row. The ring writes
+       one record a cycle and queues 8 cycles of records, so the records of
+       the later cycles were dropped, and RING_COUNT gave software no sign
+       that any were missing.
+     - Medium
+     - The newest cycle's records are dropped as a whole, each lost record is
+       counted in RING_LOST, and STATUS[3] is set until reset. The records
+       written keep their order, and the scope states, nonce and kill path
+       never wait for the ring.
+     - test-top-ring-overflow, test-control-kill-seed1 to seed3 (watchdog
+       storms against a model of the queue), test-control-seed1 (event ring
+       overflow), the ring checker's count assertions
+   * - DR-24
+     - Account 7 trips with cancel-on-kill while session 2 has no credit, so
+       the walk runs on. Both ports reset the account and the desk re-arms
+       it. The account stayed in the walked set, so the walk cancelled the
+       new orders the account sent after the re-arm. A walk whose session
+       never regains credit also never ended.
+     - High
+     - A two-key reset of a walked scope is refused while the walk runs. A
+       non-zero walk_timeout ends the walk that many cycles after the last
+       cancel-on-kill trip joined it, and the walk then gives up on the
+       incomplete sessions, whose orders stay live at the exchange. The
+       walked set is cleared when the walk ends.
+     - test-top-reset-during-walk, test-control-kill-seed1 (reset during a
+       walk, walk timeout from the last join), the kill proof's
+       ast_walk_refused
+   * - DR-25
+     - The gate is reset twice and ``tod[23:0]`` is the same at both
+       releases (a time source that restarts with the gate, or the 24-bit
+       value wrapping). Tokens from before the second reset are current
+       again, and a fill for an old order is applied to the new order on the
+       same handle.
+     - High
+     - The desk writes the epoch into EPOCH once after every reset, with a
+       value not used since the start of the trading day. A session cannot
+       be set live or cancel-only before, so no token is issued without it.
+     - test-top-epoch, test-control-seed1 (token epoch, and the epoch again
+       after a reset in mid-traffic)
