@@ -45,15 +45,15 @@ The times were measured on a two-core machine.
 ================ ============================ ======== ========== ==============
 Proof            Engine                       Depth    Result     Time
 ================ ============================ ======== ========== ==============
-``kill``         k-induction, yices           3        Unbounded  19 to 22 s
-``kill`` covers  BMC, yices                   12       110 of 110 97 to 154 s
+``kill``         k-induction, yices           3        Unbounded  38 s
+``kill`` covers  BMC, yices                   12       112 of 112 252 s
 ``arb_grant``    k-induction, bitwuzla        2        Unbounded  9 to 11 s
 ``arb_grant``    BMC, bitwuzla                12       22 of 22   46 to 50 s
 covers
 ================ ============================ ======== ========== ==============
 
-Each simulation run takes under a second. The whole of ``make formal`` took
-about 4 minutes.
+Each simulation run takes under a second. The kill times are from one run
+after the walk refusal was added, on a machine shared with other jobs.
 
 The grant proof needs bitwuzla because yices had not closed the induction step
 after 8 minutes. ABC's property-directed reachability engine gave no answer on
@@ -68,7 +68,14 @@ full sizes of the package (53 scopes, a 24-bit nonce, a 32-bit window). Reset
 is asserted in the first cycle only. It maps the trips and cause levels to
 scopes from the tables under *Kill controller* in the specification, delays
 them by the controller's cause register, and runs a reference model of the
-held keys, the nonce and the scope states next to the design.
+held keys, the nonce, the scope states and the set of walked scopes next to
+the design.
+
+The model adds a scope to the walked set when it trips with the
+cancel-on-kill action, and clears the set when the walk ends. The end of the
+walk is taken from the walk as a free event, so the proof covers the reset
+machine's refusal of walked scopes but not when the walk ends. The walk's end
+rules are checked by the walk checker's assertions in simulation.
 
 =========================== ===================================================
 Property                    Statement
@@ -79,8 +86,10 @@ Property                    Statement
                             only when both ports keyed that scope with the
                             current nonce, the second key within the window,
                             its cause cleared and no trip in that cycle
-``ast_pair_resets``         Two current keys for one tripped, cleared scope in
-                            one cycle without a trip reset it
+``ast_walk_refused``        A scope in the walked set does not leave TRIPPED
+``ast_pair_resets``         Two current keys for one tripped, cleared scope
+                            outside the walked set in one cycle without a
+                            trip reset it
 ``ast_trip_wins``           No scope leaves TRIPPED in a cycle with a trip
 ``ast_one_scope``           At most one scope leaves TRIPPED per cycle
 ``ast_nonce_step``          The nonce rises by exactly 1 after a cycle with a
@@ -93,14 +102,20 @@ Property                    Statement
 The key history behind ``ast_leave_tripped`` is kept apart from the model: the
 last current key of each port, its nonce and its age, never cleared by a pair.
 The window is read from ``cfg.reset_window`` in the cycle of the second key.
-Four invariants (``inv_*``) tie the controller's cause register, held keys and
-state codes to the model, so the induction closes at depth 3. They are proved
-like every other assertion.
+Six invariants (``inv_*``) tie the controller's cause register, held keys,
+walked set and state codes to the model, so the induction closes at depth 3.
+They are proved like every other assertion.
 
 Covers reach each antecedent: a reset and an arm of every one of the 53
 scopes, a pair completed in a trip cycle, a pair refused because the cause has
-not cleared, a reset from keys in two cycles with a window above 2, and a reset
-from keys in the same cycle.
+not cleared, a pair refused because the scope is walked, a reset of a scope
+after its walk has ended, a reset from keys in two cycles with a window above
+2, and a reset from keys in the same cycle.
+
+The same refusal is also proved for ``pl_kill_reset`` alone, with the walked
+set as a free input, by ``test-control-formal-reset``. In the bound checkers,
+``pl_kill_reset_checker`` asserts it as concurrent SVA in every simulation of
+the controller.
 
 Grants and session credits
 ==========================
