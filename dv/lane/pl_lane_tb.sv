@@ -154,7 +154,6 @@ module pl_lane_tb;
   int m_held[16];
   longint unsigned m_level[48];
   int m_epoch;
-  bit m_epoch_taken;
   bit m_seq_known;
   int unsigned m_seq_expected;
 
@@ -853,6 +852,7 @@ module pl_lane_tb;
     void'($urandom(seed));
     $display("pl_lane_tb: seed %0d, %0d cycles", seed, cycles_to_run);
     cfg = '0;
+    cfg.epoch = EPOCH_W'($urandom);
     for (int s = 0; s < 4; s++) cfg.session_mode[s] = MODE_LIVE;
     full_mode = $test$plusargs("full");
     for (int p = 0; p < 16; p++) begin
@@ -1022,7 +1022,6 @@ module pl_lane_tb;
     table_full_either = 0;
     m_fresh = 0;
     m_epoch = 0;
-    m_epoch_taken = 0;
     m_seq_known = 0;
     m_seq_expected = 0;
     n_admit = 0;
@@ -1056,14 +1055,11 @@ module pl_lane_tb;
     m_op_t o;
     if (!rst_n) begin
       m_fresh = 0;
-      m_epoch_taken = 0;
       m_seq_known = 0;
       foreach (m_level[i]) m_level[i] = 0;
     end else begin
-      if (!m_epoch_taken) begin
-        m_epoch = int'(tod[23:0]);
-        m_epoch_taken = 1;
-      end
+      // Take the epoch from its register
+      m_epoch = int'(cfg.epoch);
 
       // Take the lane order from select, with the symbol state its read a cycle later
       // sees. The order itself follows the source priority and round robin; every
