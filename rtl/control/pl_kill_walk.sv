@@ -53,7 +53,8 @@ module pl_kill_walk
   logic        [ NUM_SESSIONS-1:0]                left_q;
   logic        [ NUM_SESSIONS-1:0]                complete_q;
   logic        [ NUM_SESSIONS-1:0][PENDING_W-1:0] pending_q;
-  logic        [    TIMEOUT_W-1:0]                join_age_q;
+  logic        [    TIMEOUT_W-1:0]                timeout_left_q;
+  logic                                           timeout_armed_q;
 
   logic        [   NUM_SCOPES-1:0]                join_scopes;
   logic                                           scope_joins;
@@ -72,9 +73,8 @@ module pl_kill_walk
   assign scope_joins = |join_scopes;
   assign trip_any = |trip_hit;
 
-  // Give up once the timeout has passed since the last join
-  assign give_up = state_q != WALK_IDLE && walk_timeout != '0 && join_age_q >= walk_timeout &&
-      !scope_joins;
+  // Give up once the timeout has run out since the last join
+  assign give_up = state_q != WALK_IDLE && timeout_armed_q && timeout_left_q == '0 && !scope_joins;
 
   // Step through the handles ever allocated, wrapping at the top
   assign issue = state_q == WALK_READ && count_q != '0 && !give_up;
@@ -152,14 +152,17 @@ module pl_kill_walk
     end
   end
 
-  // Cycles since the last scope joined
+  // Count the timeout down from each join. A count down keeps the wide compare off the
+  // issue and finish paths, and takes the timeout in force when the scope joined.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      join_age_q <= '0;
-    end else if (scope_joins || state_q == WALK_IDLE) begin
-      join_age_q <= '0;
-    end else if (join_age_q != '1) begin
-      join_age_q <= join_age_q + 1'b1;
+      timeout_left_q  <= '0;
+      timeout_armed_q <= 1'b0;
+    end else if (scope_joins) begin
+      timeout_left_q  <= walk_timeout;
+      timeout_armed_q <= walk_timeout != '0;
+    end else if (timeout_left_q != '0) begin
+      timeout_left_q <= timeout_left_q - 1'b1;
     end
   end
 

@@ -24,25 +24,28 @@ module pl_kill_walk_checker
 
   localparam logic [1:0] WALK_IDLE = 2'd0;
 
-  logic               joins;
-  logic [TIMEOUT_W:0] since_join_q;
-  logic               timed_out;
+  logic                 joins;
+  logic [  TIMEOUT_W:0] since_join_q;
+  logic [TIMEOUT_W-1:0] timeout_at_join_q;
+  logic                 timed_out;
 
-  // Cycles since the last cancel-on-kill trip joined, counted from the scope state change
+  // Cycles since the last cancel-on-kill trip joined, and the timeout in force at that join
   assign joins = |(trip_hit & kill_action);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_join_q <= '0;
+      since_join_q      <= '0;
+      timeout_at_join_q <= '0;
     end else if (joins) begin
-      since_join_q <= '0;
+      since_join_q      <= '0;
+      timeout_at_join_q <= walk_timeout;
     end else if (since_join_q != '1) begin
       since_join_q <= since_join_q + 1'b1;
     end
   end
 
-  assign timed_out = state_q != WALK_IDLE && walk_timeout != '0 && !joins &&
-      since_join_q >= (TIMEOUT_W + 1)'(walk_timeout);
+  assign timed_out = state_q != WALK_IDLE && timeout_at_join_q != '0 && !joins &&
+      since_join_q >= (TIMEOUT_W + 1)'(timeout_at_join_q);
 
   // Reads name handles that have been allocated
   assert property (@(posedge clk) disable iff (!rst_n)
