@@ -1351,10 +1351,10 @@ Gate cancels are sent whatever the session's mode and scope states.
 The walk ends when every session is complete. With a non-zero
 ``walk_timeout`` the walk also gives up once ``walk_timeout`` cycles have
 passed since the last cancel-on-kill trip joined it, counted from the cycle in
-which that trip changes the scope state (*c* + 3 of the kill path). The
-timeout is the value in force in the cycle that trip joined. It then
-issues no further reads and ends as soon as the reads that the lane has
-already taken have returned. A read taken before that point can still write
+which that trip changes the scope state (*c* + 3 of the kill path), with the
+``walk_timeout`` in force when that trip joined. The walk then issues no
+further reads and ends as soon as the reads that the lane has already taken
+have returned. A read taken before that point can still write
 its gate cancel, and gate cancels already written are sent. The orders that
 the walk has not cancelled stay live at the exchange, so you must take them
 out another way. With a ``walk_timeout`` of 0 only completion ends the walk.
