@@ -45,8 +45,8 @@ The times were measured on a two-core machine.
 ================ ============================ ======== ========== ==============
 Proof            Engine                       Depth    Result     Time
 ================ ============================ ======== ========== ==============
-``kill``         k-induction, yices           3        Unbounded  38 s
-``kill`` covers  BMC, yices                   12       112 of 112 252 s
+``kill``         k-induction, yices           3        Unbounded  120 s
+``kill`` covers  BMC, yices                   12       112 of 112 358 s
 ``arb_grant``    k-induction, bitwuzla        2        Unbounded  9 to 11 s
 ``arb_grant``    BMC, bitwuzla                12       22 of 22   46 to 50 s
 covers
