@@ -5,3 +5,5 @@
 -f rtl/control/checkers.f
 rtl/checkers/pl_top_checker.sv
 rtl/checkers/pl_top_binds.sv
+rtl/checkers/pl_top_cover.sv
+rtl/checkers/pl_top_cover_binds.sv

@@ -9,3 +9,5 @@ rtl/lane/checkers/pl_ack_wheel_checker.sv
 rtl/lane/checkers/pl_deadline_slot_checker.sv
 rtl/lane/checkers/pl_ack_wheel_binds.sv
 rtl/lane/checkers/pl_deadline_slot_binds.sv
+rtl/lane/checkers/pl_lane_cover.sv
+rtl/lane/checkers/pl_lane_cover_binds.sv

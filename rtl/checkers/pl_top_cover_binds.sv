@@ -1,0 +1,6 @@
+// Top-level cover point binds
+
+bind pl_top pl_top_cover u_pl_top_cover (
+    .*,
+    .egress_session_drop(u_egress.session_drop)
+);

@@ -1,0 +1,30 @@
+// Admission arbiter cover point binds
+
+bind pl_arbiter pl_ingress_cover u_ingress_cover (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cfg_cancel_depth     (cfg.port_cancel_depth),
+    .frm_arb_order_valid  (frm_arb_order_valid),
+    .frm_arb_cancel_valid (frm_arb_cancel_valid),
+    .bucket_tokens        (bucket_tokens),
+    .bucket_refund        (bucket_refund),
+    .credit_free          (credit_free),
+    .credit_take          (credit_take),
+    .arb_lane_gate_grant  (arb_lane_gate_grant),
+    .grant_land           (grant_land),
+    .merged_words         (merged_words),
+    .word_request         (u_grant.word_request),
+    .word_priority        (u_grant.word_priority),
+    .word_match           (u_grant.word_match),
+    .inserter_below       (u_grant.inserter_below),
+    .candidate            (u_grant.candidate),
+    .pick                 (u_grant.pick),
+    .credit_ready         (credit_ready),
+    .tag_land_write       (u_tags.land_write),
+    .tag_land_finish_next (u_tags.land_finish_next),
+    .tag_finish           (tag_finish),
+    .tag_land_order       (u_tags.land_order),
+    .tag_land_virtual_next(u_tags.land_virtual_next),
+    .tag_virtual          (tag_virtual),
+    .tag_clamp_write      (u_tags.clamp_write)
+);

@@ -1,0 +1,19 @@
+// Echo comparator cover point binds
+
+bind pl_echo_session pl_output_cover #(
+    .COUNT_W(COUNT_W)
+) u_output_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .echo_done   (echo_done),
+    .draining    (state_q == STATE_DRAIN),
+    .push        (push),
+    .pop_one     (pop_one),
+    .pop_two     (pop_two),
+    .flush       (flush),
+    .head_expired(head_expired),
+    .trip_now    (trip_now),
+    .trip_cause  (trip_cause),
+    .count       (count_q),
+    .hold        (hold)
+);
