@@ -1264,6 +1264,21 @@ void scenario_watchdogs(Env& env) {
   env.write(DESK, reg::WATCHDOG_BASE + 4 * 17, 0);
   arm(env, kScopeGlobal);
 
+  report.info("desk port silent while the safety port keeps its heartbeat");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 16, 400);
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 17, 400);
+  heartbeats(SAFETY, 800);
+  expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "desk watchdog expired");
+  two_key_reset(env, kScopeGlobal);
+  expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "reset refused while the desk port is silent");
+  env.write(DESK, reg::HEARTBEAT, 1);
+  env.run(8);
+  two_key_reset(env, kScopeGlobal);
+  expect_scope(env, kScopeGlobal, SCOPE_CANCEL_ONLY, "reset after the desk heartbeat");
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 16, 0);
+  env.write(DESK, reg::WATCHDOG_BASE + 4 * 17, 0);
+  arm(env, kScopeGlobal);
+
   report.info("reference-price feed silent");
   env.write(DESK, reg::WATCHDOG_BASE + 4 * 23, 300);
   env.run(500);

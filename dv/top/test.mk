@@ -36,6 +36,7 @@ TOP_TESTS := \
   kill-session@--scenario=kill~--scope=session:2~--action=inhibit~--seed=7 \
   kill-session-walk@--scenario=kill~--scope=session:2~--action=cancel-on-kill~--seed=7~--expect-walk \
   kill-global@--scenario=kill~--scope=global~--action=inhibit~--seed=8 \
+  kill-global-walk@--scenario=kill~--scope=global~--action=cancel-on-kill~--seed=8~--expect-walk \
   isolation@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000 \
   isolation-walk@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--trip-flood \
   isolation-ack@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--ack-timeout=533000 \
