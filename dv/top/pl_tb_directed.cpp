@@ -481,23 +481,30 @@ void scenario_table_full(Env& env) {
     expect(env, 0, new_order(0, 0, 1), RSN_TABLE_FULL, "table full again");
   }
 
-  // A mass cancel of account 1 with the table full
+  // A mass cancel of account 1 with the table full, which account 2 joins while it runs.
+  // The exchange stays silent until a new order has met the full table during the walk.
   if (env.opt.expect_walk) {
     int scope = scope_of_account(1);
-    env.write(DESK, reg::KILL_ACTION, 1u << scope);
+    int joined = scope_of_account(2);
+    env.write(DESK, reg::KILL_ACTION, (1u << scope) | (1u << joined));
+    env.write(DESK, reg::TRIP, scope);
+    expect(env, 0, new_order(0, 0, 1), RSN_TABLE_FULL, "TABLE_FULL while the walk runs");
     env.exchange.policy.enabled = true;
     quiet_exchange(env);
-    env.write(DESK, reg::TRIP, scope);
+    env.run(200);
+    report.info("[%8llu] account 2 tripped while the walk runs", (unsigned long long)env.cycle);
+    env.write(DESK, reg::TRIP, joined);
     env.run(20000);
     env.wait_quiet(100000);
     wait_walk(env, 200000);
     env.wait_quiet(100000);
     env.model->settle(env.cycle);
-    int left = env.model->live_orders_in_scope(scope);
-    report.info("[%8llu] gate cancels sent: %zu, live orders of account 1 left without a cancel: %d",
+    int left = env.model->live_orders_in_scope(scope) + env.model->live_orders_in_scope(joined);
+    report.info("[%8llu] gate cancels sent: %zu, live orders of accounts 1 and 2 left without a cancel: %d",
                 (unsigned long long)env.cycle, env.model->gate_cancels.size(), left);
     if (left || env.model->gate_cancels.empty())
-      report.fail(env.cycle, "the walk left %d live orders of account 1 with the table full (Mass-cancel walk)", left);
+      report.fail(env.cycle, "the walk left %d live orders of accounts 1 and 2 with the table full (Mass-cancel walk)",
+                  left);
   }
   env.wait_quiet(20000);
   check_ring(env);
@@ -739,6 +746,10 @@ void scenario_same_cycle(Env& env) {
   two_key_reset(env, scope, 20);
   expect_scope(env, scope, SCOPE_CANCEL_ONLY, "keys within the window");
 
+  report.info("both keys for a scope that is not tripped");
+  two_key_reset(env, scope_of_port(9));
+  expect_scope(env, scope_of_port(9), SCOPE_ARMED, "keys for an armed scope are refused");
+
   report.info("ARM and TRIP of one scope in the same cycle");
   auto armw = env.post_write(DESK, reg::ARM, scope);
   auto trip2 = env.post_write(SAFETY, reg::TRIP, scope);
@@ -942,6 +953,35 @@ void scenario_ack_deadline(Env& env) {
   readback(env, ta, slot);
   dc(env, DC_ACK, a, ta, a.price, a.qty);
   readback(env, ta, slot);
+
+  // Keep fills of one order streaming on the drop copy, so some reports wait for a lane slot.
+  // Fills 5 cycles apart meet each 256-cycle wheel bucket at another phase.
+  report.info("missed deadlines while fills of another order keep the lane busy");
+  Msg busy = new_order(21, 0, 4000);
+  uint64_t busy_token = place(env, port, busy, "order D");
+  dc(env, DC_ACK, busy, busy_token, busy.price, busy.qty);
+  for (uint32_t n = 1; n <= 1200; n++) {
+    DcRecord fill;
+    fill.type = DC_FILL;
+    fill.session = busy.session;
+    fill.side = busy.side;
+    fill.symbol = busy.symbol;
+    fill.token = busy_token;
+    fill.price = busy.price;
+    fill.qty = 1;
+    fill.cum = n;
+    env.send_dropcopy(fill, 5 * n);
+  }
+
+  // Place each order in an account and a wheel bucket of its own, because the model applies a
+  // missed deadline at the late end of its window and expects reports in due order
+  for (int n = 0; n < 8; n++) {
+    expect(env, port, new_order(22 + n, 0, 1), RSN_NONE, "order without an ack");
+    env.run(300);
+  }
+  env.wait_quiet(8000);
+  for (int n = 0; n < 8; n++)
+    expect_scope(env, scope_of_account(slot_account(22 + n)), SCOPE_TRIPPED, "after the missed ack");
 
   report.info("cancel with no answer, then an unsolicited cancel and a release");
   two_key_reset(env, scope);
