@@ -1,0 +1,296 @@
+=========
+Test Plan
+=========
+
+Puelo-PTR is verified mainly at ``pl_top``, by the top-level harness and its
+transaction-level model (see *Top-Level Harness*). The arbiter, the exposure
+unit, the lane, the ack-deadline wheel, the control and output units and the
+common blocks also have testbenches of their own. This plan lists the
+features, corner cases and error cases of the *Puelo-PTR Interface
+Specification*, the test that exercises each one and the cover point that
+shows it happened. Features that the model checks in every run, and that need
+no cover point, are listed at the end with their tests. A test is named by its
+make target. A cover point is named by its module and label.
+
+Cover points
+============
+
+Each cover point is a labelled SVA ``cover property`` in a checker module
+that is bound into the design, one module for each area. The modules observe
+only, so they change nothing in the design and are never synthesized.
+
+========================= ===================== ==============================
+Module                    Bound into            Observes
+========================= ===================== ==============================
+``pl_top_cover``          ``pl_top``            Response and egress ports,
+                                                drop copy, echo, the trip
+                                                requests of every cause and
+                                                the walk signals between units
+``pl_ingress_cover``      ``pl_arbiter``        Grant stage, cancel buckets,
+                                                session credits and tags
+``pl_lane_cover``         ``pl_lane``           Decision stage, walk reads,
+                                                wheel reports and the exposure
+                                                unit's forwarding matches
+``pl_output_cover``       ``pl_echo_session``   Echo comparator outcomes
+``pl_control_cover``      ``pl_kill``           Scope latches and the two-key
+                                                reset machine
+========================= ===================== ==============================
+
+A Verilator build made with ``--coverage-user`` writes every labelled point
+with its count into the coverage data of each run, and ``verilator_coverage``
+merges and reads them. A point must be hit by at least one test of the suite.
+
+Note that Verilator gives a cover property one count for all the instances of
+its module and all the iterations of a generate loop. The points in
+``pl_output_cover`` therefore count over the four sessions. A point that must
+be counted on its own (one per reject reason, trip cause or forwarding
+distance) is written out with its own label, not in a loop.
+
+Normal operation
+================
+
+=============================================== ============================= ==========================================
+Feature                                         Test                          Cover point
+=============================================== ============================= ==========================================
+A new order passes every check and is sent      test-top-idle-latency         pl_lane_cover.cover_mode_live
+Cancel-only session passes a cancel             test-top-session-modes        pl_lane_cover.cover_mode_cancel_only_cancel
+Priority cancel granted ahead of the orders     test-top-random-1             pl_ingress_cover.cover_priority_cancel_granted
+Unused priority token given back                test-top-random-1             pl_ingress_cover.cover_priority_token_refunded
+Cancel granted at order class                   test-top-random-1             pl_ingress_cover.cover_cancel_at_order_class
+Session out of credit                           test-top-backpressure         pl_ingress_cover.cover_session_credit_out
+Idle finish tag clamped by the sweep            test-top-random-1             pl_ingress_cover.cover_finish_tag_clamped
+Echo matches the in-flight head                 test-top-one-port             pl_output_cover.cover_echo_match
+Echo of a message whose last beat leaves in     test-output-echo              pl_output_cover.cover_echo_match_with_push
+the same cycle
+Two-key reset returns a scope to cancel-only    test-top-kill                 pl_control_cover.cover_reset_done
+Two-key reset with both keys in one cycle       test-top-dc-overfill          pl_control_cover.cover_reset_keys_same_cycle
+Missed-deadline report waits for a lane slot    test-top-ack-deadline         pl_lane_cover.cover_deadline_report_waits
+=============================================== ============================= ==========================================
+
+Reject reasons
+==============
+
+Every reject reason is counted in the first beat of a response as it leaves
+a response port, so each point shows the reason reached at the top level.
+The KILLED reject written by the egress mux, and the drop at the FIFO write
+that causes one, have points of their own.
+
+=============== ============================= ========================================
+Reason          Test                          Cover point in ``pl_top_cover``
+=============== ============================= ========================================
+BAD_TYPE        test-top-reasons              cover_reject_bad_type
+BAD_LENGTH      test-top-reasons              cover_reject_bad_length
+SEQ_DUPLICATE   test-top-reasons              cover_reject_seq_duplicate
+SEQ_GAP         test-top-idle-latency         cover_reject_seq_gap
+BAD_RESERVED    test-top-reasons              cover_reject_bad_reserved
+BAD_SESSION     test-top-reasons              cover_reject_bad_session
+BAD_ACCOUNT     test-top-reasons              cover_reject_bad_account
+BAD_SLOT        test-top-reasons              cover_reject_bad_slot
+BAD_SYMBOL      test-top-reasons              cover_reject_bad_symbol
+ZERO_QTY        test-top-reasons              cover_reject_zero_qty
+KILLED          test-top-reasons              cover_reject_killed
+SESSION_MODE    test-top-session-modes        cover_reject_session_mode
+SLOT_OWNER      test-top-reasons              cover_reject_slot_owner
+RESTRICTED      test-top-reasons              cover_reject_restricted
+NO_PRICE        test-top-price-gap            cover_reject_no_price
+COLLAR          test-top-reasons              cover_reject_collar
+MAX_QTY         test-top-idle-latency         cover_reject_max_qty
+MAX_NOTIONAL    test-top-reasons              cover_reject_max_notional
+UNKNOWN_ORDER   test-top-reasons              cover_reject_unknown_order
+NOT_OWNER       test-top-reasons              cover_reject_not_owner
+ORDER_MISMATCH  test-top-reasons              cover_reject_order_mismatch
+ORDER_STATE     test-top-reasons              cover_reject_order_state
+BELOW_FILLED    test-top-reasons              cover_reject_below_filled
+SLOT_LIMIT      test-top-reasons              cover_reject_slot_limit
+ACCOUNT_LIMIT   test-top-reasons              cover_reject_account_limit
+PORT_RATE       test-top-rate-edge            cover_reject_port_rate
+ACCOUNT_RATE    test-top-rate-edge            cover_reject_account_rate
+QUOTA           test-top-table-full           cover_reject_quota
+TABLE_FULL      test-top-table-full           cover_reject_table_full
+KILLED (egress) test-top-kill-bound           cover_reject_killed_on_egress
+Drop at write   test-top-kill-global          cover_egress_drop_at_write
+=============== ============================= ========================================
+
+Trip causes, scopes and actions
+===============================
+
+A cause is counted when its unit presents the trip request to the kill
+controller.
+
+=================== ============================= ========================================
+Cause               Test                          Cover point in ``pl_top_cover``
+=================== ============================= ========================================
+MANUAL_DESK         test-top-kill                 cover_cause_manual_desk
+MANUAL_SAFETY       test-top-same-cycle           cover_cause_manual_safety
+WDOG_PORT           test-top-kill-bound           cover_cause_wdog_port
+WDOG_DESK           test-top-watchdogs            cover_cause_wdog_desk
+WDOG_SAFETY         test-top-watchdogs            cover_cause_wdog_safety
+WDOG_DROPCOPY       test-top-watchdogs            cover_cause_wdog_dropcopy
+WDOG_ECHO           test-top-watchdogs            cover_cause_wdog_echo
+WDOG_REFPRICE       test-top-watchdogs            cover_cause_wdog_refprice
+ECHO_MISMATCH       test-top-echo-corrupt         cover_cause_echo_mismatch
+ECHO_MISSING        test-top-echo-lost            cover_cause_echo_missing
+ECHO_EXTRA          test-top-echo-aged            cover_cause_echo_extra
+DC_UNKNOWN_TOKEN    test-top-dc-unknown-token     cover_cause_dc_unknown_token
+DC_FIELD_MISMATCH   test-top-dc-mismatch          cover_cause_dc_field_mismatch
+DC_OVERFILL         test-top-dc-overfill          cover_cause_dc_overfill
+DC_ACK_DEADLINE     test-top-ack-deadline         cover_cause_dc_ack_deadline
+=================== ============================= ========================================
+
+Each watchdog kind is shown by its cause above. Each scope kind is tripped
+with each kill action, counted on the action configured in the trip cycle.
+
+=========== =================== ============================= ========================================
+Scope       Action              Test                          Cover point in ``pl_top_cover``
+=========== =================== ============================= ========================================
+Port        Inhibit only        test-top-kill-port            cover_trip_port_inhibit
+Port        Cancel-on-kill      test-top-isolation-walk       cover_trip_port_cancel_on_kill
+Account     Inhibit only        test-top-dc-overfill          cover_trip_account_inhibit
+Account     Cancel-on-kill      test-top-kill-walk            cover_trip_account_cancel_on_kill
+Session     Inhibit only        test-top-kill-session         cover_trip_session_inhibit
+Session     Cancel-on-kill      test-top-kill-session-walk    cover_trip_session_cancel_on_kill
+Global      Inhibit only        test-top-kill-global          cover_trip_global_inhibit
+Global      Cancel-on-kill      test-top-kill-global-walk     cover_trip_global_cancel_on_kill
+=========== =================== ============================= ========================================
+
+Session modes are counted at the lane decision of a strategy message on the
+session.
+
+=================== ============================= ========================================
+Mode                Test                          Cover point in ``pl_lane_cover``
+=================== ============================= ========================================
+Live                test-top-idle-latency         cover_mode_live
+Cancel-only, order  test-top-session-modes        cover_mode_cancel_only_order
+Cancel-only, cancel test-top-session-modes        cover_mode_cancel_only_cancel
+Inhibited           test-top-session-modes        cover_mode_inhibited
+Mode 3              test-top-session-modes        cover_mode_three
+=================== ============================= ========================================
+
+Corner cases
+============
+
+=============================================== ============================= ==========================================
+Corner case                                     Test                          Cover point
+=============================================== ============================= ==========================================
+A fill arriving before its echo                 test-top-random-2             pl_top_cover.cover_fill_before_echo
+A replace below the filled quantity             test-top-reasons              pl_lane_cover.cover_replace_below_filled
+Finish-tag wraparound under traffic             test-top-fairness             pl_ingress_cover.cover_finish_tag_wrap
+Virtual-time wraparound under traffic           test-top-fairness             pl_ingress_cover.cover_virtual_time_wrap
+A reset key and a new trip in the same cycle    test-top-same-cycle           pl_control_cover.cover_reset_key_meets_trip
+A full order table during a mass cancel         test-top-table-full-walk      pl_lane_cover.cover_walk_read_table_full
+Gate cancel written while the table is full     test-top-table-full-walk      pl_lane_cover.cover_walk_cancel_table_full
+TABLE_FULL reject while the walk runs           test-top-table-full-walk      pl_lane_cover.cover_table_full_during_walk
+Slot forwarding, 1 operation apart              test-top-pairs                pl_lane_cover.cover_forward_slot_distance_1
+Slot forwarding, 2 operations apart             test-top-random-1             pl_lane_cover.cover_forward_slot_distance_2
+Slot forwarding, 3 operations apart             test-top-random-1             pl_lane_cover.cover_forward_slot_distance_3
+Slot forwarding, 4 operations apart             test-top-random-1             pl_lane_cover.cover_forward_slot_distance_4
+Account forwarding to another slot, 1 apart     test-top-random-1             pl_lane_cover.cover_forward_account_distance_1
+Account forwarding to another slot, 2 apart     test-top-random-1             pl_lane_cover.cover_forward_account_distance_2
+Account forwarding to another slot, 3 apart     test-top-random-1             pl_lane_cover.cover_forward_account_distance_3
+Account forwarding to another slot, 4 apart     test-top-random-1             pl_lane_cover.cover_forward_account_distance_4
+A cancel wins over an order in one cycle        test-top-random-1             pl_ingress_cover.cover_cancel_beats_order
+A cancel waits with its bucket empty            test-top-random-1             pl_ingress_cover.cover_cancel_bucket_empty
+A stale word skipped for a later one            test-top-random-1             pl_ingress_cover.cover_grant_stale_skipped
+A stale word skipped with no grant left         test-top-random-1             pl_ingress_cover.cover_grant_stale_dropped
+A gate cancel and a grant take credits          test-top-kill-walk            pl_ingress_cover.cover_gate_cancel_with_grant
+in one cycle
+Walk finds a session without credit             test-top-kill-walk-stall      pl_top_cover.cover_walk_gate_credit_refused
+Walk leaves an order for its next pass          test-top-kill-walk-stall      pl_top_cover.cover_walk_order_left_for_credit
+Walk ends after a session ran out of credit     test-top-kill-walk-stall      pl_top_cover.cover_walk_end_after_credit_stall
+A scope joins a running walk                    test-top-table-full-walk      pl_control_cover.cover_walk_joined
+TRIP writes from both ports in one cycle        test-top-same-cycle           pl_control_cover.cover_trip_both_ports
+TRIP and ARM of one scope in one cycle          test-top-same-cycle           pl_control_cover.cover_trip_meets_arm
+Several scopes tripped in one cycle             test-top-same-cycle           pl_control_cover.cover_trip_several_scopes
+A tripped scope tripped again                   test-top-kill-bound           pl_control_cover.cover_trip_tripped_scope
+A cancel-only scope tripped                     test-top-same-cycle           pl_control_cover.cover_trip_cancel_only_scope
+Missed-deadline report found answered           (none)                        pl_lane_cover.cover_deadline_report_discarded
+=============================================== ============================= ==========================================
+
+The exposure forwarding distance counts lane operations between an
+operation that commits a change to the slot or the account side and a later
+operation on the same slot or account side. The account points count only
+operations on different slots, so they show the account path on its own. At
+5 operations or more the later operation reads the table after the write.
+
+Error cases
+===========
+
+=============================================== ============================= ==========================================
+Error                                           Test                          Cover point
+=============================================== ============================= ==========================================
+Echo matches only the next entry                test-top-echo-lost            pl_output_cover.cover_echo_missing_by_next
+Echo head older than the timeout                test-top-echo-aged            pl_output_cover.cover_echo_missing_by_age
+Echo matches neither entry                      test-top-echo-corrupt         pl_output_cover.cover_echo_mismatch
+Echo with the in-flight FIFO empty              test-top-echo-aged            pl_output_cover.cover_echo_extra
+Echo dropped while draining after a trip        test-top-echo-duplicate       pl_output_cover.cover_echo_dropped_while_draining
+In-flight FIFO emptied after the drain          test-top-echo-lost            pl_output_cover.cover_echo_flush
+Starts held at 62 messages in flight            test-top-echo-aged            pl_output_cover.cover_echo_inflight_full
+Missed ack deadline trips the account           test-top-ack-deadline         pl_lane_cover.cover_deadline_report_trips
+Reset refused while the cause holds             test-top-watchdogs            pl_control_cover.cover_reset_refused_cause
+Reset refused for a scope that is not tripped   test-top-same-cycle           pl_control_cover.cover_reset_refused_not_tripped
+Reset key with a wrong nonce                    test-top-same-cycle           pl_control_cover.cover_reset_key_wrong_nonce
+=============================================== ============================= ==========================================
+
+The remaining rows of the specification's error table are shown by the
+reject reasons and trip causes above: malformed strategy messages by the
+framer reasons, closed scopes and modes by KILLED and SESSION_MODE, risk
+checks by the lane reasons, drop-copy anomalies and missed deadlines by the
+DC causes, missing heartbeats by the WDOG causes, and a full order table by
+TABLE_FULL. Register access errors, table command errors and malformed
+drop-copy and price records have no cover point. The model checks them in
+test-top-registers, test-top-random-1 and test-top-price-gap.
+
+Checked by the model
+====================
+
+These features are checked by the model or the testbench in the tests named,
+and have no cover point of their own.
+
+=============================================== ==========================================
+Feature                                         Test
+=============================================== ==========================================
+Idle latency target                             test-top-idle-latency
+Isolation target                                test-top-isolation
+Fairness target                                 test-top-fairness, test-arbiter-fairness
+Kill bound                                      test-top-kill-bound
+Hardware inhibit outputs                        test-top-kill-session, test-top-kill-walk
+Event ring records and RING_COUNT               test-top-kill, test-top-same-cycle
+Register access rules and ERROR_ADDR            test-top-registers
+Tenant windows                                  test-top-registers
+Table commands, their errors and the release    test-top-registers, test-top-ack-deadline
+command
+Statistics counters                             test-top-reasons, test-top-watchdogs
+Reference prices and feed gaps                  test-top-price-gap
+Drop-copy record timing                         test-top-dc-timing
+Fills while a replace is pending                test-top-fill-during-replace
+Tokens from before a reset                      test-top-reset-stale-token, test-top-dc-epoch
+Reset in mid-traffic and the first cycle after  test-top-reset
+Exposure unit boundary and forwarding           test-exposure-directed, test-exposure-random
+Arbiter boundary and finish tag lead range      test-arbiter-directed, test-arbiter-random
+=============================================== ==========================================
+
+Status
+======
+
+The test and cover point of each row were read from the coverage data of
+every top-level test in ``dv/top/test.mk``, run on a build of the harness with
+``--coverage-user``, and of test-output-echo built the same way. Every point
+was hit except the one below.
+
+=============================================== ===============================
+Cover point                                     Why it is not hit
+=============================================== ===============================
+pl_lane_cover.cover_deadline_report_discarded   A report is discarded only when
+                                                the exchange's answer is
+                                                decided in the few cycles
+                                                between the wheel's report and
+                                                its lane slot. No test aims an
+                                                answer at that window, and the
+                                                model cannot yet tell which
+                                                outcome to expect inside it
+=============================================== ===============================
+
+Note that test-top-echo-extra reaches ECHO_MISMATCH, because its extra echo
+arrives while messages are still in flight. ECHO_EXTRA is reached by
+test-top-echo-aged and test-top-reset, where an echo arrives after a flush or a
+reset has emptied the in-flight FIFO.
