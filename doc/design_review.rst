@@ -6,8 +6,9 @@ The architecture was reviewed before design work by working concrete cases
 through it. Each row below is a fault that was shown with a failing case,
 together with the fix now in the architecture and the interface
 specification. Rows DR-16 to DR-21 come from a later review of the same
-plan, and row DR-22 was found later with the top-level harness. The last
-column names the test or run that covers each row.
+plan, row DR-22 was found later with the top-level harness, and row DR-23
+was found in the synthesis of the wheel. The last column names the test or
+run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -213,3 +214,20 @@ column names the test or run that covers each row.
        ahead of the virtual time.
      - test-arbiter-directed (priority cancels, priority lead), the
        backpressure scenario of the top-level harness at seeds 4001 and 4047
+   * - DR-23
+     - The wheel kept the linked and head flags of all 32,768 timers in flops.
+       Its synthesis at full size gave 68,611 registers and 371,352 cells,
+       about 40 percent of the gate, against an architecture that keeps every
+       per-timer bit in RAM.
+     - Medium
+     - The linked bit and a head mark live in each timer's state word, and a
+       timer is its bucket's head when its mark equals the one in its
+       previous word, so every operation writes at most one word of each RAM.
+       Whether a timer is linked is settled in the write stage. A sweep of 4
+       banks in parallel clears the state words during initialization and
+       after the timeout is turned off, with egress held if the timeout is
+       set again before it ends.
+     - test-wheel-small, test-wheel-full (sweep length and hold, turn-off for
+       one cycle with timers running, restarts, answers 0 to 7 cycles after
+       their starts), the wheel checker in every wheel and top-level run,
+       ``make synth-unit UNIT=pl_ack_wheel``
