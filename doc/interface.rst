@@ -1526,7 +1526,8 @@ reports waiting for a lane slot and the head-valid bits are cleared at once,
 so the running timers are stopped and never reported. If any timer has been
 linked since the last sweep, the wheel then sweeps its state and previous
 RAMs and clears every word, one word of each bank per cycle, which takes
-HANDLE_DEPTH/2 cycles. A stopped timer does not resume when ``ack_timeout`` is set again.
+HANDLE_DEPTH/2 cycles. A stopped timer does not resume when ``ack_timeout``
+is set again.
 
 If ``ack_timeout`` is set again while the sweep runs, no message starts on
 any session until the sweep ends, so that every request started afterwards
