@@ -335,8 +335,8 @@ part of ``make formal``.
 At 8 ports and 4 sessions the whole arbiter proof, at depth 8, passed its base
 case 14 seconds after it started, but its induction step had not finished
 after 15 minutes and was stopped. At the same size the network proof had
-finished neither its base case nor its induction step after 10 minutes and was
-stopped.
+finished neither its base case nor its induction step after 10 minutes, with
+bitwuzla and again with yices, and was stopped both times.
 
 A bound on the wait of a port across cycles was tried on the whole arbiter at
 the proof size. A counter per port counted the cycles in which the session of
