@@ -8,7 +8,10 @@ together with the fix now in the architecture and the interface
 specification. Rows DR-16 to DR-21 come from a later review of the same
 plan, and row DR-22 was found later with the top-level harness. Rows DR-23 to
 DR-25 were found later in the kill controller's event ring, mass-cancel walk
-and token epoch. The last column names the test or run that covers each row.
+and token epoch. Rows DR-26 to DR-33 come from a review of two later changes
+to the specification, the wheel's timer state in RAM and the kill
+controller's ring overflow, walk timeout, walked-scope refusal and written
+epoch. The last column names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -254,3 +257,123 @@ and token epoch. The last column names the test or run that covers each row.
        be set live or cancel-only before, so no token is issued without it.
      - test-top-epoch, test-control-seed1 (token epoch, and the epoch again
        after a reset in mid-traffic)
+   * - DR-26
+     - ``ack_timeout`` is set to 0 in cycle *s* with timers linked, so the
+       wheel sweeps for the next 8,192 cycles. It is set to 1,000 in
+       cycle *s* + 100 and a message starts in that cycle. The start waits in
+       its queue and is linked when the sweep ends, so its report comes at
+       least 7,000 cycles after its due time (*s* + 1,100). The window allows
+       256 cycles here, because no other timer is linked, no start or answer
+       is taken and no report waits. If the wheel keeps turning during the
+       sweep, the timer's bucket has already been walked and it waits a full
+       turn of 262,144 cycles.
+     - Medium
+     - Time a start that waited for the sweep from the cycle the sweep ends.
+       Say whether the wheel turns during a sweep, and link a timer whose
+       bucket the wheel has already passed into the next bucket it walks.
+     - None. No test checks the report time of a start that waited for a
+       sweep.
+   * - DR-27
+     - Bucket *k* - 1 holds 256 timers that are all due, from orders started
+       in the 256 cycles of its window and never answered. One more order
+       starts in the next cycle, and its timer T is alone in bucket *k*. The
+       wheel walks the 256 timers at one step every other cycle, so it reaches
+       T about 512 cycles after T's due time. The window counts only timers in T's own
+       bucket and gives 256 cycles. In the same way a flush that unwinds 64
+       messages sends 64 unlinks, which go ahead of the walk, but the window
+       counts only answers.
+     - Medium
+     - Count 3 cycles for every other timer the walk reaches before T (those
+       in T's bucket and in earlier buckets not yet walked at T's due time),
+       and one cycle for every start and unlink the wheel takes in between.
+     - test-wheel-small, test-wheel-full (count every running timer),
+       test-top-deadline-burst and test-top-deadline-burst-full (count
+       every timer due within 255 cycles). Both counts are wider than the
+       window as written.
+   * - DR-28
+     - A start of timer T, which is still linked, is issued in cycle *c*, and
+       the answer to T's request arrives in the same cycle. The unlink is
+       issued in *c* + 1, when the start's write stage removes T, so the
+       unlink finds T not linked and does nothing. The start is issued again
+       and links T after its answer. When T falls due, a replace admitted
+       after the answer and still waiting in its egress FIFO (a MAC pause)
+       takes the report, so request_expired is set on a request that has not
+       been sent and DC_ACK_DEADLINE trips the account.
+     - Medium
+     - An unlink that arrives from the first issue of a restarted start until
+       its second issue withdraws the start, as it would for a queued start.
+     - None directed. test-wheel-small and test-wheel-full drive restarts and
+       answers close behind starts at random.
+   * - DR-29
+     - A walk step on a timer that is due is issued in cycle *X* - 1, and
+       ``ack_timeout`` is set to 0 in cycle *X*. In *X* the step's write
+       stage removes the timer and makes its report, while the waiting
+       reports are cleared, so the timer may be reported after the wheel was
+       turned off. A link in its write stage in *X* likewise sets its
+       bucket's head-valid bit as the bits are cleared. If the set wins, the
+       bucket keeps a head that the sweep then unlinks, and the next link into
+       that bucket chains a new timer to it.
+     - Medium
+     - Turning the wheel off also drops the operation in its write stage (no
+       write and no report), the bucket walk and its pending relink. Add the
+       turn-off and an operation in its write stage to the requests that meet
+       in one cycle.
+     - None directed. test-wheel-small and test-wheel-full turn the wheel off
+       at random.
+   * - DR-30
+     - At the layout size (SLOT_DEPTH 64, SYMBOL_DEPTH 256, HANDLE_DEPTH 64),
+       initialization ends at cycle 67, but one symbol entry a cycle for
+       SLOT_DEPTH cycles clears only 64 of the 256 symbol entries, which
+       must read as zero after reset.
+     - Low
+     - Take N as the largest of SLOT_DEPTH, SYMBOL_DEPTH and HANDLE_DEPTH/2,
+       and clear the symbol attributes and reference prices for SYMBOL_DEPTH
+       cycles.
+     - None. No test reads symbol entries after reset at a size where
+       SYMBOL_DEPTH exceeds SLOT_DEPTH.
+   * - DR-31
+     - Account 3 trips with cancel-on-kill, and its ``walk_timeout`` runs out
+       in cycle *G* while a walk read is in the lane. The walk issues no
+       further reads and ends when that read returns, a few cycles later.
+       Account 7 trips with cancel-on-kill and its state changes between the
+       two. The join rules say the walk must cover every handle again and its
+       timeout counts from this join, but the timeout rule says no further
+       reads are issued, and the walked set, account 7 included, is cleared
+       when the walk ends. Account 7 then gets no gate cancel at all,
+       ``STATUS[2]`` falls and its two-key reset is accepted at once. The
+       same happens when account 7 joins in the cycle the last session
+       completes.
+     - High
+     - A cancel-on-kill trip that joins after the walk has given up, or in
+       the cycle it ends, keeps the walk running. Its timeout restarts from
+       that join and every handle is read again. Add the join and the walk's
+       end to the requests that meet in one cycle.
+     - None. No test joins a walk after its timeout or in its last cycle.
+   * - DR-32
+     - Session 1 trips with cancel-on-kill, its walk completes, its gate
+       cancels leave the FIFO and ``session_inhibit[1]`` rises. Account 7
+       then trips with cancel-on-kill and joins, so every session's walk is
+       incomplete again and none of the conditions for the output holds. The
+       output should then fall, but it falls only when the scope leaves
+       TRIPPED. If it stays high, account 7's gate cancels for session 1 are
+       held at the MAC.
+     - Medium
+     - The output follows its conditions while the scope is TRIPPED, so it
+       falls when a join makes the session's walk incomplete and rises again
+       within 2 cycles of completion. It falls with the scope state when the
+       scope leaves TRIPPED.
+     - None. test-top-kill-session-walk trips a session alone, without a
+       join.
+   * - DR-33
+     - The global scope has cancel-on-kill and is tripped by an unknown token
+       in lane decision cycle *c*. Its state changes in *c* + 2, because the
+       lane presents its trip request in the decision cycle. The walk timeout
+       counts from the cycle the state changes, which the same sentence
+       gives as *c* + 3. The hardware inhibit section also has an
+       inhibit-only output rise with the state in *c* + 3. A model that
+       takes either cycle as written is one cycle out for every lane cause.
+     - Low
+     - Give the cycle as *c* + 3, or *c* + 2 for a lane cause, in both
+       places.
+     - None. test-top-dc-unknown-token trips the global scope but checks
+       neither cycle.
