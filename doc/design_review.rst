@@ -11,7 +11,8 @@ DR-25 were found later in the kill controller's event ring, mass-cancel walk
 and token epoch. Rows DR-26 to DR-33 come from a review of two later changes
 to the specification, the wheel's timer state in RAM and the kill
 controller's ring overflow, walk timeout, walked-scope refusal and written
-epoch. The last column names the test or run that covers each row.
+epoch. Row DR-34 was found in the synthesis of the wheel. The last column
+names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -377,3 +378,20 @@ epoch. The last column names the test or run that covers each row.
        places.
      - None. test-top-dc-unknown-token trips the global scope but checks
        neither cycle.
+   * - DR-34
+     - The wheel kept the linked and head flags of all 32,768 timers in flops.
+       Its synthesis at full size gave 68,611 registers and 371,352 cells,
+       about 40 percent of the gate, against an architecture that keeps every
+       per-timer bit in RAM.
+     - Medium
+     - The linked bit and a head mark live in each timer's state word, and a
+       timer is its bucket's head when its mark equals the one in its
+       previous word, so every operation writes at most one word of each RAM.
+       Whether a timer is linked is settled in the write stage. A sweep of 4
+       banks in parallel clears the state words during initialization and
+       after the timeout is turned off, with egress held if the timeout is
+       set again before it ends.
+     - test-wheel-small, test-wheel-full (sweep length and hold, turn-off for
+       one cycle with timers running, restarts, answers 0 to 7 cycles after
+       their starts), the wheel checker in every wheel and top-level run,
+       ``make synth-unit UNIT=pl_ack_wheel``
