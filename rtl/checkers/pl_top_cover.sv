@@ -236,6 +236,56 @@ module pl_top_cover
   cover_cause_dc_ack_deadline: cover property (@(posedge clk) disable iff (!rst_n_sync)
       cause_seen[CAUSE_DC_ACK_DEADLINE]);
 
+  // Expiry of each watchdog
+  cover_watchdog_port_0: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+0]);
+  cover_watchdog_port_1: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+1]);
+  cover_watchdog_port_2: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+2]);
+  cover_watchdog_port_3: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+3]);
+  cover_watchdog_port_4: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+4]);
+  cover_watchdog_port_5: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+5]);
+  cover_watchdog_port_6: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+6]);
+  cover_watchdog_port_7: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+7]);
+  cover_watchdog_port_8: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+8]);
+  cover_watchdog_port_9: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+9]);
+  cover_watchdog_port_10: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+10]);
+  cover_watchdog_port_11: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+11]);
+  cover_watchdog_port_12: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+12]);
+  cover_watchdog_port_13: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+13]);
+  cover_watchdog_port_14: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+14]);
+  cover_watchdog_port_15: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_PORT_BASE+15]);
+  cover_watchdog_desk: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_DESK]);
+  cover_watchdog_safety: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_SAFETY]);
+  cover_watchdog_dropcopy: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_DROPCOPY]);
+  cover_watchdog_echo_0: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_ECHO_BASE+0]);
+  cover_watchdog_echo_1: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_ECHO_BASE+1]);
+  cover_watchdog_echo_2: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_ECHO_BASE+2]);
+  cover_watchdog_echo_3: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_ECHO_BASE+3]);
+  cover_watchdog_refprice: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      wdog_kill_expire[WDOG_REFPRICE]);
+
   // Split the tripped scopes by kind and kill action
   logic [NUM_PORTS-1:0] port_trip;
   logic [NUM_ACCOUNTS-1:0] account_trip;
