@@ -1319,6 +1319,16 @@ void scenario_watchdogs(Env& env) {
   env.write(DESK, reg::WATCHDOG_BASE + 4 * 17, 0);
   arm(env, kScopeGlobal);
 
+  report.info("every strategy port silent");
+  for (int p = 0; p < kPorts; p++) env.write(DESK, reg::WATCHDOG_BASE + 4 * p, 200);
+  env.run(400);
+  for (int p = 0; p < kPorts; p++) expect_scope(env, scope_of_port(p), SCOPE_TRIPPED, "port watchdog expired");
+  for (int p = 0; p < kPorts; p++) env.write(DESK, reg::WATCHDOG_BASE + 4 * p, 0);
+  for (int p = 0; p < kPorts; p++) {
+    two_key_reset(env, scope_of_port(p));
+    arm(env, scope_of_port(p));
+  }
+
   report.info("reference-price feed silent");
   env.write(DESK, reg::WATCHDOG_BASE + 4 * 23, 300);
   env.run(500);
@@ -1343,19 +1353,21 @@ void scenario_watchdogs(Env& env) {
   env.write(DESK, reg::WATCHDOG_BASE + 4 * 18, 0);
   arm(env, kScopeGlobal);
 
-  report.info("echo of session 1 late while a message is in flight");
-  env.write(DESK, reg::WATCHDOG_BASE + 4 * 20, 300);
-  env.run(600);
-  expect_scope(env, scope_of_session(1), SCOPE_ARMED, "nothing in flight, no expiry");
-  env.sessions[1].faults.push_back(ECHO_DELAYED);
-  expect(env, 1, new_order(1, 0, 1, 1), RSN_NONE, "order on session 1");
-  env.run(600);
-  expect_scope(env, scope_of_session(1), SCOPE_TRIPPED, "echo watchdog expired");
-  env.wait_quiet(4000);
-  two_key_reset(env, scope_of_session(1));
-  expect_scope(env, scope_of_session(1), SCOPE_CANCEL_ONLY, "reset after the late echo");
-  env.write(DESK, reg::WATCHDOG_BASE + 4 * 20, 0);
-  arm(env, scope_of_session(1));
+  for (int k = 0; k < kSessions; k++) {
+    report.info("echo of session %d late while a message is in flight", k);
+    env.write(DESK, reg::WATCHDOG_BASE + 4 * (19 + k), 300);
+    env.run(600);
+    expect_scope(env, scope_of_session(k), SCOPE_ARMED, "nothing in flight, no expiry");
+    env.sessions[k].faults.push_back(ECHO_DELAYED);
+    expect(env, 1, new_order(1, 0, 1, k), RSN_NONE, "order on the session");
+    env.run(600);
+    expect_scope(env, scope_of_session(k), SCOPE_TRIPPED, "echo watchdog expired");
+    env.wait_quiet(4000);
+    two_key_reset(env, scope_of_session(k));
+    expect_scope(env, scope_of_session(k), SCOPE_CANCEL_ONLY, "reset after the late echo");
+    env.write(DESK, reg::WATCHDOG_BASE + 4 * (19 + k), 0);
+    arm(env, scope_of_session(k));
+  }
   finish_with_ring(env);
 }
 
