@@ -98,7 +98,7 @@ dc-anomaly           One drop-copy anomaly (``--fault``: overfill, mismatch,
                      unknown-token, stale-generation, epoch), then the reset
 table-full           Fills the order table while one port sits at its quota,
                      and with ``--expect-walk`` runs a mass cancel on the full
-                     table
+                     table, which a second account joins while it runs
 price-gap            A sequence gap in the price feed fails closed
 rate-edge            Port and account buckets at their edges
 echo                 One echo fault (``--fault``: lost, corrupt, duplicate,
@@ -106,7 +106,7 @@ echo                 One echo fault (``--fault``: lost, corrupt, duplicate,
 kill-bound           Manual, echo, drop-copy and watchdog trips under traffic
 same-cycle           Requests that meet in one cycle: two TRIPs, a reset key
                      and a trip, ARM and TRIP, one register from both ports,
-                     two table commands
+                     two table commands. Also keys for a scope that is armed
 session-modes        Live, cancel-only, inhibited and mode 3
 backpressure         Heavy backpressure everywhere, and one port whose response
                      stream stalls
@@ -114,10 +114,12 @@ fairness             16 backlogged ports at weights 1 to 8 on one session,
                      every 4,096-message window within 2 percent of its
                      weighted share
 ack-deadline         Missed ack deadlines, a late answer and the release
-                     command
+                     command, and reports that wait behind drop-copy fills
 registers            Access rules, tenant windows and table command errors
-watchdogs            Control port, price, drop-copy and echo watchdogs, with a
-                     reset refused until the source's heartbeat
+watchdogs            Every watchdog expires: both control ports, every
+                     strategy port, the price and drop-copy feeds and the echo
+                     of each session, with a reset refused until the source's
+                     heartbeat
 dc-timing            Measures where a drop-copy record falls among strategy
                      decisions, from its last beat
 fill-during-replace  Fills while a replace is pending, buy and sell, at the

@@ -137,8 +137,24 @@ DC_OVERFILL         test-top-dc-overfill          cover_cause_dc_overfill
 DC_ACK_DEADLINE     test-top-ack-deadline         cover_cause_dc_ack_deadline
 =================== ============================= ========================================
 
-Each watchdog kind is shown by its cause above. Each scope kind is tripped
-with each kill action, counted on the action configured in the trip cycle.
+Each watchdog is counted in the cycle its expiry pulse reaches the kill
+controller. test-top-watchdogs lets every one of the 24 watchdogs expire.
+
+=================== ============================= ========================================
+Watchdog            Test                          Cover point in ``pl_top_cover``
+=================== ============================= ========================================
+0 to 15 (ports)     test-top-watchdogs            cover_watchdog_port_0 to
+                                                  cover_watchdog_port_15
+16 (desk)           test-top-watchdogs            cover_watchdog_desk
+17 (safety)         test-top-watchdogs            cover_watchdog_safety
+18 (drop copy)      test-top-watchdogs            cover_watchdog_dropcopy
+19 to 22 (echo)     test-top-watchdogs            cover_watchdog_echo_0 to
+                                                  cover_watchdog_echo_3
+23 (price feed)     test-top-watchdogs            cover_watchdog_refprice
+=================== ============================= ========================================
+
+Each scope kind is tripped with each kill action, counted on the action
+configured in the trip cycle.
 
 =========== =================== ============================= ========================================
 Scope       Action              Test                          Cover point in ``pl_top_cover``
@@ -191,7 +207,7 @@ Account forwarding to another slot, 4 apart     test-top-random-1             pl
 A cancel wins over an order in one cycle        test-top-random-1             pl_ingress_cover.cover_cancel_beats_order
 A cancel waits with its bucket empty            test-top-random-1             pl_ingress_cover.cover_cancel_bucket_empty
 A stale word skipped for a later one            test-top-random-1             pl_ingress_cover.cover_grant_stale_skipped
-A stale word skipped with no grant left         test-top-random-1             pl_ingress_cover.cover_grant_stale_dropped
+A grant dropped as stale, no other word left    test-top-random-1             pl_ingress_cover.cover_grant_stale_dropped
 A gate cancel and a grant take credits          test-top-kill-walk            pl_ingress_cover.cover_gate_cancel_with_grant
 in one cycle
 Walk finds a session without credit             test-top-kill-walk-stall      pl_top_cover.cover_walk_gate_credit_refused
