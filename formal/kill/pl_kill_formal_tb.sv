@@ -112,10 +112,12 @@ module pl_kill_formal_tb;
       end
     end
     if (resets == 0 || arms == 0 || walk_refusals == 0 || resets_after_walk == 0) begin
-      $error("pl_kill_formal_tb: a reset, an arm, a walk refusal or a reset after a walk was not reached");
+      $error(
+          "pl_kill_formal_tb: a reset, an arm, a walk refusal or a reset after a walk was not reached");
     end
-    $display("pl_kill_formal_tb: done, %0d resets (%0d after a walk), %0d arms, %0d refused for a walk",
-             resets, resets_after_walk, arms, walk_refusals);
+    $display(
+        "pl_kill_formal_tb: done, %0d resets (%0d after a walk), %0d arms, %0d refused for a walk",
+        resets, resets_after_walk, arms, walk_refusals);
     $finish;
   end
 
@@ -123,7 +125,7 @@ module pl_kill_formal_tb;
   always @(posedge clk) begin
     if (u_formal.past_valid) begin
       resets <= resets + int'(u_formal.any_reset);
-      arms   <= arms + int'(|u_formal.became_armed);
+      arms <= arms + int'(|u_formal.became_armed);
       resets_after_walk <= resets_after_walk +
           int'(|(u_formal.left_tripped & u_formal.walked_seen));
     end
