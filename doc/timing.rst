@@ -199,10 +199,31 @@ Each macro kind was laid out in a wrapper of 512 words of 64 bits:
      - 293 without the blockage, 0 with it
      - 822.2 / 18.7
 
-The layout of the full design at these sizes was started with ``make pnr`` on four
-cores and had not finished when this document was last changed, so no figures of it
-are given here. The layout figures measured earlier, at sizes that kept every two-port
-table in flops and before the mass-cancel walk and the timer wheel, no longer apply.
+The layout of the full design at these sizes was run with ``make pnr`` on four cores
+of a shared machine under heavy load (global placement alone took 26 minutes). It had
+reached detailed routing after 80 minutes when this document was written, so the
+router's DRC count and the final slacks are not given here. At the end of global
+routing the figures were:
+
+========================================  ===========
+Figure                                    Value
+========================================  ===========
+Instances (standard cells and macros)     668,542
+Macros                                    25 (21 ``fakeregfile``, 4 ``fakeram7``)
+Core area (um2)                           221,881
+Clock tree insertion delay (ps)           446 to 463, 16.6 skew
+Setup worst slack over WC and BC (ps)     3.3
+Hold worst slack over WC and BC (ps)      0.0
+========================================  ===========
+
+After clock tree synthesis 29,329 endpoints missed hold, by up to 423 ps (at
+``u_regfile.u_safety.r_valid_q``), and hold repair inserted 57,833 buffers to close
+them. The minimum port delays are taken from the ideal clock edge at the port, while
+the registers see the whole insertion delay of the tree, so every path from an input
+port to a register arrives early by about that delay. Timing the ports against a clock
+that carries the tree's insertion delay would avoid these buffers, but has not been
+tried. The layout figures measured earlier, at sizes that kept every two-port table in
+flops and before the mass-cancel walk and the timer wheel, no longer apply.
 
 Equivalence
 -----------
