@@ -200,21 +200,28 @@ Each macro kind was laid out in a wrapper of 512 words of 64 bits:
      - 822.2 / 18.7
 
 The layout of the full design at these sizes was run with ``make pnr`` on four cores
-of a shared machine under heavy load (global placement alone took 26 minutes). It had
-reached detailed routing after 80 minutes when this document was written, so the
-router's DRC count and the final slacks are not given here. At the end of global
-routing the figures were:
+of a shared machine under heavy load, in 110 minutes. It routes every net with no
+router DRC violation and writes the GDS, but misses both slacks by a few picoseconds,
+so the check fails:
 
-========================================  ===========
+========================================  ===========================================
 Figure                                    Value
-========================================  ===========
-Instances (standard cells and macros)     668,542
-Macros                                    25 (21 ``fakeregfile``, 4 ``fakeram7``)
+========================================  ===========================================
+Router DRC violations                     0
+Signal nets / unrouted nets               652,689 / 0
+Standard cells (without fill) / macros    668,517 / 25 (21 ``fakeregfile``,
+                                          4 ``fakeram7``)
 Core area (um2)                           221,881
 Clock tree insertion delay (ps)           446 to 463, 16.6 skew
-Setup worst slack over WC and BC (ps)     3.3
-Hold worst slack over WC and BC (ps)      0.0
-========================================  ===========
+Setup worst slack, WC / BC (ps)           -0.36 / 799.9 (2 endpoints fail)
+Hold worst slack, WC / BC (ps)            24.8 / -6.44 (37 endpoints fail)
+========================================  ===========================================
+
+The worst setup path runs from ``egress_tready[1]`` to the in-flight count of echo
+session 1 (``u_echo.g_session[1].u_session.count_q[3]``). The worst hold path runs
+from the held write data of the slot table's two-port wrapper
+(``u_lane.u_exposure.u_slot_ram``, ``pending_data_q[8]``) to the data pin of its
+``fakeregfile_64x64`` macro.
 
 After clock tree synthesis 29,329 endpoints missed hold, by up to 423 ps (at
 ``u_regfile.u_safety.r_valid_q``), and hold repair inserted 57,833 buffers to close
@@ -266,6 +273,10 @@ testbench failed with every control output unknown.
 Known issues
 ------------
 
+* The layout at the reduced sizes misses setup by 0.36 ps at WC and hold by 6.44 ps at
+  BC (see Layout), so ``make pnr`` fails.
+* Input ports get some 58,000 hold buffers because their minimum delays are not
+  referenced to the clock tree's insertion delay (see Layout).
 * Narrow two-port tables (the free list) use a quarter of each macro word.
 * The ``fakeregfile`` macros route clean only with the M5 blockage at their pin edge.
   A routable macro view would make the hook unnecessary.
