@@ -243,9 +243,10 @@ an answer fails. On the 512-word wrapper of ``fakeregfile_128x64`` both netlists
 proved equal, and a copy of the routed netlist with one OR gate changed to an AND gate
 was found different.
 
-On the full design at the layout sizes the proof of the synthesized netlist was started
-and had not finished when this document was last changed, and the routed netlist waits
-for the layout.
+On the full design at the layout sizes (525,144 cells after synthesis) the proof of the
+synthesized netlist ran out of its 90-minute budget without an answer on a loaded
+machine, so ``make equiv`` fails. The routed netlist was not checked. A design of this
+size may have to be proved unit by unit, or with a larger ``EQUIV_BUDGET``.
 
 Gate-level simulation
 ---------------------
@@ -277,6 +278,8 @@ Known issues
   BC (see Layout), so ``make pnr`` fails.
 * Input ports get some 58,000 hold buffers because their minimum delays are not
   referenced to the clock tree's insertion delay (see Layout).
+* The equivalence of the full netlists at the layout sizes is not proved (see
+  Equivalence).
 * Narrow two-port tables (the free list) use a quarter of each macro word.
 * The ``fakeregfile`` macros route clean only with the M5 blockage at their pin edge.
   A routable macro view would make the hook unnecessary.
