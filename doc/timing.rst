@@ -205,10 +205,38 @@ Each macro kind was laid out in a wrapper of 512 words of 64 bits:
      - 293 without the blockage, 0 with it
      - 822.2 / 18.7
 
-The layout of the full design at these sizes was started with ``make pnr`` on four
-cores and had not finished when this document was last changed, so no figures of it
-are given here. The layout figures measured earlier, at sizes that kept every two-port
-table in flops and before the mass-cancel walk and the timer wheel, no longer apply.
+The layout of the full design at these sizes was run with ``make pnr`` on four cores
+of a shared machine under heavy load, in 110 minutes. It routes every net with no
+router DRC violation and writes the GDS, but misses both slacks by a few picoseconds,
+so the check fails:
+
+========================================  ===========================================
+Figure                                    Value
+========================================  ===========================================
+Router DRC violations                     0
+Signal nets / unrouted nets               652,689 / 0
+Standard cells (without fill) / macros    668,517 / 25 (21 ``fakeregfile``,
+                                          4 ``fakeram7``)
+Core area (um2)                           221,881
+Clock tree insertion delay (ps)           446 to 463, 16.6 skew
+Setup worst slack, WC / BC (ps)           -0.36 / 799.9 (2 endpoints fail)
+Hold worst slack, WC / BC (ps)            24.8 / -6.44 (37 endpoints fail)
+========================================  ===========================================
+
+The worst setup path runs from ``egress_tready[1]`` to the in-flight count of echo
+session 1 (``u_echo.g_session[1].u_session.count_q[3]``). The worst hold path runs
+from the held write data of the slot table's two-port wrapper
+(``u_lane.u_exposure.u_slot_ram``, ``pending_data_q[8]``) to the data pin of its
+``fakeregfile_64x64`` macro.
+
+After clock tree synthesis 29,329 endpoints missed hold, by up to 423 ps (at
+``u_regfile.u_safety.r_valid_q``), and hold repair inserted 57,833 buffers to close
+them. The minimum port delays are taken from the ideal clock edge at the port, while
+the registers see the whole insertion delay of the tree, so every path from an input
+port to a register arrives early by about that delay. Timing the ports against a clock
+that carries the tree's insertion delay would avoid these buffers, but has not been
+tried. The layout figures measured earlier, at sizes that kept every two-port table in
+flops and before the mass-cancel walk and the timer wheel, no longer apply.
 
 Equivalence
 -----------
@@ -221,9 +249,10 @@ an answer fails. On the 512-word wrapper of ``fakeregfile_128x64`` both netlists
 proved equal, and a copy of the routed netlist with one OR gate changed to an AND gate
 was found different.
 
-On the full design at the layout sizes the proof of the synthesized netlist was started
-and had not finished when this document was last changed, and the routed netlist waits
-for the layout.
+On the full design at the layout sizes (525,144 cells after synthesis) the proof of the
+synthesized netlist ran out of its 90-minute budget without an answer on a loaded
+machine, so ``make equiv`` fails. The routed netlist was not checked. A design of this
+size may have to be proved unit by unit, or with a larger ``EQUIV_BUDGET``.
 
 Gate-level simulation
 ---------------------
@@ -251,6 +280,12 @@ testbench failed with every control output unknown.
 Known issues
 ------------
 
+* The layout at the reduced sizes misses setup by 0.36 ps at WC and hold by 6.44 ps at
+  BC (see Layout), so ``make pnr`` fails.
+* Input ports get some 58,000 hold buffers because their minimum delays are not
+  referenced to the clock tree's insertion delay (see Layout).
+* The equivalence of the full netlists at the layout sizes is not proved (see
+  Equivalence).
 * Narrow two-port tables (the free list) use a quarter of each macro word.
 * The ``fakeregfile`` macros route clean only with the M5 blockage at their pin edge.
   A routable macro view would make the hook unnecessary.
