@@ -20,6 +20,7 @@ module pl_ram_1rw_banked #(
   localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned BANK_SLOTS = 2 ** BANK_W;
   localparam int unsigned FULL_ADDR_W = ROW_W + BANK_W;
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
@@ -31,7 +32,7 @@ module pl_ram_1rw_banked #(
   logic                   read_pending_q;
   logic [     BANK_W-1:0] read_bank_q;
   logic [      WIDTH-1:0] read_held_q;
-  logic [   PADDED_W-1:0] bank_data      [BANKS];
+  logic [   PADDED_W-1:0] bank_data      [BANK_SLOTS];
   logic [      WIDTH-1:0] macro_data;
 
   // Split the address into bank and row
@@ -61,6 +62,11 @@ module pl_ram_1rw_banked #(
           .rd_out (bank_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
       );
     end
+  end
+
+  // Tie off the bank slots past the last bank, so the read select covers its whole range
+  for (genvar slot = BANKS; slot < BANK_SLOTS; slot++) begin : g_unused_bank
+    assign bank_data[slot] = '0;
   end
 
   // Track the read issued last cycle
