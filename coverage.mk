@@ -3,7 +3,8 @@
 COVERAGE ?= 1
 COVERAGE_DIR := build/coverage
 COVERAGE_DATA := $(COVERAGE_DIR)/data
-COVERAGE_HOOK := scripts/coverage/pl_coverage_dump.sv scripts/coverage/pl_coverage_dump.cpp
+COVERAGE_HOOK := scripts/coverage/coverage.vlt scripts/coverage/pl_coverage_dump.sv \
+  scripts/coverage/pl_coverage_dump.cpp
 COVERAGE_EXCLUSIONS := scripts/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 
