@@ -21,7 +21,7 @@ $(ARBITER_BUILD)/Vtb: $(ARBITER_SOURCES) $(ARBITER_TB) rtl/common/lint.vlt rtl/i
 	  -j $(VERILATOR_JOBS) rtl/common/lint.vlt rtl/ingress/lint.vlt rtl/pl_pkg.sv \
 	  -f rtl/common/files.f -f rtl/ingress/files.f -f rtl/ingress/checkers.f \
 	  +incdir+dv/arbiter dv/arbiter/pl_arbiter_tb.sv --top-module pl_arbiter_tb \
-  $(call VERILATOR_COVERAGE,pl_arbiter_tb) \
+	  $(call VERILATOR_COVERAGE,pl_arbiter_tb) \
 	  -Mdir $(@D) -o Vtb >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 build-test-arbiter-directed build-test-arbiter-splits: build-arbiter

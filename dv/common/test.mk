@@ -59,7 +59,7 @@ $(COMMON_BUILD)/crc/Vtb: rtl/common/pl_crc32_64.sv dv/common/pl_crc32_64_tb.cpp 
 	@echo "build: pl_crc32_64 harness in $(@D)"
 	@$(VERILATOR) --cc --exe --build --assert -O2 -Wno-fatal -j $(VERILATOR_JOBS) \
 	  rtl/common/pl_crc32_64.sv dv/common/pl_crc32_64_tb.cpp --top-module pl_crc32_64 \
-  $(call VERILATOR_COVERAGE,pl_crc32_64) \
+	  $(call VERILATOR_COVERAGE,pl_crc32_64) \
 	  -Mdir $(@D) -o Vtb -LDFLAGS -lz >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 test-common-crc: build-test-common-crc
@@ -78,7 +78,8 @@ $(COMMON_BUILD)/checkers/Vtb: $(COMMON_RTL) $(COMMON_CHECKERS) $(COMMON_CHECKERS
 	@mkdir -p $(@D)
 	@echo "build: pl_checkers_tb in $(@D)"
 	@$(COMMON_VERILATOR) --binary $(COMMON_CHECKERS_TB) --top-module pl_checkers_tb \
-	  $(call VERILATOR_COVERAGE,pl_checkers_tb) -Mdir $(@D) -o Vtb >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
+	  $(call VERILATOR_COVERAGE,pl_checkers_tb) -Mdir $(@D) -o Vtb \
+	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 test-common-checkers: build-test-common-checkers
 	dv/common/run_checker_cases.sh two-state $(COMMON_BUILD)/checkers/Vtb

@@ -21,7 +21,7 @@ $(EXPOSURE_BUILD)/Vtb: $(EXPOSURE_SOURCES) $(EXPOSURE_TB) rtl/common/lint.vlt rt
 	  -j $(VERILATOR_JOBS) rtl/common/lint.vlt rtl/lane/lint.vlt rtl/pl_pkg.sv \
 	  -f rtl/common/files.f -f rtl/lane/files.f -f rtl/lane/checkers.f \
 	  +incdir+dv/exposure dv/exposure/pl_exposure_tb.sv --top-module pl_exposure_tb \
-  $(call VERILATOR_COVERAGE,pl_exposure_tb) \
+	  $(call VERILATOR_COVERAGE,pl_exposure_tb) \
 	  -Mdir $(@D) -o Vtb >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 build-test-exposure-directed build-test-exposure-random: build-exposure

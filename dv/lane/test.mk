@@ -17,7 +17,7 @@ $(LANE_BUILD)/Vtb: rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) rtl/pl_pkg.sv \
 	  -f rtl/common/files.f -f rtl/lane/files.f rtl/common/checkers/pl_axis_checker.sv \
 	  -f rtl/lane/checkers.f $(LANE_TB) --top-module pl_lane_tb $(call VERILATOR_COVERAGE,pl_lane_tb) \
-  -Mdir $(@D) -o Vtb \
+	  -Mdir $(@D) -o Vtb \
 	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 # Random traffic, two seeds

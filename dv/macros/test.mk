@@ -19,7 +19,7 @@ $(MACROS_BUILD)/ram/Vtb: $(MACROS_SOURCES) rtl/common/ram_macros.f dv/macros/mod
 	  -j $(VERILATOR_JOBS) +define+PL_RAM_MACROS --x-assign unique --x-initial unique \
 	  -f rtl/common/ram_macros.f rtl/common/pl_ram_1r1w.sv rtl/common/pl_ram_1rw.sv \
 	  -f dv/macros/models.f $(MACROS_TB) --top-module pl_ram_macro_tb \
-  $(call VERILATOR_COVERAGE,pl_ram_macro_tb) -Mdir $(@D) -o Vtb \
+	  $(call VERILATOR_COVERAGE,pl_ram_macro_tb) -Mdir $(@D) -o Vtb \
 	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
 
 test-macros-ram: build-test-macros-ram
