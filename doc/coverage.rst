@@ -2,73 +2,153 @@
 Code Coverage
 =============
 
-Line and branch coverage of the RTL is measured with Verilator. The unit
-testbenches and the top-level harness are built a second time with
-``--coverage-line``, every test that runs in Verilator is run on these builds
-with the same commands as its own make target, and the counts of all runs are
-merged with ``verilator_coverage``. The target is 90% of the RTL's lines and
-90% of its branches, with a written reason for every exclusion.
+Line coverage, branch coverage and the cover points of the checkers are measured
+with Verilator on the same builds and runs as ``make test``. Every Verilator
+testbench is built once with ``--coverage-line`` and ``--coverage-user``, each run
+of a test writes its counts to its own file, and ``make coverage`` merges the
+files of the last ``make test`` and checks them. The tests are never run again for
+coverage. The target is 90% of the RTL's lines and 90% of its branches, with a
+written reason for every exclusion, and every labelled cover property of the
+checkers must be hit at least once.
 
 Running coverage
 ================
 
-Run ``make coverage``. It is not part of ``make ci``. The target builds in
-``build/coverage/`` only, so it never disturbs ``obj_dir/`` or the normal test
-builds, and it runs the tests ``JOBS`` at a time. A run from an empty folder took
-28 minutes on eight cores, almost all of it in the build of the instrumented
-top-level harness. Later runs rebuild only what changed.
+``make ci`` runs ``make coverage`` right after ``make test``. To check coverage by
+hand, run both targets in that order::
 
-================================== ============================================
-File or folder in build/coverage/  Contents
-================================== ============================================
-``report.txt``                     The printed report: every file, every area,
-                                   the total and the least covered files
-``uncovered.txt``                  Every missed line and branch, one a line
-``annotated/``                     Sources annotated by ``verilator_coverage``,
-                                   with missed points marked
-``merged.dat``, ``merged.info``    Merged counts, and the same in lcov format
-``data/``, ``logs/``               Counts and log of each test run
-================================== ============================================
+    make test coverage
 
-The target fails when a build fails, when a test crashes, times out or fails
-without being listed in ``dv/known_failures.txt``, or when the counts cannot
-be merged or read. A total below 90% does not fail it. The last line of the
-report then says that the target is not met.
+``make coverage`` alone reads what the last ``make test`` left and fails if that run
+is missing or incomplete. It takes well under a minute, because it only merges and
+reports.
+
+How the counts are collected
+============================
+
+Every testbench build adds ``scripts/coverage/pl_coverage_dump.sv`` and its C++
+half, bound into the testbench top. When a test runs under ``make test``, the test
+runner sets ``PL_COVERAGE_DIR`` and ``PL_COVERAGE_TEST``, and the module then creates
+a file named after the test with a unique suffix
+(``build/coverage/data/test-lane-random.Ab12Cd.dat``) in the first cycle and writes
+the counts into it from its final block. The C++ harnesses of the top level and
+the CRC have their own ``main``, which never writes the counts, so the final block
+writes them for every build. Tests that run in parallel never share a file, and a
+test that runs its testbench several times leaves one file per run.
+
+A run that stops before its final block leaves its file empty. This tells an
+incomplete run apart from a run that never started. The checker scenarios of
+``test-common-checkers`` that break a rule end on the assertion on purpose, so
+they run with ``PL_COVERAGE_DIR`` unset and write nothing.
+
+A new Verilator testbench gets the counters and the module by adding
+``$(call VERILATOR_COVERAGE,<top>)`` to its Verilator command and
+``$(COVERAGE_DEPS)`` to the prerequisites of its build, as every ``test.mk`` does.
+A test whose testbench lacks them passes ``make test`` but fails ``make coverage``.
+
+Without the two variables the module does nothing, so a testbench started by hand
+behaves as before. ``COVERAGE=0`` builds the testbenches without counters. The mode
+is recorded in ``build/coverage-mode``, so switching it rebuilds every testbench.
+``make mutants`` builds its copies with ``COVERAGE=0``, because the counters only
+slow them down.
+
+The top-level harness is the largest build. It compiles alone before the other
+builds, with as many compile jobs as ``nproc`` gives (``TOP_HARNESS_JOBS``
+overrides it), and only its per-cycle code is optimized. The code that runs once at
+construction, in initial blocks and in final blocks is compiled without
+optimization (``OPT_SLOW=-O0``), because
+the coverage counters make those functions very large and slow to optimize.
+
+The four-state runs (the ``-4state`` tests) and the formal proof of the reset
+machine run in other tools and add no counts. They are left out of the list of
+counted tests by the patterns in ``COVERAGE_SKIP`` in ``coverage.mk``. A test
+that runs no instrumented testbench must be added there.
+
+What makes the target fail
+==========================
+
+``make coverage`` fails in each of the cases below.
+
+* A counted test did not run in the last ``make test``, or failed, timed out or
+  crashed there without being listed in ``dv/known_failures.txt``.
+* A test that passed left no data file, or one of its runs left an empty file.
+* ``verilator_coverage`` cannot merge the files, or a record, an exclusion or a
+  checker source cannot be read.
+* Fewer than 90% of the lines or fewer than 90% of the branches in scope are hit.
+* A cover point is not hit, is not in the data because no counted test builds its
+  checker, or is in the data but no longer in the sources (a stale build).
+* A checker source holds a ``cover property`` without a label, or a ``cover``
+  statement that is not a ``cover property``.
+
+A known failure is counted with the runs that completed before it failed. Its
+empty files are not an error, and the list of tests in the output names it.
+
+The cover point check was tried on a copy of the tree with two cover properties
+added to the FIFO checker and only ``test-common-fifo`` counted. With one of them
+unreachable (a count above the depth), the target failed and named it
+``NOT HIT``, with its three instances at zero. With both reachable, it passed. A
+labelled point added to a checker that the FIFO testbench does not build failed
+as not in the data, an unlabelled one failed as unreadable, and a deleted or
+emptied data file failed the target.
 
 What is counted
 ===============
 
-Every ``.sv`` file under ``rtl/`` is in scope except the checkers in
-``rtl/checkers/`` and ``rtl/*/checkers/``. Testbenches, harnesses and macro
-models are never counted.
+Every ``.sv`` file under ``rtl/`` is in scope for lines and branches except the
+checkers in ``rtl/checkers/`` and ``rtl/*/checkers/``. Testbenches, harnesses and
+macro models are never counted. ``scripts/coverage/coverage.vlt`` turns the
+counters off for everything under ``dv/`` and ``scripts/``, because counters in
+the large tasks of the testbenches slow their C++ compile.
 
 A line counts as hit when any Verilator point that spans it ran in any test.
-Verilator places line points only in procedural code, so a continuous
-assignment has no line unless it holds a conditional operator. A branch is one
-arm of an ``if``, ``else if``, ``else``, ``case`` item or conditional operator,
-as Verilator records it. Counts are summed over all instances and parameter
-sets of a module, so an arm counts as hit when any instance took it.
+Verilator places line points only in procedural code, so a continuous assignment
+has no line unless it holds a conditional operator. A branch is one arm of an
+``if``, ``else if``, ``else``, ``case`` item or conditional operator, as Verilator
+records it. Counts are summed over all instances and parameter sets of a module,
+so an arm counts as hit when any instance took it.
+
+A cover point is a labelled ``cover property`` in a checker source, named by its
+file and label. Its count is the sum over every instance in every testbench, so a
+point in a checker bound into all sixteen lanes is hit when any lane reached it.
+The report lists each point with its source line and total, and below it every
+instance (the hierarchy as written in the source, with ``[*]`` for a generate loop
+that Verilator counts as one point) with its own count. Cover points outside the
+checkers are listed but not checked.
 
 Note the following limits:
 
 * Verilator places no points in package functions, so the register address
   decode in ``rtl/control/pl_control_pkg.sv`` and the message packing
   functions in ``rtl/pl_pkg.sv`` are not measured.
-* The four-state runs and the formal proof of the reset machine run in other
-  tools and add no counts.
 * The counts include the cycles before and during reset, when the builds
   start from random register values.
-* The checker scenarios that break a rule end on the assertion and write no
-  counts. Only the legal scenario of ``test-common-checkers`` is counted.
+* Only the legal scenario of ``test-common-checkers`` is counted.
+
+Output
+======
+
+================================== ============================================
+File or folder in build/coverage/  Contents
+================================== ============================================
+``data/``                          Counts of each run of the last ``make test``
+``report.txt``                     The printed report: every file, every area,
+                                   the total, the least covered files and every
+                                   cover point
+``uncovered.txt``                  Every missed line and branch, one a line
+``annotated/``                     Sources annotated by ``verilator_coverage``,
+                                   with missed points marked
+``merged.dat``, ``merged.info``    Merged counts, and the same in lcov format
+``merge.log``                      Output of ``verilator_coverage``
+================================== ============================================
 
 Results
 =======
 
-These figures were measured by ``make coverage`` over the 82 Verilator test runs of
-the design with the mass-cancel walk and the ack-deadline timer wheel, with the
-exclusions below. No test was listed as a known failure. The target is met in every
-area. The run took 28 minutes from an empty ``build/coverage/`` on eight cores, most of
-it in the build of the instrumented top-level harness.
+The figures below were measured by ``make ci JOBS=8`` on a fresh clone, on a
+machine of 8 cores that other jobs shared at the time (load average 21 to 29), so
+the times are pessimistic. ``make test`` ran 89 tests, all passed, and
+``make coverage`` counted the 76 that run in Verilator, from 82 data files. No
+test was listed as a known failure, and the tree held no cover properties yet.
 
 ============= ================= ============ ================= ============
 Area          Lines hit         Lines        Branches hit      Branches
@@ -82,33 +162,46 @@ top level     10 of 10          100.0%       none
 **Total**     **2719 of 2742**  **99.2%**    **1267 of 1287**  **98.4%**
 ============= ================= ============ ================= ============
 
-The top level is ``rtl/pl_top.sv``. Eight files have no points at all, because
-they hold only declarations, continuous assignments or package functions:
-``pl_pkg.sv``, ``pl_control_pkg.sv``, ``pl_ingress_pkg.sv``,
-``pl_arb_step_pkg.sv``, ``pl_lane_pkg.sv``, ``pl_arb_merger.sv``,
-``pl_arb_sorter.sv`` and ``pl_egress_scope.sv``.
+The counts are the same as those of the earlier flow, which built every
+testbench a second time and ran the suite again. The top level is
+``rtl/pl_top.sv``. Eight files have no points at all, because they hold only
+declarations, continuous assignments or package functions: ``pl_pkg.sv``,
+``pl_control_pkg.sv``, ``pl_ingress_pkg.sv``, ``pl_arb_step_pkg.sv``,
+``pl_lane_pkg.sv``, ``pl_arb_merger.sv``, ``pl_arb_sorter.sv`` and
+``pl_egress_scope.sv``.
 
-Exclusions
-==========
+=================================== ==========================================
+Step of the run                     Time
+=================================== ==========================================
+Lint                                12 seconds
+Top-level harness build, alone      17 minutes
+Other shared testbench builds       25 minutes
+Test runs, with the builds of the   25 minutes
+smaller testbenches
+``make coverage``                   8 seconds
+Elaboration check                   10 seconds
+Mutants                             31 minutes, failed
+Formal proofs                       not run
+**Total**                           99 minutes, failed
+=================================== ==========================================
 
-Exclusions are listed in ``scripts/coverage/exclusions.txt``, one a line, as a
-file, a line or range of lines, and the reason. An excluded line and every
-branch that starts on it are dropped from the counts. The report warns about an
-entry that matches nothing.
+The run failed in ``make mutants``. Rows M005 and M006 build the top-level
+harness in their own copies with two compile jobs each, and under this load both
+builds passed the 30-minute build limit of the mutant runner, which counts as a
+build error. Every other row was killed, proved equivalent or waived. The formal
+proofs come after the mutants, so they did not run. Everything up to and
+including ``make coverage`` took 68 minutes.
 
-============================= ======= =========================================
-File                          Lines   Reason
-============================= ======= =========================================
-``rtl/common/pl_crc32_64.sv`` 20-33   The matrix function is called only to
-                                      set a localparam, so it runs at
-                                      elaboration and never in simulation
-============================= ======= =========================================
+The run was made before the testbenches were left out of the counters
+(``scripts/coverage/coverage.vlt``). That change leaves the counts of the RTL as
+they were. In one comparison under similar load, the build of the arbiter
+testbench took 14 minutes with it and 20 minutes without it.
 
 Least covered files
 ===================
 
-Eight files miss something, and every other file with coverage points is complete.
-What the uncovered lines do is read from the source.
+Eight files miss something, and every other file with coverage points is
+complete. What the uncovered lines do is read from the source.
 
 =================================== ======== ========= ========================
 File                                Lines    Branches  What is missed
@@ -152,3 +245,19 @@ File                                Lines    Branches  What is missed
 =================================== ======== ========= ========================
 
 Paths are relative to ``rtl/``.
+
+Exclusions
+==========
+
+Exclusions are listed in ``scripts/coverage/exclusions.txt``, one a line, as a
+file, a line or range of lines, and the reason. An excluded line and every
+branch that starts on it are dropped from the counts. The report warns about an
+entry that matches nothing.
+
+============================= ======= =========================================
+File                          Lines   Reason
+============================= ======= =========================================
+``rtl/common/pl_crc32_64.sv`` 20-33   The matrix function is called only to
+                                      set a localparam, so it runs at
+                                      elaboration and never in simulation
+============================= ======= =========================================
