@@ -4,16 +4,22 @@ TOP_HARNESS := obj_dir/Vpl_top_tb
 TOP_HARNESS_SRC := dv/top/pl_top_tb.sv $(wildcard dv/top/*.cpp) $(wildcard dv/top/*.h)
 TOP_RUN := $(TOP_HARNESS) +verilator+rand+reset+2
 
+# The harness compiles alone on every core before the other builds start
 TEST_BUILDS += $(TOP_HARNESS)
+TEST_BUILD_FIRST += $(TOP_HARNESS)
 
-$(TOP_HARNESS): $(TOP_HARNESS_SRC) $(wildcard rtl/pl_top.f rtl/pl_checkers.f) $(shell find rtl -name '*.sv')
+# Code that runs once, at construction, initial and final, is compiled without optimization,
+# because the coverage counters make those functions huge and slow to optimize
+$(TOP_HARNESS): $(TOP_HARNESS_SRC) $(wildcard rtl/pl_top.f rtl/pl_checkers.f) $(shell find rtl -name '*.sv') \
+  $(COVERAGE_DEPS)
 	@test -f rtl/pl_top.f || { echo "build: rtl/pl_top.f is missing"; exit 1; }
 	@mkdir -p build/top
 	@echo "build: top-level harness in obj_dir"
-	@$(VERILATOR) --cc --exe --build --assert -O2 -Wno-fatal -j $(VERILATOR_JOBS) \
+	@$(VERILATOR) --cc --exe --build --assert -O2 -Wno-fatal -j $(TOP_HARNESS_JOBS) \
 	  --x-assign unique --x-initial unique --top-module pl_top_tb \
-	  $(LINT_VLT) -f rtl/pl_top.f -f rtl/pl_checkers.f dv/top/pl_top_tb.sv \
-	  $(filter %.cpp,$(TOP_HARNESS_SRC)) -CFLAGS "-O2 -std=c++17" -LDFLAGS -lz \
+	  $(LINT_VLT) -f rtl/pl_top.f -f rtl/pl_checkers.f dv/top/pl_top_tb.sv $(call VERILATOR_COVERAGE,pl_top_tb) \
+	  $(filter %.cpp,$(TOP_HARNESS_SRC)) -CFLAGS -std=c++17 -LDFLAGS -lz \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0" \
 	  -Mdir obj_dir -o Vpl_top_tb >build/top/build.out 2>&1 || { tail -n 30 build/top/build.out; exit 1; }
 
 # Test name, then the harness options (every test has fixed seeds)
@@ -36,6 +42,7 @@ TOP_TESTS := \
   kill-session@--scenario=kill~--scope=session:2~--action=inhibit~--seed=7 \
   kill-session-walk@--scenario=kill~--scope=session:2~--action=cancel-on-kill~--seed=7~--expect-walk \
   kill-global@--scenario=kill~--scope=global~--action=inhibit~--seed=8 \
+  kill-global-walk@--scenario=kill~--scope=global~--action=cancel-on-kill~--seed=8~--expect-walk \
   isolation@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000 \
   isolation-walk@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--trip-flood \
   isolation-ack@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--ack-timeout=533000 \
@@ -63,6 +70,12 @@ TOP_TESTS := \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
   expired-cancel-walk@--scenario=expired-cancel-walk~--ack-timeout=1000~--seed=61~+verilator+seed+61 \
+  deadline-reset@--scenario=reset~--seed=5~--cycles=20000~+verilator+seed+5~--ack-timeout=4000 \
+  deadline-faults@--scenario=faults~--seed=51~--cycles=30000~+verilator+seed+51~--ack-timeout=5000 \
+  deadline-random-2000@--scenario=random~--seed=1~--cycles=40000~+verilator+seed+1~--ack-timeout=2000 \
+  deadline-random-3000@--scenario=random~--seed=2~--cycles=40000~+verilator+seed+2~--ack-timeout=3000 \
+  deadline-burst@--scenario=deadline-burst~--seed=71~--load=0.015~+verilator+seed+71 \
+  deadline-burst-full@--scenario=deadline-burst~--seed=72~--load=0.06~+verilator+seed+72 \
   registers@--scenario=registers \
   pairs@--scenario=pairs \
   watchdogs@--scenario=watchdogs \
