@@ -1351,13 +1351,21 @@ Gate cancels are sent whatever the session's mode and scope states.
 The walk ends when every session is complete. With a non-zero
 ``walk_timeout`` the walk also gives up once ``walk_timeout`` cycles have
 passed since the last cancel-on-kill trip joined it, counted from the cycle in
-which that trip changes the scope state (*c* + 3 of the kill path), with the
-``walk_timeout`` in force when that trip joined. The walk then issues no
+which that trip changes the scope state (*c* + 3 of the kill path, or *c* + 2
+for a lane cause), with the ``walk_timeout`` in force when that trip joined. The walk then issues no
 further reads and ends as soon as the reads that the lane has already taken
 have returned. A read taken before that point can still write
 its gate cancel, and gate cancels already written are sent. The orders that
 the walk has not cancelled stay live at the exchange, so you must take them
 out another way. With a ``walk_timeout`` of 0 only completion ends the walk.
+
+A cancel-on-kill trip that joins after the walk has given up, while its last
+reads are still in the lane, keeps the walk running like any other join. Its
+timeout restarts from that trip's state change, every session's walk becomes
+incomplete again and every handle is read once more. The same holds for a
+trip whose scope state changes in the first cycle in which the walk would
+otherwise have ended, so ``STATUS[2]`` does not fall and the new scope is
+walked before it can be reset.
 
 When the walk ends the set of walked scopes is cleared. While it runs, a
 two-key reset of a walked scope is refused (see `Two-key reset`_), so every
@@ -1378,13 +1386,25 @@ the global scope is TRIPPED and, for that scope, one of these holds:
 * its kill action is inhibit only;
 * the walk is complete for session *s* and every gate cancel it wrote for
   session *s* has left the FIFO;
-* ``walk_timeout`` cycles have passed since the trip (never, with a timeout
-  of 0).
+* ``walk_timeout`` cycles have passed since the scope's latest trip, with the
+  ``walk_timeout`` in force at that trip (never, with a timeout of 0).
 
 For the inhibit-only action the output rises together with the scope state,
-in cycle *c* + 3 of the kill path. Otherwise it rises within 2 cycles of its
-condition being met. It falls together with the scope state when the scope
-leaves TRIPPED.
+in cycle *c* + 3 of the kill path (*c* + 2 for a lane cause). Otherwise it
+rises within 2 cycles of its condition being met. It falls together with the
+scope state when the scope leaves TRIPPED.
+
+While the scope is TRIPPED the output follows these conditions. A
+cancel-on-kill trip of any scope makes every session's walk incomplete again,
+so an output that was high only for a completed walk falls in the cycle after
+that trip's state change. It rises again within 2 cycles of the session's walk
+completing once more and its gate cancels leaving. This lets the gate cancels
+of the new scope reach the exchange instead of waiting at the encoder, where
+they would hold session credits and keep the walk from completing. The gate
+keeps the tripped scope closed while the output is low, so only gate cancels
+are sent for the session. An output that is high for the inhibit-only action
+or for the timeout stays high until the scope leaves TRIPPED or trips again
+with cancel-on-kill.
 
 Two-key reset
 -------------
@@ -1963,9 +1983,16 @@ cycle is the first cycle in which the count equals the timeout, so with no
 further heartbeat and a timeout *T* it is cycle *h* + *T* + 1. The count
 restarts the same way at reset release and when the timeout is written (0 in
 the cycle after the write is applied). A heartbeat in the cause cycle
-prevents the expiry. The count stops while the watchdog is expired. After expiring, a watchdog trips its scope (see
-`Trip causes`_) and does not count again until its next heartbeat, which also
-clears its cause. A watchdog that is off counts as cleared.
+prevents the expiry. The count stops while the watchdog is expired. After
+expiring, a watchdog trips its scope (see `Trip causes`_) and does not count
+again until its next heartbeat, which also clears its cause. A watchdog that
+is off counts as cleared.
+
+A strategy heartbeat's cycle *h* is the cycle after the framer decides it
+(see `Response credits`_). A heartbeat whose beat does not wait behind a
+held beat is decided one cycle after the beat is accepted on
+``ingress_tdata``, so with a timeout *T* the port's watchdog expires *T* + 3
+cycles after that acceptance.
 
 
 Error cases
@@ -2067,6 +2094,12 @@ Scope state: a trip and the       The trip wins and the reset is refused
 second key
 Scope state: the second key and   The reset is refused, also in the cycle in
 a running walk over the scope     which the walk ends
+Walk: a cancel-on-kill trip and   The walk goes on with the trip joined. Its
+the walk's end by completion or   timeout restarts and every handle is read
+after its timeout                 again
+Hardware inhibit: a completed     The output falls in the cycle after the
+walk and a cancel-on-kill trip    trip's state change, unless the inhibit-only
+                                  action or the timeout holds it
 Scope state: a trip and an ARM    The trip wins
 Scope state: TRIP writes from     Both are applied, the desk's record first
 both ports
