@@ -97,10 +97,10 @@ module pl_kill
   logic [INHIBIT_SCOPES-1:0] inhibit_tripped_next;
   logic [INHIBIT_SCOPES-1:0] inhibit_trip_action;
   logic [INHIBIT_SCOPES-1:0] action_q;
-  logic [INHIBIT_SCOPES-1:0][TIMEOUT_W-1:0] trip_age_q;
-  logic [INHIBIT_SCOPES-1:0] walk_timed_out_q;
-  logic [INHIBIT_SCOPES-1:0][NUM_SESSIONS-1:0] hold_q;
-  logic [INHIBIT_SCOPES-1:0][NUM_SESSIONS-1:0] hold_next;
+  logic [INHIBIT_SCOPES-1:0][TIMEOUT_W-1:0] timeout_left_q;
+  logic [INHIBIT_SCOPES-1:0] timeout_armed_q;
+  logic [INHIBIT_SCOPES-1:0] walk_timed_out;
+  logic [INHIBIT_SCOPES-1:0][NUM_SESSIONS-1:0] inhibit_next;
   logic [NUM_SESSIONS-1:0] walk_session_clear;
 
   // Register causes, keys and arms
@@ -313,7 +313,7 @@ module pl_kill
     cfg.kill_action[SCOPE_GLOBAL], cfg.kill_action[SCOPE_SESSION_BASE+:NUM_SESSIONS]
   };
 
-  // Latch each scope's action at its trip, and time the walk from the trip
+  // Latch each scope's action and walk timeout at its trip
   for (genvar i = 0; i < INHIBIT_SCOPES; i++) begin : g_inhibit_scope
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -323,59 +323,48 @@ module pl_kill
       end
     end
 
+    // Count the timeout down from the trip, so a later write cannot drop a raised output
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        trip_age_q[i] <= '0;
-      end else if (inhibit_trip[i] || !inhibit_tripped_q[i]) begin
-        trip_age_q[i] <= '0;
-      end else if (trip_age_q[i] != '1) begin
-        trip_age_q[i] <= trip_age_q[i] + 1'b1;
+        timeout_left_q[i]  <= '0;
+        timeout_armed_q[i] <= 1'b0;
+      end else if (inhibit_trip[i]) begin
+        timeout_left_q[i]  <= cfg.walk_timeout;
+        timeout_armed_q[i] <= cfg.walk_timeout != '0;
+      end else if (timeout_left_q[i] != '0) begin
+        timeout_left_q[i] <= timeout_left_q[i] - 1'b1;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        walk_timed_out_q[i] <= 1'b0;
-      end else begin
-        walk_timed_out_q[i] <= !inhibit_trip[i] && inhibit_tripped_q[i] &&
-            cfg.walk_timeout != '0 && trip_age_q[i] >= cfg.walk_timeout;
-      end
-    end
+    assign walk_timed_out[i] = inhibit_tripped_q[i] && timeout_armed_q[i] &&
+        timeout_left_q[i] == '0;
   end
 
-  // Hold each session's inhibit from its scope's condition until the scope leaves TRIPPED.
-  // An inhibit-only trip raises it with the latch, cancel-on-kill once the session's walk
-  // is done and its gate cancels have left, or at the walk timeout.
-  for (genvar i = 0; i < INHIBIT_SCOPES; i++) begin : g_hold
+  // Each output follows its scope's conditions while the scope is TRIPPED. A join makes the
+  // session's walk incomplete and drops a completed walk's output, so the joining scope's
+  // gate cancels are not held at the encoder.
+  for (genvar i = 0; i < INHIBIT_SCOPES; i++) begin : g_condition
     for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
       if (i == INHIBIT_GLOBAL || i == s) begin : g_applies
         logic raise;
 
         assign raise = (inhibit_trip[i] && inhibit_trip_action[i] == ACTION_INHIBIT) ||
             (inhibit_tripped_q[i] && (action_q[i] == ACTION_INHIBIT || walk_session_clear[s] ||
-            walk_timed_out_q[i]));
-        assign hold_next[i][s] = inhibit_tripped_next[i] && (hold_q[i][s] || raise);
+            walk_timed_out[i]));
+        assign inhibit_next[i][s] = inhibit_tripped_next[i] && raise;
       end else begin : g_other
-        assign hold_next[i][s] = 1'b0;
+        assign inhibit_next[i][s] = 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_q <= '0;
-    end else begin
-      hold_q <= hold_next;
-    end
-  end
-
-  // Drive the inhibit from the hold flags, and hold it high through reset and init
+  // Drive the inhibit from the conditions, and hold it high through reset and init
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       session_inhibit_q <= '1;
     end else begin
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        session_inhibit_q[s] <= !init_done || hold_next[s][s] || hold_next[INHIBIT_GLOBAL][s];
+        session_inhibit_q[s] <= !init_done || inhibit_next[s][s] || inhibit_next[INHIBIT_GLOBAL][s];
       end
     end
   end

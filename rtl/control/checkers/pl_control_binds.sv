@@ -20,6 +20,9 @@ bind pl_kill pl_kill_checker u_kill_checker (
     .lane_kill_trip      (lane_kill_trip),
     .wdog_kill_expire    (wdog_kill_expire),
     .action_q            (action_q),
+    .kill_action         (cfg.kill_action),
+    .walk_timeout        (cfg.walk_timeout),
+    .walk_session_clear  (walk_session_clear),
     .session_inhibit     (session_inhibit)
 );
 

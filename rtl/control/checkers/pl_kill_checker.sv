@@ -22,6 +22,9 @@ module pl_kill_checker
     input pl_trip_t                                        lane_kill_trip,
     input logic           [NUM_WATCHDOGS-1:0]              wdog_kill_expire,
     input logic           [ NUM_SESSIONS:0]                action_q,
+    input logic           [   NUM_SCOPES-1:0]              kill_action,
+    input logic           [    TIMEOUT_W-1:0]              walk_timeout,
+    input logic           [ NUM_SESSIONS-1:0]              walk_session_clear,
     input logic           [ NUM_SESSIONS-1:0]              session_inhibit
 );
 
@@ -31,6 +34,14 @@ module pl_kill_checker
   logic initialized_q;
   logic [NUM_SCOPES-1:0] state_tripped;
   logic [NUM_SCOPES-1:0] state_cancel_only;
+  logic joins;
+  logic joined_q;
+  logic [NUM_SESSIONS:0] inhibit_scope;
+  logic [NUM_SESSIONS:0] inhibit_scope_trip;
+  logic [NUM_SESSIONS:0] inhibit_scope_trip_action;
+  logic [NUM_SESSIONS:0][TIMEOUT_W:0] since_trip_q;
+  logic [NUM_SESSIONS:0][TIMEOUT_W-1:0] timeout_at_trip_q;
+  logic [NUM_SESSIONS:0] timed_out;
 
   // Initialization seen done in the previous cycle, out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,6 +95,44 @@ module pl_kill_checker
     kill_state.port_cancel_only
   };
 
+  // Session scopes then global, as the inhibit outputs see them
+  assign inhibit_scope = {tripped_q[SCOPE_GLOBAL], tripped_q[SCOPE_SESSION_BASE+:NUM_SESSIONS]};
+  assign inhibit_scope_trip = {
+    trip_hit_s1[SCOPE_GLOBAL], trip_hit_s1[SCOPE_SESSION_BASE+:NUM_SESSIONS]
+  };
+  assign inhibit_scope_trip_action = {
+    kill_action[SCOPE_GLOBAL], kill_action[SCOPE_SESSION_BASE+:NUM_SESSIONS]
+  };
+
+  // Cycles since each inhibit scope's latest trip, and the walk timeout in force at it
+  for (genvar i = 0; i <= NUM_SESSIONS; i++) begin : g_since_trip
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_trip_q[i]      <= '0;
+        timeout_at_trip_q[i] <= '0;
+      end else if (inhibit_scope_trip[i]) begin
+        since_trip_q[i]      <= '0;
+        timeout_at_trip_q[i] <= walk_timeout;
+      end else if (since_trip_q[i] != '1) begin
+        since_trip_q[i] <= since_trip_q[i] + 1'b1;
+      end
+    end
+
+    assign timed_out[i] = inhibit_scope[i] && timeout_at_trip_q[i] != '0 &&
+        since_trip_q[i] >= (TIMEOUT_W + 1)'(timeout_at_trip_q[i]);
+  end
+
+  // A cancel-on-kill trip joining the walk in the previous cycle
+  assign joins = |(trip_hit_s1 & kill_action);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joined_q <= 1'b0;
+    end else begin
+      joined_q <= joins;
+    end
+  end
+
   // Input trips carry a scope that exists
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_kill_trip_valid |-> lane_kill_trip.scope < SCOPE_W'(NUM_SCOPES))
@@ -115,6 +164,27 @@ module pl_kill_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) !init_done |=> session_inhibit[s])
     else $error("pl_kill_checker: session_inhibit %0d low before init done", s);
+
+    // A completed walk or the walk timeout raises the output of a scope that stays tripped
+    for (genvar i = 0; i <= NUM_SESSIONS; i++) begin : g_raise
+      if (i == s || i == NUM_SESSIONS) begin : g_applies
+        assert property (@(posedge clk) disable iff (!rst_n)
+            inhibit_scope[i] && (walk_session_clear[s] || timed_out[i]) ##1 inhibit_scope[i]
+            |-> session_inhibit[s])
+        else $error("pl_kill_checker: session_inhibit %0d not raised by scope %0d's walk", s, i);
+      end
+    end
+
+    // A join drops an output held only by a completed walk in the cycle after its state change
+    assert property (@(posedge clk) disable iff (!rst_n)
+        joined_q && init_done && !(
+        (inhibit_scope[s] && (action_q[s] == ACTION_INHIBIT || timed_out[s])) ||
+        (inhibit_scope[NUM_SESSIONS] && (action_q[NUM_SESSIONS] == ACTION_INHIBIT ||
+        timed_out[NUM_SESSIONS])) ||
+        (inhibit_scope_trip[s] && inhibit_scope_trip_action[s] == ACTION_INHIBIT) ||
+        (inhibit_scope_trip[NUM_SESSIONS] &&
+        inhibit_scope_trip_action[NUM_SESSIONS] == ACTION_INHIBIT)) |=> !session_inhibit[s])
+    else $error("pl_kill_checker: session_inhibit %0d held through a join of the walk", s);
   end
 
   for (genvar i = 0; i < NUM_SCOPES; i++) begin : g_scope
