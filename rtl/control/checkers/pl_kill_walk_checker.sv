@@ -70,6 +70,15 @@ module pl_kill_walk_checker
       timed_out && outstanding_q == '0 |=> state_q == WALK_IDLE && walked_q == '0)
   else $error("pl_kill_walk_checker: walk not ended after its timeout");
 
+  // A join keeps the walk running, also after its timeout and in the cycle it would end
+  assert property (@(posedge clk) disable iff (!rst_n) joins |-> !finish)
+  else $error("pl_kill_walk_checker: walk ended in the cycle of a join");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      joins |=> state_q != WALK_IDLE &&
+      (walked_q & $past(trip_hit & kill_action)) == $past(trip_hit & kill_action))
+  else $error("pl_kill_walk_checker: joining scope not walked");
+
   // Without the timeout, only completion ends the walk, after a settled round
   assert property (@(posedge clk) disable iff (!rst_n) finish && !timed_out |-> state_q == 2'd3)
   else $error("pl_kill_walk_checker: walk ended outside a settled round before its timeout");
