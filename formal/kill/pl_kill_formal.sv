@@ -67,7 +67,8 @@ module pl_kill_formal
   logic           [  NUM_SCOPES-1:0]              arm_hit;
 
   // Walked scopes: cancel-on-kill trips since the walk last ended. The walk's end is a free
-  // event taken from the walk itself, which this proof does not cover.
+  // event taken from the walk itself, which this proof does not cover, but a join in the
+  // cycle of that end still enters the set.
   logic                                           walk_end;
   logic           [  NUM_SCOPES-1:0]              model_walked;
   logic           [  NUM_SCOPES-1:0]              walked_seen;
@@ -218,7 +219,7 @@ module pl_kill_formal
   assign expect_reset = pair && model_state[pair_scope] == TRIPPED && clear_q[pair_scope] &&
       !model_walked[pair_scope] && !trip_any;
 
-  // A cancel-on-kill trip joins the walked set, and the walk's end clears it
+  // A cancel-on-kill trip always joins the walked set, and the walk's end clears the rest
   assign walk_end = u_kill.u_walk.finish;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -226,7 +227,7 @@ module pl_kill_formal
       model_walked <= '0;
       walked_seen  <= '0;
     end else begin
-      model_walked <= walk_end ? '0 : model_walked | (trip_q & cfg.kill_action);
+      model_walked <= (walk_end ? '0 : model_walked) | (trip_q & cfg.kill_action);
       walked_seen  <= walked_seen | model_walked;
     end
   end
