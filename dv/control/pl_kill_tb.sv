@@ -78,6 +78,18 @@ module pl_kill_tb;
     end
   end
 
+  // Reads taken per handle, for checking that a join reads every handle again
+  localparam int COUNTED_HANDLES = 64;
+  int unsigned handle_reads[COUNTED_HANDLES];
+
+  initial foreach (handle_reads[h]) handle_reads[h] = 0;
+
+  always @(posedge clk) begin
+    if (walk_valid && walk_ready && 32'(walk_handle) < COUNTED_HANDLES) begin
+      handle_reads[int'(walk_handle)] <= handle_reads[int'(walk_handle)] + 1;
+    end
+  end
+
   // A read of handle h is an order of session h mod 4
   assign walk_done = walk_pipe[WALK_LATENCY-1];
   assign walk_session = walk_pipe_handle[WALK_LATENCY-1][SESSION_W-1:0];
@@ -602,6 +614,226 @@ module pl_kill_tb;
     $display("[%0d] pl_kill_tb: reset during a walk done", cycle);
   endtask
 
+  // Wait for a scope to show TRIPPED, and give that cycle
+  task automatic wait_tripped(int scope, output longint unsigned seen);
+    for (int c = 0; c < 10 && scope_state[scope] != 2'(TRIPPED); c++) @(negedge clk);
+    check(scope_state[scope] == 2'(TRIPPED), $sformatf("scope %0d never tripped", scope));
+    seen = cycle;
+  endtask
+
+  // Snapshot the reads per handle, and check each of the first count handles was read since
+  task automatic snapshot_reads(output int unsigned snapshot[COUNTED_HANDLES]);
+    snapshot = handle_reads;
+  endtask
+
+  task automatic check_all_read(int unsigned snapshot[COUNTED_HANDLES], int count, string what);
+    int missing = 0;
+    for (int h = 0; h < count; h++) begin
+      if (handle_reads[h] == snapshot[h]) missing++;
+    end
+    check(missing == 0, $sformatf("%0d handles not read again after %s", missing, what));
+  endtask
+
+  // A join after the walk gave up, or in the cycle it completes, keeps the walk running
+  task automatic walk_join_directed();
+    localparam int ACCOUNT3 = SCOPE_ACCOUNT_BASE + 3;
+    localparam int ACCOUNT7 = SCOPE_ACCOUNT_BASE + 7;
+    localparam int TIMEOUT = 40;
+    localparam int HANDLES = 8;
+    int unsigned reads_before[COUNTED_HANDLES];
+    logic [NONCE_W-1:0] nonce_before;
+    longint unsigned changed;
+    longint unsigned ended;
+    bit found;
+    $display("[%0d] pl_kill_tb: joins at the walk's end", cycle);
+    cfg = pl_cfg_t'('0);
+    cfg.reset_window = 6;
+    cfg.kill_action[ACCOUNT3] = 1'b1;
+    cfg.kill_action[ACCOUNT7] = 1'b1;
+    cfg.walk_timeout = TIMEOUT;
+    walk_count = (HANDLE_W + 1)'(HANDLES);
+    walk_ready = 1'b1;
+    walk_no_credit = 4'b0001;
+    walk_send = '0;
+    gate_done = '0;
+    restart();
+
+    // Session 0 never completes, so the walk gives up; join while its reads are in the lane
+    trip_scope_now(ACCOUNT3);
+    found = 0;
+    for (int c = 0; c < 4 * TIMEOUT && !found; c++) begin
+      found = u_kill.u_walk.give_up && u_kill.u_walk.outstanding_q >= 2;
+      if (!found) @(negedge clk);
+    end
+    check(found, "walk never gave up with reads in the lane");
+    snapshot_reads(reads_before);
+    trip_scope_now(ACCOUNT7);
+    check(u_kill.u_walk.scope_joins && u_kill.u_walk.timeout_left_q == '0 &&
+          u_kill.u_walk.outstanding_q != '0, "join not after the timeout ran out");
+    wait_tripped(ACCOUNT7, changed);
+    check(walk_active, "walk ended at a join after its timeout");
+
+    // The walked account 7 is refused while the restarted timeout runs
+    nonce_before = nonce;
+    send_key_pair(ACCOUNT7);
+    check(scope_state[ACCOUNT7] == 2'(TRIPPED) && nonce == nonce_before,
+          "reset of a scope that joined after the timeout accepted");
+    while (cycle < changed + longint'(TIMEOUT) - 1) @(negedge clk);
+    check(walk_active, "walk timeout not restarted by a join after it ran out");
+    check_all_read(reads_before, HANDLES, "a join past the timeout");
+    wait_walk_end(WALK_LATENCY + 10, ended);
+    check(ended >= changed + longint'(TIMEOUT) &&
+          ended <= changed + longint'(TIMEOUT) + longint'(WALK_LATENCY) + 4,
+          $sformatf("walk ended %0d cycles after the late join, timeout %0d", ended - changed,
+                    TIMEOUT));
+    send_key_pair(ACCOUNT7);
+    check(scope_state[ACCOUNT7] == 2'(CANCEL_ONLY), "reset refused after the restarted walk");
+
+    // Without a timeout every session completes; join in the cycle the walk would end
+    cfg.walk_timeout = '0;
+    walk_no_credit = '0;
+    restart();
+    trip_scope_now(ACCOUNT3);
+    found = 0;
+    for (int c = 0; c < 200 && !found; c++) begin
+      found = u_kill.u_walk.state_q == 2'd3 && u_kill.u_walk.outstanding_q == 1 && walk_done &&
+          (&(u_kill.u_walk.complete_q | ~u_kill.u_walk.left_q));
+      if (!found) @(negedge clk);
+    end
+    check(found, "walk never reached its last report");
+    snapshot_reads(reads_before);
+    trip_scope_now(ACCOUNT7);
+    check(u_kill.u_walk.settled && u_kill.u_walk.scope_joins,
+          "join not in the cycle the walk completes");
+    wait_tripped(ACCOUNT7, changed);
+    check(walk_active, "walk ended in the cycle a scope joined");
+    nonce_before = nonce;
+    send_key_pair(ACCOUNT7);
+    check(scope_state[ACCOUNT7] == 2'(TRIPPED) && nonce == nonce_before,
+          "reset of a scope that joined at the walk's end accepted");
+    wait_walk_end(200, ended);
+    check_all_read(reads_before, HANDLES, "a join at the walk's end");
+    send_key_pair(ACCOUNT7);
+    check(scope_state[ACCOUNT7] == 2'(CANCEL_ONLY), "reset refused after the walk completed");
+    $display("[%0d] pl_kill_tb: joins at the walk's end done", cycle);
+  endtask
+
+  // The inhibit follows its conditions: a join drops it, completion raises it again
+  task automatic inhibit_join_directed();
+    localparam int SESSION1 = SCOPE_SESSION_BASE + 1;
+    localparam int SESSION2 = SCOPE_SESSION_BASE + 2;
+    localparam int ACCOUNT7 = SCOPE_ACCOUNT_BASE + 7;
+    localparam int TIMEOUT = 50;
+    longint unsigned changed;
+    longint unsigned fell;
+    longint unsigned ended;
+    $display("[%0d] pl_kill_tb: inhibit across a join", cycle);
+    cfg = pl_cfg_t'('0);
+    cfg.reset_window = 6;
+    cfg.kill_action[SESSION1] = 1'b1;
+    cfg.kill_action[ACCOUNT7] = 1'b1;
+    walk_count = (HANDLE_W + 1)'(8);
+    walk_ready = 1'b1;
+    walk_no_credit = '0;
+    walk_send = '0;
+    gate_done = '0;
+    restart();
+
+    // Session 1's walk completes and its inhibit rises
+    trip_scope_now(SESSION1);
+    wait_tripped(SESSION1, changed);
+    check(walk_active, "session 1 walk not started");
+    wait_walk_end(200, ended);
+    repeat (2) @(negedge clk);
+    check(session_inhibit == 4'b0010, "session 1 not inhibited after its walk completed");
+
+    // Account 7 joins and session 1 has no credit, so its walk stays incomplete
+    walk_no_credit = 4'b0010;
+    trip_scope_now(ACCOUNT7);
+    wait_tripped(ACCOUNT7, changed);
+    check(session_inhibit[1], "session 1 inhibit fell before the join's state change");
+    @(negedge clk);
+    fell = cycle;
+    check(!session_inhibit[1] && fell == changed + 1,
+          $sformatf("session 1 inhibit %b %0d cycles after the join's state change",
+                    session_inhibit[1], fell - changed));
+    repeat (100) @(negedge clk);
+    check(walk_active && !session_inhibit[1], "session 1 inhibited while its walk is incomplete");
+
+    // Credit returns, the walk completes again and the inhibit rises with it
+    walk_no_credit = '0;
+    wait_walk_end(200, ended);
+    repeat (2) @(negedge clk);
+    check(session_inhibit == 4'b0010, "session 1 inhibit not raised again after completion");
+
+    // An output raised by the timeout survives a later write of the timeout
+    cfg.walk_timeout = TIMEOUT;
+    cfg.kill_action[SESSION2] = 1'b1;
+    walk_ready = 1'b0;
+    trip_scope_now(SESSION2);
+    wait_tripped(SESSION2, changed);
+    while (cycle < changed + longint'(TIMEOUT)) @(negedge clk);
+    check(!session_inhibit[2], "session 2 inhibited before its timeout");
+    repeat (2) @(negedge clk);
+    check(session_inhibit[2], "session 2 not inhibited by its timeout");
+    cfg.walk_timeout = '0;
+    repeat (5) @(negedge clk);
+    check(session_inhibit[2], "session 2 inhibit dropped by a later timeout write");
+    walk_ready = 1'b1;
+    $display("[%0d] pl_kill_tb: inhibit across a join done", cycle);
+  endtask
+
+  // A lane cause changes the scope state in c+2; the walk timeout and the inhibit count from it
+  task automatic lane_cause_directed();
+    localparam int SESSION2 = SCOPE_SESSION_BASE + 2;
+    localparam int TIMEOUT = 30;
+    longint unsigned cause_cycle;
+    $display("[%0d] pl_kill_tb: lane cause timing", cycle);
+    cfg = pl_cfg_t'('0);
+    cfg.reset_window = 6;
+    walk_count = (HANDLE_W + 1)'(8);
+    walk_ready = 1'b0;
+    walk_no_credit = '0;
+    walk_send = '0;
+    gate_done = '0;
+    restart();
+
+    // Inhibit only: the state and the output change together in c+2
+    cause_cycle = cycle;
+    lane_valid = 1'b1;
+    lane_trip.scope = SCOPE_W'(SESSION2);
+    lane_trip.cause = CAUSE_DC_FIELD_MISMATCH;
+    lane_trip.detail = '0;
+    @(negedge clk);
+    lane_valid = 1'b0;
+    check(scope_state[SESSION2] == 2'(ARMED) && !session_inhibit[2], "lane trip seen in c+1");
+    @(negedge clk);
+    check(cycle == cause_cycle + 2 && scope_state[SESSION2] == 2'(TRIPPED) && session_inhibit[2],
+          "inhibit-only lane trip not seen in state and output in c+2");
+
+    // Cancel-on-kill global scope by an unknown token: the walk gives up c+2+T
+    cfg.kill_action[SCOPE_GLOBAL] = 1'b1;
+    cfg.walk_timeout = TIMEOUT;
+    restart();
+    cause_cycle = cycle;
+    lane_valid = 1'b1;
+    lane_trip.scope = SCOPE_W'(SCOPE_GLOBAL);
+    lane_trip.cause = CAUSE_DC_UNKNOWN_TOKEN;
+    @(negedge clk);
+    lane_valid = 1'b0;
+    @(negedge clk);
+    check(scope_state[SCOPE_GLOBAL] == 2'(TRIPPED) && walk_active && session_inhibit == '0,
+          "cancel-on-kill lane trip not seen in c+2");
+    while (cycle < cause_cycle + 2 + longint'(TIMEOUT)) @(negedge clk);
+    check(walk_active && session_inhibit == '0, "walk gave up before c+2+T");
+    @(negedge clk);
+    check(!walk_active, "walk not given up at c+2+T");
+    @(negedge clk);
+    check(session_inhibit == '1, "inhibit not raised within 2 cycles of c+2+T");
+    walk_ready = 1'b1;
+    $display("[%0d] pl_kill_tb: lane cause timing done", cycle);
+  endtask
+
   initial begin
     cfg = pl_cfg_t'('0);
     foreach (state[i]) state[i] = ARMED;
@@ -683,6 +915,9 @@ module pl_kill_tb;
     check(resets_done > 20 && arms_done > 10 && resets_refused > 20, "too few resets exercised");
     walk_directed();
     walk_reset_directed();
+    walk_join_directed();
+    inhibit_join_directed();
+    lane_cause_directed();
     if (errors == 0) begin
       $display("[%0d] pl_kill_tb: PASS (%0d checks)", cycle, checks);
       $finish;
