@@ -344,11 +344,17 @@ epoch. The last column names the test or run that covers each row.
        same happens when account 7 joins in the cycle the last session
        completes.
      - High
-     - A cancel-on-kill trip that joins after the walk has given up, or in
-       the cycle it ends, keeps the walk running. Its timeout restarts from
-       that join and every handle is read again. Add the join and the walk's
-       end to the requests that meet in one cycle.
-     - None. No test joins a walk after its timeout or in its last cycle.
+     - A cancel-on-kill trip that joins after the walk has given up, or whose
+       state changes in the first cycle the walk would otherwise have ended,
+       keeps the walk running. Its timeout restarts from that trip's state
+       change and every handle is read again. The join and the walk's end are
+       in the table of requests that meet in one cycle. The walk already
+       behaved this way, and its checker now asserts that no join ends the
+       walk and that the joining scope is walked. The kill proof's walked set
+       keeps a join made in the cycle the walk ends.
+     - test-control-kill-seed1 to seed3 (joins at the walk's end). They fail
+       on copies of the walk that give up for good or end in the cycle of a
+       join.
    * - DR-32
      - Session 1 trips with cancel-on-kill, its walk completes, its gate
        cancels leave the FIFO and ``session_inhibit[1]`` rises. Account 7
@@ -358,12 +364,16 @@ epoch. The last column names the test or run that covers each row.
        TRIPPED. If it stays high, account 7's gate cancels for session 1 are
        held at the MAC.
      - Medium
-     - The output follows its conditions while the scope is TRIPPED, so it
-       falls when a join makes the session's walk incomplete and rises again
-       within 2 cycles of completion. It falls with the scope state when the
-       scope leaves TRIPPED.
-     - None. test-top-kill-session-walk trips a session alone, without a
-       join.
+     - The output follows its conditions while the scope is TRIPPED. It falls
+       in the cycle after a join's state change and rises again within 2
+       cycles of the session's walk completing, so the new scope's gate
+       cancels are not held at the encoder, where they would hold session
+       credits and keep the walk from completing. The gate keeps the scope
+       closed meanwhile. An output held by the inhibit-only action or the
+       timeout stays high, and the timeout is now the one in force at the
+       scope's trip, so a later write cannot drop it.
+     - test-control-kill-seed1 to seed3 (inhibit across a join), which fail
+       on the previous controller.
    * - DR-33
      - The global scope has cancel-on-kill and is tripped by an unknown token
        in lane decision cycle *c*. Its state changes in *c* + 2, because the
@@ -374,6 +384,7 @@ epoch. The last column names the test or run that covers each row.
        takes either cycle as written is one cycle out for every lane cause.
      - Low
      - Give the cycle as *c* + 3, or *c* + 2 for a lane cause, in both
-       places.
-     - None. test-top-dc-unknown-token trips the global scope but checks
-       neither cycle.
+       places. The controller already changed the state and raised the
+       inhibit-only output in *c* + 2 for a lane cause.
+     - test-control-kill-seed1 to seed3 (lane cause timing) check both
+       cycles for a lane trip.

@@ -253,7 +253,8 @@ Idle latency target                             test-top-idle-latency
 Isolation target                                test-top-isolation
 Fairness target                                 test-top-fairness, test-arbiter-fairness
 Kill bound                                      test-top-kill-bound
-Hardware inhibit outputs                        test-top-kill-session, test-top-kill-walk
+Hardware inhibit outputs                        test-top-kill-session, test-top-kill-walk,
+                                                test-control-kill-seed1
 Event ring records and RING_COUNT               test-top-kill, test-top-same-cycle
 Register access rules and ERROR_ADDR            test-top-registers
 Tenant windows                                  test-top-registers
