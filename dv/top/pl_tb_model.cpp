@@ -20,6 +20,15 @@ constexpr uint64_t kEgressKillDelay = 4;
 // Cycles from a scope change to the event ring record time
 constexpr uint64_t kRingDelay = 2;
 
+// Missed-deadline report window: the bucket length, the cost of each other timer in the bucket and of each
+// earlier report waiting for a lane slot, and the starts all start queues can hold
+constexpr uint64_t kBucketCycles = 256;
+constexpr uint64_t kBucketTimerCycles = 3;
+constexpr uint64_t kWaitingReportCycles = 16;
+constexpr uint64_t kQueuedStarts = 32;
+// Cycles a report already made may take to reach the lane after the wheel is stopped
+constexpr uint64_t kStopGrace = 16;
+
 int beats_of(int type) {
   switch (type) {
     case MSG_NEW:
@@ -45,6 +54,21 @@ Model::Model(const Options& options) : opt(options) {
 
 void Model::reset(uint64_t cycle) {
   settle(cycle);
+
+  // Timers die with the reset, so nothing waits for their reports
+  timers.clear();
+  handle_timers.clear();
+  timers_by_due.clear();
+  unfinished.clear();
+  waiting.clear();
+  wheel_starts.clear();
+  wheel_answers.clear();
+  wheel_reports.clear();
+  ring_horizon = cycle;
+  blind.clear();
+  ambiguous_open = 0;
+  ambiguous_confirmed = 0;
+  account_last_pass.fill(0);
   for (auto& s : sent)
     if (s.accepted && s.expects_response && !s.responded) s.expects_response = false;
   for (auto& s : sent) {
@@ -122,10 +146,35 @@ void Model::advance(uint64_t now) {
   if (now > lag) run_events(now - lag);
 }
 
-void Model::settle(uint64_t now) { run_events(now + 1); }
+void Model::settle(uint64_t now) {
+  syncing = true;
+  run_events(now + 1);
+  syncing = false;
+}
+
+// A cycle with a timer due is processed only once every missed-deadline report up to it has been read from the
+// event ring
+bool Model::ring_needed(uint64_t now) const { return !unfinished.empty() && unfinished.begin()->first <= now; }
 
 void Model::run_events(uint64_t until) {
-  while (!events.empty() && std::get<0>(events.begin()->first) < until) {
+  if (until == 0) return;
+  while (true) {
+    bool more = !events.empty() && std::get<0>(events.begin()->first) < until;
+    uint64_t next = more ? std::get<0>(events.begin()->first) : until - 1;
+    if (next > ring_horizon && ring_needed(next)) {
+      if (!syncing || !ring_sync) return;
+      uint64_t before = ring_horizon;
+      syncing = false;
+      ring_sync(next);
+      syncing = true;
+      if (ring_horizon <= before) return;
+      continue;
+    }
+    if (!more) {
+      check_windows(next);
+      return;
+    }
+    if (next > 0) check_windows(next - 1);
     Event e = events.begin()->second;
     events.erase(events.begin());
     if (e.cycle > processed_until) processed_until = e.cycle;
@@ -139,7 +188,10 @@ void Model::process(const Event& e) {
       apply_trip(e.port, e.addr, e.cycle, e.data[0], e.data[1]);
       break;
     case EV_GATE: apply_gate(e.beats[0], e.port, e.cycle); break;
-    case EV_DEADLINE: apply_deadline(e.beats[0], e.port, e.beats[1]); break;
+    case EV_DEADLINE:
+      if (e.id >= 0) timer_due(e.id, e.cycle);
+      else apply_report(e.addr, e.port, e.cycle);
+      break;
     case EV_CONFIG: apply_config(e.port, e.addr, e.data[0], e.cycle); break;
     case EV_TABLE:
       if (e.port == TABLE_ORDER) apply_release(e.addr, e.data, e.id, e.cycle);
@@ -357,13 +409,7 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
   if (m.session != session) report.fail(cycle, "egress %d: message names session %d", session, m.session);
   if (beats[beats.size() - 1] & kTokenRsvdMask)
     report.fail(cycle, "egress %d: token beat has reserved bits set", session);
-  if (ack_timeout && type != MSG_HEARTBEAT) {
-    // The wheel reports at most 256 cycles after the due time, plus queueing
-    Event e;
-    e.beats = {m.token & kTokenMask, start};
-    e.port = type == MSG_CANCEL || type == MSG_GATE_CANCEL;
-    push_event(start + ack_timeout + 256 + 64, EV_DEADLINE, e);
-  }
+  if (ack_timeout && type != MSG_HEARTBEAT) start_timer(m.token & kTokenMask, type == MSG_CANCEL || type == MSG_GATE_CANCEL, start);
   EgressRecord rec;
   rec.session = session;
   rec.start = start;
@@ -688,6 +734,8 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
     for (int i = 0; i < 21; i++) kill_action[32 + i] = (data >> i) & 1;
   } else if (addr == reg::RESET_WINDOW) {
     reset_window = data;
+  } else if (addr == reg::ACK_TIMEOUT && port == DESK) {
+    if (data == 0) stop_timers(cycle);
   } else if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
     int p = (addr - reg::PORT_BASE) / reg::PORT_STRIDE;
     PortCfg& c = ports[p];
@@ -984,6 +1032,16 @@ void Model::decide(Sent& s, uint64_t cycle) {
 
   bool uk = false, ur = false, upx = false;
   int expected = predict(s, cycle, &uk, &ur, &upx);
+  int account = m.type == MSG_CANCEL ? s.cancel_account : m.account;
+  if (observed == RSN_KILLED && expected != RSN_KILLED && !uk && account >= 0 && !blind.empty()) {
+    uint64_t before = deadline_inferred;
+    infer_from_killed(account, cycle);
+    if (deadline_inferred != before) {
+      uk = ur = upx = false;
+      expected = predict(s, cycle, &uk, &ur, &upx);
+    }
+  }
+  if (observed != RSN_KILLED && account >= 0) account_last_pass[account] = cycle;
   report.debug("[%8llu] model: port %d %s seq %u decided %s, model %s, port bucket %llu, account bucket %llu",
                (unsigned long long)cycle, s.port, type_name(m.type), m.seq,
                observed ? reason_name(observed) : "ack", expected ? reason_name(expected) : "ack",
@@ -1226,20 +1284,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   }
   set_held(o);
   free_if_done(o, h, cycle);
-}
-
-// A request whose answer never came within the ack timeout
-void Model::apply_deadline(uint64_t token, bool cancel, uint64_t start) {
-  Order& o = orders[token_handle(token)];
-  bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
-  if (!current) return;
-  if (cancel ? (!o.cancel_pending || o.cancel_expired || o.cancel_start != start)
-             : (o.request == REQ_NONE || o.request_expired || o.request_start != start))
-    return;
-  if (cancel) o.cancel_expired = true;
-  else o.request_expired = true;
-  uint32_t detail = token_handle(token) | (cancel ? 1u << 20 : 0);
-  apply_trip(scope_of_account(o.account), CAUSE_DC_ACK_DEADLINE, start + ack_timeout + 150, detail, 160);
+  close_timers(h, cycle);
 }
 
 // Release command on the order table
@@ -1256,36 +1301,13 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
   o.request = REQ_NONE;
   o.cancel_pending = false;
   free_if_done(o, handle, cycle);
-}
-
-// Applies, ahead of their late bound, the account's missed deadlines already due by this cycle
-void Model::apply_due_deadlines(int account, uint64_t cycle) {
-  std::vector<Event> due;
-  for (auto it = events.begin(); it != events.end();) {
-    const Event& e = it->second;
-    if (e.kind == EV_DEADLINE && e.beats[1] + ack_timeout <= cycle &&
-        orders[token_handle(e.beats[0])].account == account) {
-      due.push_back(e);
-      it = events.erase(it);
-    } else {
-      ++it;
-    }
-  }
-  std::sort(due.begin(), due.end(), [](const Event& a, const Event& b) { return a.beats[1] < b.beats[1]; });
-  for (const Event& e : due) apply_deadline(e.beats[0], e.port, e.beats[1]);
+  close_timers(handle, cycle);
 }
 
 // A gate cancel was written for an order of a walked scope
 void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
   Order& o = orders[token_handle(token)];
   bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
-
-  // Deadline reports are applied at the late end of their window, but a report made early can trip a
-  // cancel-on-kill scope, and the walk's gate cancel then names a walked order or an expired cancel
-  bool walked_now = walked[scope_of_port(o.port)] || walked[scope_of_account(o.account)] ||
-                    walked[scope_of_session(o.session)] || walked[kScopeGlobal];
-  if (ack_timeout && current && (!walked_now || (o.cancel_pending && !o.cancel_expired)))
-    apply_due_deadlines(o.account, cycle);
   if (!current || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired) || o.session != session) {
     report.fail(cycle, "gate cancel on session %d for token 0x%012llx, which is not a live order of that session "
                 "without a cancel (Mass-cancel walk)", session, (unsigned long long)token);
@@ -1298,6 +1320,423 @@ void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
   o.cancel_pending = true;
   o.cancel_expired = false;
   o.cancel_start = cycle;
+  close_timers(token_handle(token), cycle);
+}
+
+// Ack-deadline wheel
+
+void Model::start_timer(uint64_t token, bool cancel, uint64_t start) {
+  Timer t;
+  t.token = token;
+  t.cancel = cancel;
+  t.start = start;
+  t.due = start + ack_timeout;
+  size_t index = timers.size();
+  timers.push_back(t);
+  handle_timers[token_handle(token)].push_back(index);
+  timers_by_due.emplace(t.due, index);
+  unfinished.emplace(t.due, index);
+  wheel_starts.insert(std::upper_bound(wheel_starts.begin(), wheel_starts.end(), start), start);
+  Event e;
+  e.id = int(index);
+  push_event(t.due, EV_DEADLINE, e, 0);
+}
+
+bool Model::timer_open(const Timer& t) const {
+  const Order& o = orders[token_handle(t.token)];
+  if (!o.allocated || o.state == ORDER_FREE || o.token != t.token) return false;
+  if (t.cancel) return o.cancel_pending && !o.cancel_expired && o.cancel_start == t.start;
+  return o.request != REQ_NONE && !o.request_expired && o.request_start == t.start;
+}
+
+void Model::finish_timer(size_t index, uint64_t cycle) {
+  Timer& t = timers[index];
+  if (t.closed == UINT64_MAX) t.closed = cycle;
+  t.waiting = false;
+  auto range = unfinished.equal_range(t.due);
+  for (auto it = range.first; it != range.second; ++it)
+    if (it->second == index) {
+      unfinished.erase(it);
+      break;
+    }
+  waiting.erase(std::remove(waiting.begin(), waiting.end(), index), waiting.end());
+}
+
+// The lane cleared a request or a cancel, which unlinks its timer
+void Model::close_timers(uint32_t handle, uint64_t cycle) {
+  auto it = handle_timers.find(handle);
+  if (it == handle_timers.end()) return;
+  for (size_t index : it->second) {
+    Timer& t = timers[index];
+    if (t.closed != UINT64_MAX || t.start > cycle || timer_open(t)) continue;
+    wheel_answers.push_back(cycle);
+
+    // Answered in its window while the ring watch was blind, so the block may have reported it first
+    uint64_t from = 0, to = 0;
+    if (t.waiting && cycle > t.due && blind_overlap(t.due, cycle - 1, &from, &to)) {
+      t.ambiguous = true;
+      deadline_ambiguous++;
+      ambiguous_open++;
+      t.infer_low = std::max(t.due, from);
+      t.infer_high = std::min(cycle - 1, to);
+    }
+    finish_timer(index, cycle);
+  }
+}
+
+// The timer falls due; from here the block may report it
+void Model::timer_due(size_t index, uint64_t cycle) {
+  Timer& t = timers[index];
+  if (t.closed != UINT64_MAX) return;
+  if (!timer_open(t)) {
+    finish_timer(index, cycle);
+    return;
+  }
+  t.waiting = true;
+  t.account = orders[token_handle(t.token)].account;
+  waiting.push_back(index);
+
+  // Other timers linked in the bucket, whichever way the buckets are aligned, and the starts still queued
+  uint64_t others = 0;
+  auto last = timers_by_due.upper_bound(t.due + kBucketCycles - 1);
+  for (auto it = timers_by_due.lower_bound(t.due >= kBucketCycles ? t.due - kBucketCycles + 1 : 0); it != last; ++it)
+    if (it->second != index && timers[it->second].closed >= t.due) others++;
+  uint64_t from = t.due > kBucketCycles ? t.due - kBucketCycles : 0;
+  uint64_t queued = std::upper_bound(wheel_starts.begin(), wheel_starts.end(), t.due - 1) -
+                    std::lower_bound(wheel_starts.begin(), wheel_starts.end(), from);
+  t.base = t.due + kBucketCycles + kBucketTimerCycles * others + std::min<uint64_t>(kQueuedStarts, queued);
+  report.debug("[%8llu] model: %s timer of handle %u due, started in cycle %llu", (unsigned long long)cycle,
+               t.cancel ? "cancel" : "request", token_handle(t.token), (unsigned long long)t.start);
+}
+
+// First cycle after the report window of a due timer, from what is known through cycle known. The window grows
+// with the starts, answers and reports that come after the due time, so the end is the least fixed point
+uint64_t Model::window_end(size_t index, uint64_t known) const {
+  const Timer& t = timers[index];
+  uint64_t due = t.due;
+  auto count = [](const std::vector<uint64_t>& v, uint64_t from, uint64_t to) {
+    if (to < from) return uint64_t(0);
+    return uint64_t(std::upper_bound(v.begin(), v.end(), to) - std::lower_bound(v.begin(), v.end(), from));
+  };
+  // A lost record may be a report anywhere in its span
+  auto lost = [&](uint64_t to) {
+    uint64_t n = 0;
+    for (const auto& span : blind)
+      if (span.to >= due && span.from <= to) n += span.lost;
+    return n;
+  };
+  uint64_t x = due;
+  while (true) {
+    uint64_t grown = count(wheel_starts, due, x) + count(wheel_answers, due, x) +
+                     kWaitingReportCycles * (x > due ? count(wheel_reports, due, x - 1) + lost(x - 1) : 0);
+    uint64_t g = t.base + 1 + grown;
+    if (g <= x || x > known) return x;
+    x = g;
+  }
+}
+
+// A due timer whose window has closed without a report
+void Model::check_windows(uint64_t upto) {
+  if (waiting.empty()) return;
+  std::vector<size_t> list = waiting;
+  for (size_t index : list) {
+    Timer& t = timers[index];
+    if (!timer_open(t)) {
+      finish_timer(index, upto);
+      continue;
+    }
+    uint64_t end = window_end(index, upto);
+    if (end > upto) continue;
+    uint64_t from = 0, to = 0;
+    if (blind_overlap(t.due, end - 1, &from, &to)) {
+      uint64_t low = std::max(t.due, from);
+      uint64_t pass = account_last_pass[t.account];
+      if (pass > 3 && pass - 3 > low) low = pass - 3;
+      infer_report(index, low, std::min(end - 1, to), "its window ended");
+      continue;
+    }
+    report.fail(end, "ack deadline: %s of handle %u started in cycle %llu, due in cycle %llu, has no missed-deadline "
+                "report by cycle %llu, the end of its window (Ack-deadline wheel)", t.cancel ? "cancel" : "request",
+                token_handle(t.token), (unsigned long long)t.start, (unsigned long long)t.due,
+                (unsigned long long)(end - 1));
+    t.window_end = end;
+    finish_timer(index, end);
+  }
+}
+
+// ACK_TIMEOUT set to 0 stops every running timer
+void Model::stop_timers(uint64_t cycle) {
+  std::vector<size_t> running;
+  for (const auto& kv : unfinished)
+    if (timers[kv.second].start < cycle) running.push_back(kv.second);
+  for (size_t index : running) {
+    timers[index].stopped = true;
+    finish_timer(index, cycle);
+  }
+}
+
+// Every missed-deadline trip record read from the event ring becomes a report in its lane decision cycle
+void Model::on_ring_record(const TripRecord& record, uint64_t cycle) {
+  uint64_t decision = record.tod - tod_offset - 1;
+  if (blind_open()) blind.back().to = std::max(blind.back().from, decision);
+  if (record.kind != 1 || record.cause != CAUSE_DC_ACK_DEADLINE) return;
+  if (decision < processed_until) {
+    report.fail(cycle, "missed-deadline record of handle %u with time %llu was read after the model passed cycle "
+                "%llu", record.detail & 0x3FFF, (unsigned long long)record.tod, (unsigned long long)processed_until);
+    return;
+  }
+  Event e;
+  e.id = -1;
+  e.addr = record.detail;
+  e.port = record.scope;
+  push_event(decision, EV_DEADLINE, e, 1);
+}
+
+// The ring watch lost records, whose times lie from the last known cycle up to the next record it reads
+void Model::on_ring_gap(uint32_t lost, uint64_t cycle) {
+  ring_lost += lost;
+  if (!blind_open()) {
+    BlindSpan span;
+    span.from = ring_horizon + 1;
+    blind.push_back(span);
+  }
+  blind.back().lost += lost;
+  report.info("[%8llu] ring watch: %u trip records lost from cycle %llu, so reports there are taken from the "
+              "responses", (unsigned long long)cycle, lost, (unsigned long long)blind.back().from);
+}
+
+bool Model::blind_overlap(uint64_t low, uint64_t high, uint64_t* from, uint64_t* to) const {
+  bool any = false;
+  auto take = [&](uint64_t a, uint64_t b) {
+    if (b < low || a > high) return;
+    *from = any ? std::min(*from, a) : a;
+    *to = any ? std::max(*to, b) : b;
+    any = true;
+  };
+  for (const auto& span : blind) take(span.from, span.to);
+  return any;
+}
+
+// A report the ring watch could not read, placed in the span the ports allow
+void Model::infer_report(size_t index, uint64_t low, uint64_t high, const char* why) {
+  Timer& t = timers[index];
+  uint32_t handle = token_handle(t.token);
+  if (high < low) {
+    report.fail(high, "ack deadline: the %s of handle %u, due in cycle %llu, must have been reported (%s), but no "
+                "cycle from %llu to %llu fits the responses of account %d (Ack-deadline wheel)",
+                t.cancel ? "cancel" : "request", handle, (unsigned long long)t.due, why, (unsigned long long)low,
+                (unsigned long long)high, t.account);
+    low = high;
+  }
+  // An answered timer that NONCE already showed as reported does not step it again
+  bool counted = false;
+  if (t.ambiguous) {
+    t.ambiguous = false;
+    if (ambiguous_confirmed) {
+      ambiguous_confirmed--;
+      counted = true;
+    } else {
+      ambiguous_open--;
+    }
+  }
+  if (timer_open(t)) {
+    Order& o = orders[handle];
+    if (t.cancel) o.cancel_expired = true;
+    else o.request_expired = true;
+  }
+  t.inferred = true;
+  t.infer_low = low;
+  t.infer_high = high;
+  if (t.reported == UINT64_MAX) t.reported = high;
+  if (t.waiting) finish_timer(index, high);
+  deadline_inferred++;
+  report.debug("[%8llu] model: %s of handle %u reported between cycles %llu and %llu (%s)",
+               (unsigned long long)high, t.cancel ? "cancel" : "request", handle, (unsigned long long)low,
+               (unsigned long long)high, why);
+  uint32_t detail = handle | (t.cancel ? 1u << 20 : 0);
+  // Reports come in different cycles, so each one steps the nonce
+  uint32_t kept = nonce;
+  nonce_changed_cycle = UINT64_MAX;
+  apply_trip(scope_of_account(t.account), CAUSE_DC_ACK_DEADLINE, low + (high - low) / 2, detail,
+             int((high - low + 1) / 2 + 1));
+  expected_ring.back().placed = true;
+  closed.back().placed = true;
+  if (counted) nonce = kept;
+}
+
+// An account the block shows tripped while the model holds it armed was tripped by a report the ring watch lost
+void Model::on_scope_state(int scope, int state, uint64_t cycle) {
+  if (scope < kScopeAccountBase || scope >= kScopeSessionBase) return;
+  if (state != SCOPE_TRIPPED || scopes[scope] != SCOPE_ARMED) return;
+  int account = scope - kScopeAccountBase;
+  uint64_t pass = account_last_pass[account];
+  uint64_t floor = pass > 3 ? pass - 3 : 0;
+  size_t best = SIZE_MAX;
+  for (size_t i = 0; i < timers.size(); i++) {
+    const Timer& t = timers[i];
+    if (t.ambiguous && t.account == account && t.infer_high >= floor &&
+        (best == SIZE_MAX || t.due < timers[best].due))
+      best = i;
+  }
+  if (best == SIZE_MAX) return;
+  infer_report(best, std::max(timers[best].infer_low, floor), std::min(timers[best].infer_high, cycle),
+               "SCOPE_STATE");
+}
+
+// A KILLED response for an account the model holds open means a report the ring watch did not see
+void Model::infer_from_killed(int account, uint64_t cycle) {
+  if (cycle < 2) return;
+  uint64_t pass = account_last_pass[account];
+  uint64_t floor = pass > 3 ? pass - 3 : 0;
+  size_t best = SIZE_MAX;
+  uint64_t best_low = 0, best_high = 0;
+  auto consider = [&](size_t index, uint64_t low, uint64_t high) {
+    low = std::max(low, floor);
+    if (low > high || (best != SIZE_MAX && timers[index].due >= timers[best].due)) return;
+    best = index;
+    best_low = low;
+    best_high = high;
+  };
+  uint64_t from = 0, to = 0;
+  for (const auto& kv : unfinished) {
+    if (kv.first > cycle - 2) break;
+    const Timer& t = timers[kv.second];
+    if (t.waiting && t.account == account && blind_overlap(t.due, cycle - 2, &from, &to))
+      consider(kv.second, std::max(t.due, from), std::min(cycle - 2, to));
+  }
+  for (size_t i = 0; i < timers.size(); i++) {
+    const Timer& t = timers[i];
+    if (t.ambiguous && t.account == account) consider(i, t.infer_low, std::min(t.infer_high, cycle - 2));
+  }
+  if (best != SIZE_MAX) infer_report(best, best_low, best_high, "a KILLED response");
+}
+
+// NONCE is read at the two-key reset. Reports of timers answered in a blind span may have stepped it
+void Model::check_nonce(uint32_t read, uint64_t cycle) {
+  uint32_t ahead = (read - nonce) & 0xFFFFFF;
+  if (ahead == 0) return;
+  if (ahead > ambiguous_open) {
+    report.fail(cycle, "NONCE reads 0x%06x, model has 0x%06x", read, nonce);
+    return;
+  }
+  report.info("[%8llu] NONCE is %u ahead of the model, so %u of the %u timers answered while the ring watch was blind "
+              "were reported first", (unsigned long long)cycle, ahead, ahead, ambiguous_open);
+  ambiguous_open -= ahead;
+  ambiguous_confirmed += ahead;
+  nonce = read;
+  keys[0].valid = keys[1].valid = false;
+}
+
+// The block reported a missed deadline in this lane decision cycle
+void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
+  uint32_t handle = detail & 0x3FFF;
+  bool cancel = (detail >> 20) & 1;
+  const char* kind = cancel ? "cancel" : "request";
+  deadline_reports++;
+
+  // The timer of that handle and kind started last before the report
+  size_t found = SIZE_MAX;
+  auto it = handle_timers.find(handle);
+  if (it != handle_timers.end())
+    for (size_t index : it->second)
+      if (timers[index].cancel == cancel && timers[index].start < cycle) found = index;
+  if (found == SIZE_MAX || (detail & ~0x103FFFu)) {
+    report.fail(cycle, "missed-deadline trip of %s with detail 0x%08x names no %s timer that has started "
+                "(Ack-deadline wheel)", scope_name(scope).c_str(), detail, kind);
+    if (it != handle_timers.end())
+      for (size_t index : it->second)
+        report.info("  %s timer of token 0x%012llx started in cycle %llu", timers[index].cancel ? "cancel" : "request",
+                    (unsigned long long)timers[index].token, (unsigned long long)timers[index].start);
+    apply_trip(scope, CAUSE_DC_ACK_DEADLINE, cycle, detail);
+    return;
+  }
+  Timer& t = timers[found];
+  Order& o = orders[handle];
+  if (t.inferred) {
+    if (cycle >= t.infer_low && cycle <= t.infer_high) return;
+
+    // The placed report was another timer's of the same account, whose record was lost
+    size_t other = SIZE_MAX;
+    uint64_t from = 0, to = 0;
+    for (size_t i = 0; i < timers.size() && other == SIZE_MAX; i++) {
+      const Timer& u = timers[i];
+      if (i == found || u.account != t.account || u.inferred) continue;
+      if ((u.waiting && u.due <= t.infer_high && blind_overlap(u.due, t.infer_high, &from, &to)) ||
+          (u.ambiguous && u.infer_low <= t.infer_high && u.infer_high >= t.infer_low))
+        other = i;
+    }
+    if (other == SIZE_MAX) {
+      report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, outside cycles %llu to %llu, "
+                  "where the responses placed it (Ack-deadline wheel)", kind, handle, (unsigned long long)cycle,
+                  (unsigned long long)t.infer_low, (unsigned long long)t.infer_high);
+      return;
+    }
+    Timer& u = timers[other];
+    if (u.ambiguous) {
+      u.ambiguous = false;
+      if (ambiguous_confirmed) ambiguous_confirmed--;
+      else ambiguous_open--;
+    }
+    if (timer_open(u)) {
+      Order& uo = orders[token_handle(u.token)];
+      if (u.cancel) uo.cancel_expired = true;
+      else uo.request_expired = true;
+    }
+    u.inferred = true;
+    u.infer_low = std::max(t.infer_low, u.due);
+    u.infer_high = t.infer_high;
+    if (u.reported == UINT64_MAX) u.reported = t.infer_high;
+    if (u.waiting) finish_timer(other, t.infer_high);
+    report.debug("[%8llu] model: placed report moved from handle %u to handle %u", (unsigned long long)cycle, handle,
+                 token_handle(u.token));
+    t.inferred = false;
+    t.reported = UINT64_MAX;
+    t.closed = UINT64_MAX;
+    if (o.allocated && o.token == t.token) {
+      if (t.cancel && o.cancel_pending && o.cancel_start == t.start) o.cancel_expired = false;
+      if (!t.cancel && o.request != REQ_NONE && o.request_start == t.start) o.request_expired = false;
+    }
+  }
+  bool open = timer_open(t);
+  if (cycle < t.due)
+    report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, %llu cycles before its due "
+                "time %llu (start %llu plus ack timeout %llu) (Ack-deadline wheel)", kind, handle,
+                (unsigned long long)cycle, (unsigned long long)(t.due - cycle), (unsigned long long)t.due,
+                (unsigned long long)t.start, (unsigned long long)(t.due - t.start));
+  else if (t.reported != UINT64_MAX)
+    report.fail(cycle, "second missed-deadline report of the %s of handle %u, first in cycle %llu", kind, handle,
+                (unsigned long long)t.reported);
+  else if (t.stopped && cycle > t.closed + kStopGrace)
+    report.fail(cycle, "missed-deadline report of the %s of handle %u, whose timer ACK_TIMEOUT stopped in cycle "
+                "%llu (Ack-deadline wheel)", kind, handle, (unsigned long long)t.closed);
+  else if (!open && !t.stopped)
+    report.fail(cycle, "missed-deadline report of the %s of handle %u, which the lane had cleared in cycle %llu, so "
+                "the lane must discard it (Ack-deadline wheel)", kind, handle, (unsigned long long)t.closed);
+  else if (!t.stopped) {
+    uint64_t end = t.window_end != UINT64_MAX ? t.window_end : window_end(found, cycle);
+    if (cycle >= end)
+      report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, %llu cycles after its due "
+                  "time %llu, beyond its window, which ended in cycle %llu (Ack-deadline wheel)", kind, handle,
+                  (unsigned long long)cycle, (unsigned long long)(cycle - t.due), (unsigned long long)t.due,
+                  (unsigned long long)(end - 1));
+    if (cycle >= t.due && cycle - t.due > deadline_latest) deadline_latest = cycle - t.due;
+    if (cycle < end && end - cycle < deadline_margin) deadline_margin = end - cycle;
+  }
+  report.debug("[%8llu] model: missed-deadline report of the %s of handle %u, due %llu", (unsigned long long)cycle,
+               kind, handle, (unsigned long long)t.due);
+
+  // Follow the block from its report cycle
+  if (open) {
+    if (cancel) o.cancel_expired = true;
+    else o.request_expired = true;
+    if (scope != scope_of_account(o.account))
+      report.fail(cycle, "missed-deadline trip of handle %u names %s, the order's account is %d", handle,
+                  scope_name(scope).c_str(), o.account);
+  }
+  t.reported = cycle;
+  finish_timer(found, cycle);
+  wheel_reports.push_back(cycle);
+  apply_trip(scope, CAUSE_DC_ACK_DEADLINE, cycle, detail);
 }
 
 // Table access
@@ -1441,6 +1880,10 @@ void Model::check_stats(const uint32_t port_stats[][4], const uint32_t session_s
 // Event ring
 
 void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle) {
+  if (deadline_inferred || deadline_ambiguous || ring_lost) {
+    check_ring_loose(records, count, cycle);
+    return;
+  }
   if (count != expected_ring.size()) {
     report.fail(cycle, "event ring holds %u records, model expects %zu", count, expected_ring.size());
   }
@@ -1462,6 +1905,84 @@ void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, u
                   first + i, got.serial, got.kind, scope_name(got.scope).c_str(), cause_name(got.cause), got.detail,
                   (unsigned long long)got.tod, want.kind, scope_name(want.scope).c_str(), cause_name(want.cause),
                   want.detail, (unsigned long long)want_tod);
+  }
+}
+
+// With reports placed from the responses, missed-deadline records are matched by handle within their span, and
+// reports of timers answered in a blind span may add records
+void Model::check_ring_loose(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle) {
+  uint64_t low = expected_ring.size() + ambiguous_confirmed;
+  if (count < low || count > low + ambiguous_open)
+    report.fail(cycle, "event ring holds %u records, model expects %llu to %llu", count, (unsigned long long)low,
+                (unsigned long long)(low + ambiguous_open));
+  if (records.empty()) return;
+  auto want_tod = [&](const Trip& t) {
+    bool lane_cause = t.kind == 1 && t.cause >= CAUSE_DC_UNKNOWN_TOKEN;
+    return t.cycle + (lane_cause ? kRingDelay - 1 : kRingDelay) + tod_offset;
+  };
+  auto is_deadline = [](int kind, int cause) { return kind == 1 && cause == CAUSE_DC_ACK_DEADLINE; };
+  uint64_t first_tod = records.front().tod, last_tod = records.back().tod;
+  std::vector<bool> used(expected_ring.size(), false);
+  std::vector<bool> matched(records.size(), false);
+  size_t next_other = 0;
+  for (size_t i = 1; i < records.size(); i++)
+    if (records[i].serial != uint8_t(records[i - 1].serial + 1))
+      report.fail(cycle, "event ring record serial %u follows serial %u", records[i].serial, records[i - 1].serial);
+
+  // Exact records first, then reports of answered timers, then placed reports, which name the earliest timer of
+  // their account that fits and so are matched by account alone
+  for (int pass = 0; pass < 3; pass++)
+    for (size_t i = 0; i < records.size(); i++) {
+      const TripRecord& got = records[i];
+      if (matched[i]) continue;
+      if (!is_deadline(got.kind, got.cause)) {
+        if (pass) continue;
+        for (size_t k = next_other; k < expected_ring.size() && !matched[i]; k++) {
+          const Trip& want = expected_ring[k];
+          if (used[k] || is_deadline(want.kind, want.cause)) continue;
+          uint64_t tod = want_tod(want);
+          bool tod_ok = want.kind == 1 ? (got.tod + want.slack >= tod && got.tod <= tod + want.slack)
+                                       : (got.tod >= want.cycle + tod_offset && got.tod <= want.cycle + 8 + tod_offset);
+          if (want.kind == got.kind && want.scope == got.scope && want.cause == got.cause &&
+              want.detail == got.detail && tod_ok) {
+            used[k] = matched[i] = true;
+            next_other = k + 1;
+          }
+        }
+        continue;
+      }
+      if (pass == 1) {
+        for (const Timer& t : timers)
+          if (t.ambiguous && (token_handle(t.token) | (t.cancel ? 1u << 20 : 0)) == got.detail &&
+              got.tod >= t.infer_low + 1 + tod_offset && got.tod <= t.infer_high + 1 + tod_offset)
+            matched[i] = true;
+        continue;
+      }
+      for (size_t k = 0; k < expected_ring.size() && !matched[i]; k++) {
+        const Trip& want = expected_ring[k];
+        if (used[k] || !is_deadline(want.kind, want.cause) || want.scope != got.scope ||
+            (pass == 0 && want.detail != got.detail) || (pass == 2 && !want.placed))
+          continue;
+        uint64_t tod = want_tod(want);
+        if (got.tod + want.slack >= tod && got.tod <= tod + want.slack) used[k] = matched[i] = true;
+      }
+    }
+  for (size_t i = 0; i < records.size(); i++) {
+    const TripRecord& got = records[i];
+    if (matched[i]) continue;
+    report.fail(cycle, "event ring record serial %u: kind %d %s cause %s detail 0x%x tod %llu matches no record the "
+                "model expects (Event ring)", got.serial, got.kind, scope_name(got.scope).c_str(),
+                cause_name(got.cause), got.detail, (unsigned long long)got.tod);
+  }
+
+  // Every expected record well inside the span read must be there
+  for (size_t k = 0; k < expected_ring.size(); k++) {
+    const Trip& want = expected_ring[k];
+    uint64_t tod = want_tod(want);
+    if (used[k] || want.placed || tod < first_tod + want.slack + 8 || tod + want.slack + 8 > last_tod) continue;
+    report.fail(cycle, "event ring has no record of kind %d %s cause %s detail 0x%x near tod %llu (Event ring)",
+                want.kind, scope_name(want.scope).c_str(), cause_name(want.cause), want.detail,
+                (unsigned long long)tod);
   }
 }
 
@@ -1573,7 +2094,7 @@ void Model::check_kill_bound(uint64_t upto) {
       for (const auto& c : closed) {
         if (c.scope != x) continue;
         if (!(c.state == SCOPE_TRIPPED || (order && c.state == SCOPE_CANCEL_ONLY))) continue;
-        if (rec.start <= c.cause + kKillBound) continue;
+        if (rec.start <= c.cause + kKillBound + (c.placed ? c.slack : 0)) continue;
         // Open again before the start?
         bool reopened = false;
         for (const auto& d : closed)
