@@ -1502,8 +1502,11 @@ The following cases follow from these rules.
 * An unlink and a start of the same timer in adjacent cycles are applied in
   the order in which the wheel issues them. An unlink that arrives while the
   start is queued, or in the cycle it is captured, withdraws it. An unlink
-  that arrives after the start was issued is issued after it and removes the
-  timer it linked.
+  that arrives after the start was issued for the last time is issued after
+  it and removes the timer it linked.
+* A restarted start stays at the head of its queue until its second issue.
+  An unlink that arrives in the cycle of the first issue or later, but before
+  the second issue, withdraws the start, so the timer stays removed.
 * A step of the walk on a timer whose unlink is queued, or arrives in the
   step's write stage, removes the timer without a report. The unlink then
   finds it not linked. A report still waiting for a lane slot is withdrawn by
@@ -1518,17 +1521,28 @@ Buckets and reports
 The wheel has 1,024 buckets of 256 cycles. When a bucket falls due, the wheel
 walks its list. A timer that is not yet due, because its timeout is longer
 than the wheel span or the wheel has fallen behind, is linked again into the
-bucket of its own due time. A timer that is due is unlinked and reported to
+bucket of its own due time. A timer linked after the walk has passed its due
+time's bucket goes into the next bucket the walk reaches. A timer that is due is unlinked and reported to
 the lane as a missed deadline, with its handle and kind. The lane discards
 the report if an earlier lane operation has already cleared the request.
 Otherwise it sets the expired bit and raises DC_ACK_DEADLINE for the order's
 account.
 
 A report is never made before the due time. It is made at most 256 cycles
-after it, plus 3 cycles for every other timer linked in the same bucket, plus
-one cycle for every start and answer the wheel takes in between (two for a
-restart), plus 16 cycles for each earlier report still waiting for a lane
-slot.
+after the due time (for a start that waited for a sweep, see `Turning the
+wheel off`_), plus the following:
+
+* 3 cycles for every other timer the walk reaches first, in the timer's own
+  bucket and in the earlier buckets not yet walked at its due time
+* 3 cycles for each of those earlier buckets
+* one cycle for every start and unlink the wheel takes in between, and two
+  for a restart
+* 16 cycles for each earlier report still waiting for a lane slot at the due
+  time
+
+For example, if the bucket before a lone timer's bucket holds 256 due timers
+when the lone timer falls due, its report may come 256 + 3 x 256 + 3 = 1,027
+cycles after its due time.
 
 Each session's start queue holds 8 starts. While ``ack_timeout`` is not 0
 and a session's queue is full, the next message of that session does not
@@ -1545,19 +1559,27 @@ An ``ack_timeout`` of 0 turns the wheel off: no timer is started and no
 deadline is missed. A change of ``ack_timeout`` applies to requests that
 start after it.
 
-When ``ack_timeout`` is set to 0, the start queues, the unlink queue, the
-reports waiting for a lane slot and the head-valid bits are cleared at once,
-so the running timers are stopped and never reported. If any timer has been
+When ``ack_timeout`` is set to 0, the operation in its write stage is
+dropped, without a write or a report. The start queues, the unlink queue,
+the bucket walk with its pending relink, the reports waiting for a lane slot
+and the head-valid bits are cleared at the end of the same cycle, and no
+report is offered to the lane from that cycle on. The running timers are
+therefore stopped and never reported. If any timer has been
 linked since the last sweep, the wheel then sweeps its state and previous
 RAMs and clears every word, one word of each bank per cycle, which takes
 HANDLE_DEPTH/2 cycles. A stopped timer does not resume when ``ack_timeout``
 is set again.
 
+The wheel keeps turning during a sweep. Its walk follows the time, so no
+bucket is left to walk late when the sweep ends.
+
 If ``ack_timeout`` is set again while the sweep runs, no message starts on
-any session until the sweep ends, so that every request started afterwards
-is timed with the window given above. A message that starts in the cycle in
-which the timeout is set waits in its start queue and is linked when the
-sweep ends.
+any session until the sweep ends. A message that starts in the cycle in which
+the timeout is set waits in its start queue and is linked when the sweep
+ends. It keeps the due time of its start, and if that time has passed, it is
+linked into the next bucket the walk reaches. For the report window it is
+taken as due 256 cycles after the last sweep cycle, unless its own due time
+is later.
 
 Interfaces
 ----------
@@ -2102,7 +2124,12 @@ Ack-deadline wheel: an unlink and The unlink wins. The walk removes the timer
 the bucket walk on one timer      without a report, and a report of it still
                                   waiting for a lane slot is withdrawn
 Ack-deadline wheel: a start of a  The start removes the timer and is issued
-timer still linked                again to link it with its new due time
+timer still linked                again to link it with its new due time. An
+                                  answer that arrives from its first issue
+                                  until its second withdraws it
+Ack-deadline wheel:               The operation is dropped without a write or
+``ack_timeout`` set to 0 and an   a report, and the walk, its pending relink
+operation in its write stage      and the head-valid bits are cleared
 ================================= ============================================
 
 
@@ -2127,19 +2154,20 @@ Cycle                      Event
 4                          The control ports accept transfers (their ready
                            signals are low until then). Registers read their
                            reset values
-N + 3                      Initialization done, where N is the larger of
-                           SLOT_DEPTH and HANDLE_DEPTH/2 (8,195 at full
-                           size). Every
+N + 3                      Initialization done, where N is the largest of
+                           SLOT_DEPTH, SYMBOL_DEPTH and HANDLE_DEPTH/2
+                           (8,195 at full size). Every
                            input stream can take its first transfer, STATUS[0]
                            reads 1, table commands run, and
                            ``session_inhibit`` follows the kill state
 ========================== ===================================================
 
-During initialization the slot table, the symbol attributes and the reference
-prices are cleared one entry of each per cycle, for SLOT_DEPTH cycles. In
-parallel the wheel clears the state and previous words of every timer, one
-word of each of its 4 banks per cycle, for HANDLE_DEPTH/2 cycles. No input stream
-accepts a transfer before both are done.
+During initialization the slot table is cleared one entry per cycle for
+SLOT_DEPTH cycles, and the symbol attributes and the reference prices one
+entry of each per cycle for SYMBOL_DEPTH cycles. In parallel the wheel clears
+the state and previous words of every timer, one word of each of its 4 banks
+per cycle, for HANDLE_DEPTH/2 cycles. No input stream accepts a transfer
+before all three are done.
 
 Reset leaves nothing from before it observable, whatever the RAMs still hold:
 
