@@ -181,7 +181,7 @@ module pl_ack_wheel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unlink_count_q <= '0;
-    end else if (!running) begin
+    end else if (!running || !timeout_on) begin
       unlink_count_q <= '0;
     end else if (unlink_push != unlink_pop) begin
       unlink_count_q <= unlink_push ? unlink_count_q + 1'b1 : unlink_count_q - 1'b1;
@@ -226,7 +226,8 @@ module pl_ack_wheel
 
   assign report_head = report_timer_q[report_read_q];
   assign report_space = report_count_q != REPORT_COUNT_W'(REPORT_DEPTH);
-  assign wheel_lane_report_valid = report_count_q != '0 && report_live_q[report_read_q];
+  assign wheel_lane_report_valid = report_count_q != '0 && report_live_q[report_read_q] &&
+      timeout_on;
   always_comb begin
     wheel_lane_report_handle = '0;
     wheel_lane_report_handle[HANDLE_ADDR_W-1:0] = report_head[HANDLE_ADDR_W-1:0];
@@ -235,7 +236,7 @@ module pl_ack_wheel
 
   // Pop a taken report, and drop a withdrawn one without offering it
   assign report_pop = report_count_q != '0 &&
-      (!report_live_q[report_read_q] || lane_wheel_report_take);
+      (!report_live_q[report_read_q] || (timeout_on && lane_wheel_report_take));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,7 +244,7 @@ module pl_ack_wheel
       report_write_q <= '0;
       report_count_q <= '0;
       report_live_q  <= '0;
-    end else if (off_q) begin
+    end else if (off_q || !timeout_on) begin
       report_read_q  <= '0;
       report_write_q <= '0;
       report_count_q <= '0;
@@ -286,6 +287,7 @@ module pl_ack_wheel
       .clk                (clk),
       .rst_n              (rst_n),
       .off                (off_q),
+      .stop               (!timeout_on),
       .now_tick           (now_tick),
       .running            (running),
       .sweep_hold         (sweep_hold),

@@ -13,6 +13,7 @@ module pl_ack_wheel_engine
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 off,
+    input  logic                 stop,
     input  logic [    DUE_W-1:0] now_tick,
     output logic                 running,
     output logic                 sweep_hold,
@@ -336,7 +337,9 @@ module pl_ack_wheel_engine
   logic    relink_set;
   logic    cursor_removed;
 
-  assign write_active = write_valid_q && running;
+  // Turning the wheel off drops the operation in its write stage at once, so nothing is
+  // written or reported in the cycle the timeout reads 0
+  assign write_active = write_valid_q && running && !stop;
   assign write_timer = write_timer_q;
   assign write_linked = state_data.linked;
   assign write_is_head = prev_data.mark == state_data.mark;
@@ -418,7 +421,7 @@ module pl_ack_wheel_engine
       walk_loaded_q  <= 1'b0;
       cursor_valid_q <= 1'b0;
       head_valid_q   <= '0;
-    end else if (!running) begin
+    end else if (!running || stop) begin
       write_valid_q  <= 1'b0;
       relink_valid_q <= 1'b0;
       walk_tick_q    <= now_tick;
