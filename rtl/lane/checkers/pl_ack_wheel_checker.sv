@@ -67,6 +67,7 @@ module pl_ack_wheel_checker
   localparam int unsigned TIMER_W = HANDLE_ADDR_W + 1;
   localparam int unsigned TIMERS = 2 ** TIMER_W;
   localparam int unsigned BUCKETS = 2 ** BUCKET_W;
+  localparam logic [1:0] OP_LINK = 2'd0;
   localparam logic [1:0] OP_REMOVE = 2'd1;
   localparam logic [1:0] OP_LOAD = 2'd2;
   localparam logic [1:0] OP_STEP = 2'd3;
@@ -235,12 +236,13 @@ module pl_ack_wheel_checker
   // Report window
   // ---------------------------------------------------------------------------
 
-  // Work the wheel does that may delay a report: one unit per start or answer taken, 3
-  // per step (the step, its write stage and a relink), 2 per bucket load, one per empty
-  // or finished bucket, one per cycle the walk waits for report space with nothing else
-  // issued, and one per cycle the wheel is off or sweeping. The slack is the cycle
-  // count less the work; from a timer's due cycle to its report it may grow by at most
-  // one tick and a few cycles of pipeline.
+  // Work the wheel does that may delay a report, as the window counts it: one unit per
+  // start or answer taken, 3 per timer the walk reaches (a relink is part of its step),
+  // 3 per bucket walked (2 for its load and one as it ends), one per empty bucket, and
+  // one per cycle the wheel is off or sweeping. The lane's slot rate is not the wheel's,
+  // so each cycle the walk waits for report space counts one unit instead of 16 per
+  // waiting report. The slack is the cycle count less the work. From a timer's due cycle
+  // to its report it may grow by at most one tick and a few cycles of pipeline.
   longint work_q;
   longint slack;
   longint work_step;
@@ -257,6 +259,7 @@ module pl_ack_wheel_checker
       case (issue_op)
         OP_STEP: work_step = 3;
         OP_LOAD: work_step = 2;
+        OP_LINK: work_step = issue_start ? 1 : 0;
         default: work_step = 1;
       endcase
     end else if (skip_bucket || end_bucket) begin
@@ -318,6 +321,11 @@ module pl_ack_wheel_checker
   // ---------------------------------------------------------------------------
   // Answers, queues and the sweep
   // ---------------------------------------------------------------------------
+
+  // Nothing is written or reported from the cycle the timeout reads 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !timeout_on |-> !write_active && !report_push && !wheel_lane_report_valid)
+  else $error("pl_ack_wheel_checker: wheel acted with the timeout at 0");
 
   // A timer whose answer has arrived is never reported to the lane
   assert property (@(posedge clk) disable iff (!rst_n)
