@@ -108,10 +108,12 @@ before those were added and were not repeated, so the rows of ``pl_arbiter``,
 ``pl_kill``, ``pl_egress`` and ``pl_lane``, which they changed, are out of date.
 The ``pl_ack_wheel`` row was measured again after the wheel's per-timer state
 moved from flops into its RAMs, which took the wheel from 68,611 registers and
-371,352 cells to 3,737 registers and 33,158 cells. The ``pl_top`` row predates
-that move. The wheel's worst unrepaired path runs from a start queue's read
-pointer through the choice of start and the bucket compare to the read enable
-of the bucket head macros.
+371,352 cells to 3,737 registers and 33,158 cells. It was measured once more
+after a timeout of 0 was made to drop the write stage in the same cycle, which
+gave 3,739 registers and 31,012 cells. The ``pl_top`` row predates both. The
+wheel's worst unrepaired path runs from a start queue's read pointer through
+the choice of start and its bucket to the address compare that forwards a
+write to the bucket head RAM's read.
 
 ================  ========  ==========  =====  ======================================  =======
 Unit              Slack     Unrepaired  Depth  Worst path                              Cells
@@ -134,7 +136,7 @@ pl_kill           23.6      -183.9      22     Ring batch FIFO pointer to storag
 pl_regfile        9.5       -135.0      16     Desk write address to watchdog write    47,781
 pl_watchdog       307.0     226.7       32     Timer count increment                   5,028
 pl_stats          370.9     311.7       31     Counter increment                       10,267
-pl_ack_wheel      1.4       -514.7      35     Start queue head to bucket head read    33,158
+pl_ack_wheel      16.0      -532.7      35     Start queue head to bucket head read    31,012
 ================  ========  ==========  =====  ======================================  =======
 
 The full design has 194,975 registers and 620,863 um2 of cells and macros. Its worst
