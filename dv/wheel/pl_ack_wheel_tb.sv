@@ -375,6 +375,224 @@ module pl_ack_wheel_tb;
     if (cause == "reset" && !init_done) fail("initialization not done after the sweep");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  bit              directed = 1'b0;
+  bit              report_seen  [TIMERS];
+  longint unsigned report_cycle [TIMERS];
+  int              directed_reports = 0;
+
+  // Note every report the lane takes while a directed case runs
+  always @(posedge clk) begin
+    if (directed && rst_n && report_valid && report_take) begin
+      int timer;
+      timer = timer_of(report_handle, report_cancel);
+      report_seen[timer] = 1'b1;
+      report_cycle[timer] = cycle;
+      directed_reports++;
+    end
+  end
+
+  // Move to the middle of the next cycle with idle inputs, and take any report offered
+  task automatic directed_cycle();
+    @(negedge clk);
+    cycle++;
+    start_valid = '0;
+    unlink_valid = 1'b0;
+    report_take = report_valid;
+  endtask
+
+  task automatic directed_start(int session, int timer);
+    start_valid[session] = 1'b1;
+    start_handle[session] = HANDLE_W'(timer % HANDLE_DEPTH);
+    start_cancel[session] = timer >= HANDLE_DEPTH;
+  endtask
+
+  task automatic directed_unlink(int timer);
+    unlink_valid = 1'b1;
+    unlink_handle = HANDLE_W'(timer % HANDLE_DEPTH);
+    unlink_cancel = timer >= HANDLE_DEPTH;
+  endtask
+
+  // Reset, then drive the ports by hand with every report taken at once
+  task automatic directed_begin(string what, logic [TIMEOUT_W-1:0] timeout);
+    $display("[%0d] directed: %s", cycle, what);
+    start_percent = 0;
+    take_percent = 100;
+    ack_timeout = timeout;
+    reset_pulse(2);
+    directed = 1'b1;
+    for (int t = 0; t < TIMERS; t++) report_seen[t] = 1'b0;
+    directed_reports = 0;
+    directed_cycle();
+  endtask
+
+  task automatic directed_end();
+    repeat (4) directed_cycle();
+    directed = 1'b0;
+  endtask
+
+  // A start in the cycle the timeout is set during a sweep keeps its due time. For the
+  // window it is due a tick after the last sweep cycle, so it must not wait a full turn.
+  task automatic case_start_during_sweep();
+    int              timer;
+    longint unsigned due_at;
+    longint unsigned sweep_end;
+    longint unsigned window_due;
+    directed_begin("a start in the cycle the timeout is set during a sweep", TIMEOUT_W'(SPAN / 2));
+    for (int k = 0; k < 4; k++) begin
+      directed_start(k, k);
+      directed_cycle();
+    end
+    repeat (8) directed_cycle();
+    ack_timeout = '0;
+    directed_cycle();
+    while (!dut.u_engine.sweep_q) directed_cycle();
+    repeat (4) directed_cycle();
+
+    timer = 10;
+    ack_timeout = TIMEOUT_W'(2);
+    directed_start(1, timer);
+    due_at = cycle + 2;
+    #0.1;
+    if (!(&hold)) fail("sweep: egress not held in the cycle the timeout is set");
+    directed_cycle();
+    while (dut.u_engine.sweep_q) directed_cycle();
+    sweep_end = cycle;
+
+    while (!report_seen[timer] && cycle < sweep_end + 2 * SPAN) directed_cycle();
+    if (!report_seen[timer]) begin
+      fail("sweep: start that waited for the sweep never reported");
+    end else begin
+      $display("[%0d] sweep ended in cycle %0d, timer due in cycle %0d reported in cycle %0d",
+               cycle, sweep_end, due_at, report_cycle[timer]);
+      if (report_cycle[timer] < due_at) fail("sweep: report before the due time");
+      window_due = sweep_end - 1 + TICK;
+      if (due_at > window_due) window_due = due_at;
+      if (report_cycle[timer] > window_due + TICK + 4) begin
+        fail($sformatf("sweep: report %0d cycles after the sweep ended, window %0d",
+                       report_cycle[timer] - sweep_end, window_due + TICK + 4 - sweep_end));
+      end
+    end
+    if (directed_reports != 1) fail("sweep: a stopped timer was reported");
+    directed_end();
+  endtask
+
+  // Nearly a tick of due timers in one bucket delays a lone timer in the next one by
+  // more than a tick, and the window counts every timer the walk reaches first
+  task automatic case_backlog();
+    int              count;
+    int              lone;
+    int              waiting;
+    longint unsigned timeout;
+    longint unsigned first_start;
+    longint unsigned lone_due;
+    longint unsigned window;
+    count = int'(TICK) - 8;
+    lone = count;
+    timeout = 4 * TICK;
+    directed_begin("a lone timer behind a bucket of due timers", TIMEOUT_W'(timeout));
+
+    // Start the first timer so that its bucket opens a tick less 4 cycles after its due
+    // time, and the others in the cycles after it
+    while ((dut.now_q + timeout - 3) % TICK != 1) directed_cycle();
+    first_start = cycle;
+    for (int i = 0; i < count; i++) begin
+      directed_start(i % NUM_SESSIONS, i);
+      directed_cycle();
+    end
+    while (cycle < first_start + TICK) directed_cycle();
+    directed_start(0, lone);
+    lone_due = cycle + timeout;
+    directed_cycle();
+
+    while (cycle < lone_due) directed_cycle();
+    waiting = int'(dut.report_count_q);
+    while (!report_seen[lone] && cycle < lone_due + 2 * SPAN) directed_cycle();
+    window = TICK + 3 * longint'(count) + 3 + 16 * longint'(waiting) + 2;
+    if (!report_seen[lone]) begin
+      fail("backlog: lone timer never reported");
+    end else begin
+      $display("[%0d] lone timer reported %0d cycles after its due time, window %0d", cycle,
+               report_cycle[lone] - lone_due, window);
+      if (report_cycle[lone] - lone_due > window) fail("backlog: lone timer reported late");
+      if (report_cycle[lone] - lone_due <= TICK + 4) fail("backlog: the walk was not behind");
+    end
+    if (directed_reports != count + 1) begin
+      fail($sformatf("backlog: %0d reports, expected %0d", directed_reports, count + 1));
+    end
+    directed_end();
+  endtask
+
+  // An answer in the cycle a restart is first issued withdraws the start
+  task automatic case_answer_at_restart();
+    int timer;
+    bit restarted;
+    timer = 7;
+    directed_begin("an answer in the cycle a restart is first issued", TIMEOUT_W'(TICK));
+    directed_start(2, timer);
+    directed_cycle();
+    repeat (8) directed_cycle();
+    directed_start(2, timer);
+    directed_cycle();
+    while (!(dut.u_engine.start_issue && dut.u_engine.issue_timer == timer)) directed_cycle();
+    directed_unlink(timer);
+    directed_cycle();
+    restarted = dut.u_engine.restart;
+    repeat (8) directed_cycle();
+    if (!restarted) fail("restart: the first issue did not find the timer linked");
+    if (dut.u_ack_wheel_checker.shadow_linked[timer]) fail("restart: answered timer linked");
+    repeat (2 * SPAN) directed_cycle();
+    if (report_seen[timer]) fail("restart: answered timer reported");
+    directed_end();
+  endtask
+
+  // Turning the wheel off drops a step or a link in its write stage
+  task automatic case_turn_off_in_write_stage();
+    int              timer;
+    bit              dropped;
+    longint unsigned limit;
+    directed_begin("the timeout set to 0 with a step in its write stage", TIMEOUT_W'(2));
+    timer = 3;
+    directed_start(0, timer);
+    directed_cycle();
+    limit = cycle + 4 * SPAN;
+    while (!(dut.u_engine.issue && dut.u_engine.issue_op == 2'd3 &&
+             dut.u_engine.issue_timer == timer) && cycle < limit) begin
+      directed_cycle();
+    end
+    @(posedge clk);
+    #0.1;
+    ack_timeout = '0;
+    dropped = dut.u_engine.write_valid_q && dut.u_engine.write_op_q == 2'd3;
+    directed_cycle();
+    if (!dropped) fail("turn-off: no step in its write stage");
+    repeat (2 * TIMERS) directed_cycle();
+    if (directed_reports != 0) fail("turn-off: a report was taken after the wheel was off");
+
+    $display("[%0d] directed: the timeout set to 0 with a link in its write stage", cycle);
+    ack_timeout = TIMEOUT_W'(SPAN / 2);
+    directed_cycle();
+    directed_start(1, timer);
+    directed_cycle();
+    limit = cycle + 4 * SPAN;
+    while (!(dut.u_engine.issue && dut.u_engine.issue_start && dut.u_engine.issue_timer == timer)
+           && cycle < limit) begin
+      directed_cycle();
+    end
+    @(posedge clk);
+    #0.1;
+    ack_timeout = '0;
+    dropped = dut.u_engine.write_valid_q && dut.u_engine.write_start_q;
+    directed_cycle();
+    directed_cycle();
+    if (!dropped) fail("turn-off: no link in its write stage");
+    if (dut.u_engine.head_valid_q != '0) fail("turn-off: a bucket head survived the turn-off");
+    directed_end();
+  endtask
+
   task automatic run(longint unsigned count);
     for (longint unsigned i = 0; i < count; i++) begin
       step();
@@ -481,6 +699,11 @@ module pl_ack_wheel_tb;
     for (int t = 0; t < TIMERS; t++) begin
       if (state[t] == TIMED) fail($sformatf("timer %0d still running at the end", t));
     end
+
+    case_start_during_sweep();
+    case_backlog();
+    case_answer_at_restart();
+    case_turn_off_in_write_stage();
 
     $display("starts %0d (timed %0d), reports %0d (%0d past the span), answers %0d",
              starts, timed_starts, reports, long_reports, unlinks);
