@@ -1522,11 +1522,11 @@ The wheel has 1,024 buckets of 256 cycles. When a bucket falls due, the wheel
 walks its list. A timer that is not yet due, because its timeout is longer
 than the wheel span or the wheel has fallen behind, is linked again into the
 bucket of its own due time. A timer linked after the walk has passed its due
-time's bucket goes into the next bucket the walk reaches. A timer that is due is unlinked and reported to
-the lane as a missed deadline, with its handle and kind. The lane discards
-the report if an earlier lane operation has already cleared the request.
-Otherwise it sets the expired bit and raises DC_ACK_DEADLINE for the order's
-account.
+time's bucket goes into the next bucket the walk reaches. A timer that is due
+is unlinked and reported to the lane as a missed deadline, with its handle and
+kind. The lane discards the report if an earlier lane operation has already
+cleared the request. Otherwise it sets the expired bit and raises
+DC_ACK_DEADLINE for the order's account.
 
 A report is never made before the due time. It is made at most 256 cycles
 after the due time (for a start that waited for a sweep, see `Turning the
@@ -1564,10 +1564,9 @@ dropped, without a write or a report. The start queues, the unlink queue,
 the bucket walk with its pending relink, the reports waiting for a lane slot
 and the head-valid bits are cleared at the end of the same cycle, and no
 report is offered to the lane from that cycle on. The running timers are
-therefore stopped and never reported. If any timer has been
-linked since the last sweep, the wheel then sweeps its state and previous
-RAMs and clears every word, one word of each bank per cycle, which takes
-HANDLE_DEPTH/2 cycles. A stopped timer does not resume when ``ack_timeout``
+therefore stopped and never reported. If any timer has been linked since the
+last sweep, the wheel then sweeps its state and previous RAMs and clears every
+word, one word of each bank per cycle, which takes HANDLE_DEPTH/2 cycles. A stopped timer does not resume when ``ack_timeout``
 is set again.
 
 The wheel keeps turning during a sweep. Its walk follows the time, so no
