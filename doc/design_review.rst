@@ -269,11 +269,13 @@ of the wheel. The last column names the test or run that covers each row.
        sweep, the timer's bucket has already been walked and it waits a full
        turn of 262,144 cycles.
      - Medium
-     - Time a start that waited for the sweep from the cycle the sweep ends.
-       Say whether the wheel turns during a sweep, and link a timer whose
-       bucket the wheel has already passed into the next bucket it walks.
-     - None. No test checks the report time of a start that waited for a
-       sweep.
+     - A start that waited for a sweep keeps its due time and is linked into
+       the next bucket the walk reaches, because the walk follows the time
+       during a sweep. For the window it is taken as due 256 cycles after the
+       last sweep cycle, unless its own due time is later. The wheel already
+       worked in this way, so only the specification changed.
+     - test-wheel-small, test-wheel-full (a start in the cycle the timeout is
+       set during a sweep, reported within the window and not a turn later)
    * - DR-27
      - Bucket *k* - 1 holds 256 timers that are all due, from orders started
        in the 256 cycles of its window and never answered. One more order
@@ -284,13 +286,14 @@ of the wheel. The last column names the test or run that covers each row.
        messages sends 64 unlinks, which go ahead of the walk, but the window
        counts only answers.
      - Medium
-     - Count 3 cycles for every other timer the walk reaches before T (those
-       in T's bucket and in earlier buckets not yet walked at T's due time),
-       and one cycle for every start and unlink the wheel takes in between.
-     - test-wheel-small, test-wheel-full (count every running timer),
-       test-top-deadline-burst and test-top-deadline-burst-full (count
-       every timer due within 255 cycles). Both counts are wider than the
-       window as written.
+     - The window counts 3 cycles for every other timer the walk reaches
+       first and for every earlier bucket not yet walked at the due time, and
+       one cycle for every start and unlink. The wheel checker counts the
+       same work, with a relink as part of its step.
+     - test-wheel-small, test-wheel-full (a lone timer behind nearly a tick
+       of due timers in the bucket before, reported more than a tick late
+       and within the new window), the wheel checker in every wheel and
+       top-level run
    * - DR-28
      - A start of timer T, which is still linked, is issued in cycle *c*, and
        the answer to T's request arrives in the same cycle. The unlink is
@@ -301,10 +304,13 @@ of the wheel. The last column names the test or run that covers each row.
        takes the report, so request_expired is set on a request that has not
        been sent and DC_ACK_DEADLINE trips the account.
      - Medium
-     - An unlink that arrives from the first issue of a restarted start until
-       its second issue withdraws the start, as it would for a queued start.
-     - None directed. test-wheel-small and test-wheel-full drive restarts and
-       answers close behind starts at random.
+     - A restarted start stays at the head of its queue until its second
+       issue, so an unlink that arrives from the first issue until the second
+       withdraws it. The queue already withdrew such a start, so only the
+       specification changed.
+     - test-wheel-small, test-wheel-full (an answer in the cycle a restart is
+       first issued), the wheel checker's assertion on links of answered
+       timers
    * - DR-29
      - A walk step on a timer that is due is issued in cycle *X* - 1, and
        ``ack_timeout`` is set to 0 in cycle *X*. In *X* the step's write
@@ -315,23 +321,24 @@ of the wheel. The last column names the test or run that covers each row.
        bucket keeps a head that the sweep then unlinks, and the next link into
        that bucket chains a new timer to it.
      - Medium
-     - Turning the wheel off also drops the operation in its write stage (no
-       write and no report), the bucket walk and its pending relink. Add the
-       turn-off and an operation in its write stage to the requests that meet
-       in one cycle.
-     - None directed. test-wheel-small and test-wheel-full turn the wheel off
-       at random.
+     - A timeout of 0 drops the operation in its write stage at once, offers
+       no report and clears the queues, the walk, its pending relink and the
+       head-valid bits at the end of the same cycle. The case is in the table
+       of requests that meet in one cycle.
+     - test-wheel-small, test-wheel-full (turn-off with a step and with a link
+       in the write stage, both failing on the earlier wheel), the wheel
+       checker's assertion that nothing is written or reported at timeout 0
    * - DR-30
      - At the layout size (SLOT_DEPTH 64, SYMBOL_DEPTH 256, HANDLE_DEPTH 64),
        initialization ends at cycle 67, but one symbol entry a cycle for
        SLOT_DEPTH cycles clears only 64 of the 256 symbol entries, which
        must read as zero after reset.
      - Low
-     - Take N as the largest of SLOT_DEPTH, SYMBOL_DEPTH and HANDLE_DEPTH/2,
-       and clear the symbol attributes and reference prices for SYMBOL_DEPTH
-       cycles.
-     - None. No test reads symbol entries after reset at a size where
-       SYMBOL_DEPTH exceeds SLOT_DEPTH.
+     - N is the largest of SLOT_DEPTH, SYMBOL_DEPTH and HANDLE_DEPTH/2. The
+       symbol table already cleared SYMBOL_DEPTH entries and the lane waited
+       for it, so only the specification changed.
+     - None. No test runs the lane at a size where SYMBOL_DEPTH exceeds
+       SLOT_DEPTH.
    * - DR-31
      - Account 3 trips with cancel-on-kill, and its ``walk_timeout`` runs out
        in cycle *G* while a walk read is in the lane. The walk issues no
