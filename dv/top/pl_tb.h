@@ -116,6 +116,7 @@ constexpr uint32_t ECHO_TIMEOUT = 0x0028;
 constexpr uint32_t ACK_TIMEOUT = 0x002C;
 constexpr uint32_t WALK_TIMEOUT = 0x0030;
 constexpr uint32_t ERROR_ADDR = 0x0034;
+constexpr uint32_t EPOCH = 0x0038;
 constexpr uint32_t SESSION_MODE = 0x0040;
 constexpr uint32_t KILL_ACTION = 0x0060;
 constexpr uint32_t SCOPE_STATE = 0x0070;
@@ -132,9 +133,17 @@ constexpr uint32_t PORT_STATS_STRIDE = 0x0020;
 constexpr uint32_t SESSION_STATS_BASE = 0x1200;
 constexpr uint32_t SESSION_STATS_STRIDE = 0x0020;
 constexpr uint32_t RING_BASE = 0x1300;
+constexpr uint32_t RING_LOST = 0x1308;
 constexpr uint32_t TENANT_BASE = 0x4000;
 constexpr uint32_t TENANT_STRIDE = 0x0800;
 constexpr uint32_t BLOCK_ID = 0x504C5054;
+
+// STATUS fields
+constexpr uint32_t STATUS_INIT_DONE = 1u << 0;
+constexpr uint32_t STATUS_TRIPPED = 1u << 1;
+constexpr uint32_t STATUS_WALK_ACTIVE = 1u << 2;
+constexpr uint32_t STATUS_RING_OVERFLOW = 1u << 3;
+constexpr uint32_t STATUS_EPOCH_SET = 1u << 4;
 }  // namespace reg
 
 enum Table { TABLE_SLOT = 0, TABLE_SYMBOL = 1, TABLE_ORDER = 2 };
@@ -160,6 +169,7 @@ struct Options {
   int stall_session = -1;
   bool trip_flood = false;
   uint32_t ack_timeout = 0;
+  uint32_t walk_timeout = 0;
   double load = 0.04;
   bool targets = false;
   uint64_t tod_offset = 0x1000;

@@ -1102,10 +1102,10 @@ void scenario_registers(Env& env) {
     else
       report.info("[%8llu] %-44s 0x%08x %s", (unsigned long long)env.cycle, what, got, resp ? "SLVERR" : "OKAY");
   };
-  check_read(DESK, reg::STATUS, 1, 0, "STATUS after initialization");
+  check_read(DESK, reg::STATUS, reg::STATUS_INIT_DONE | reg::STATUS_EPOCH_SET, 0, "STATUS after bring-up");
   check_read(SAFETY, reg::VERSION, 0x00010000, 0, "VERSION");
-  check_read(DESK, 0x0038, 0, 2, "unmapped read");
-  check_read(DESK, reg::ERROR_ADDR, 0x0038, 0, "ERROR_ADDR after it");
+  check_read(DESK, 0x003C, 0, 2, "unmapped read");
+  check_read(DESK, reg::ERROR_ADDR, 0x003C, 0, "ERROR_ADDR after it");
   check_read(SAFETY, reg::ERROR_ADDR, 0, 0, "ERROR_ADDR of the other port");
   env.write(SAFETY, 0x3000, 1);
   check_read(SAFETY, reg::ERROR_ADDR, 0x3000, 0, "ERROR_ADDR after an unmapped write");

@@ -214,6 +214,7 @@ Env::Env(const Options& options) : opt(options), rng(options.seed) {
   masters[DESK].name = "desk";
   masters[SAFETY].name = "safety";
   cycle_limit = options.watchdog ? options.watchdog : options.cycles * 20 + 200000;
+  epoch_base = uint32_t((options.seed * 0x9E3779B97F4A7C15ULL) >> 40) & 0xFFFFFF;
   // Start with reset released so that asserting it is an edge, as on a real power-up
   dut->clk = 0;
   dut->rst_n = 1;
@@ -500,6 +501,7 @@ void Env::dut_reset_end(int cycles) {
   dut->rst_n = 1;
   in_reset = false;
   reset_release_cycle = cycle;
+  resets++;
   model->release(cycle);
 }
 

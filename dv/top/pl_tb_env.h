@@ -194,6 +194,11 @@ class Env {
   bool hung = false;
   bool inhibit[kSessions] = {};
 
+  // EPOCH differs after every reset: a base drawn from the seed plus the count of resets
+  uint32_t epoch_base = 0;
+  int resets = 0;
+  uint32_t epoch_value() const { return (epoch_base + uint32_t(resets)) & 0xFFFFFF; }
+
   // Simulation control
   void tick();
   void run(uint64_t cycles);

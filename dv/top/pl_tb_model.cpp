@@ -83,19 +83,27 @@ void Model::reset(uint64_t cycle) {
   px_seq_known = false;
   nonce = 0;
   keys[0] = keys[1] = Key();
+  nonce_changed_cycle = UINT64_MAX;
   reset_window = 0;
   echo_timeout = 0;
+  ack_timeout = 0;
+  walk_timeout = 0;
+  walk_set.fill(false);
+  walk_join.fill(0);
+  walk_last_join = 0;
   for (int s = 0; s < kSessions; s++) {
     inflight[s].clear();
     echo_hold_until[s] = 0;
   }
-  epoch_known = false;
+  epoch_written = false;
+  epoch = 0;
   stats = Stats();
   inhibit_log.clear();
   closed.clear();
   egress_log.clear();
   cause_clear_at.fill(0);
   last_trip_cycle = UINT64_MAX;
+  last_trip_register = UINT64_MAX;
   last_reset_done = UINT64_MAX;
   symbol_changed.assign(kSymbols, 0);
   prices_cleared_at = 0;
@@ -148,6 +156,7 @@ void Model::process(const Event& e) {
     case EV_PRICE: apply_price(e.beats, e.cycle); break;
     case EV_DROPCOPY: apply_dropcopy(e.beats, e.cycle); break;
     case EV_DECISION: decide(sent[e.id], e.cycle); break;
+    case EV_WALK_IDLE: walk_idle(e.cycle); break;
     default: break;
   }
 }
@@ -424,17 +433,11 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
 
 void Model::check_epoch(uint64_t token, uint64_t cycle) {
   uint32_t epoch_seen = token_epoch(token);
-  if (!epoch_known) {
-    epoch_known = true;
-    epoch = epoch_seen;
-    uint32_t low = uint32_t(release_cycle + tod_offset) & 0xFFFFFF;
-    uint32_t diff = (epoch - low) & 0xFFFFFF;
-    if (diff > 4)
-      report.fail(cycle, "token epoch 0x%06x is not tod[23:0] just after reset release (0x%06x)", epoch, low);
-  } else if (epoch_seen != epoch) {
-    report.fail(cycle, "token 0x%012llx has epoch 0x%06x, expected 0x%06x", (unsigned long long)token, epoch_seen,
-                epoch);
-  }
+  if (!epoch_written)
+    report.fail(cycle, "token 0x%012llx issued before EPOCH was written (Order token)", (unsigned long long)token);
+  else if (epoch_seen != epoch)
+    report.fail(cycle, "token 0x%012llx has epoch 0x%06x, EPOCH holds 0x%06x (Order token)",
+                (unsigned long long)token, epoch_seen, epoch);
 }
 
 // Echo comparator
@@ -596,7 +599,20 @@ bool Model::expected_write_resp(int port, uint32_t addr, uint32_t data, int* res
   if (addr == reg::TRIP) { *resp = (data & 0xFF) > 52 ? 2 : 0; return true; }
   if (addr == reg::ARM) { *resp = (!desk || (data & 0xFF) > 52) ? 2 : 0; return true; }
   if (addr >= reg::RESET_WINDOW && addr <= reg::WALK_TIMEOUT) return rw();
-  if (addr >= reg::SESSION_MODE && addr < reg::SESSION_MODE + 16) return rw();
+
+  // EPOCH takes one desk write after each reset, and a session goes live or cancel-only only after it
+  if (addr == reg::EPOCH) {
+    *resp = desk && !epoch_written ? 0 : 2;
+    return true;
+  }
+  if (addr >= reg::SESSION_MODE && addr < reg::SESSION_MODE + 16) {
+    *resp = desk && (epoch_written || (data & 3) >= MODE_INHIBITED) ? 0 : 2;
+    return true;
+  }
+  if (addr == reg::RING_LOST) {
+    *resp = 2;
+    return true;
+  }
   if (addr == reg::KILL_ACTION || addr == reg::KILL_ACTION + 4) return rw();
   if (addr >= reg::SCOPE_STATE && addr < reg::SCOPE_STATE + 16) { *resp = 2; return true; }
   if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
@@ -632,6 +648,10 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
   }
   if (addr == reg::HEARTBEAT) watchdog_heartbeat(port == DESK ? 16 : 17, cycle + 1);
   if (addr == reg::ACK_TIMEOUT && port == DESK) ack_timeout = data;
+  if (addr == reg::EPOCH && port == DESK && !epoch_written) {
+    epoch_written = true;
+    epoch = data & 0xFFFFFF;
+  }
   if (addr == reg::ECHO_TIMEOUT && port == DESK) echo_timeout = data;
   Event e;
   e.port = port;
@@ -653,6 +673,17 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
 }
 
 void Model::on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle) {
+  if ((addr & 0xFFFC) == reg::STATUS && !resp) {
+    // Desk reads are ordered with the desk's own EPOCH write
+    if (port == DESK && bool(data & reg::STATUS_EPOCH_SET) != epoch_written)
+      report.fail(cycle, "STATUS[4] reads %d, but EPOCH was %swritten since reset (Common registers)",
+                  bool(data & reg::STATUS_EPOCH_SET), epoch_written ? "" : "not ");
+    // An idle walk seen at the read tells the model that the walked set has been cleared
+    if (!(data & reg::STATUS_WALK_ACTIVE)) {
+      Event e;
+      push_event(std::max(cycle - 3, processed_until), EV_WALK_IDLE, e);
+    }
+  }
   if (addr == reg::ID && (data != reg::BLOCK_ID || resp))
     report.fail(cycle, "%s read of ID gave 0x%08x resp %d", port == DESK ? "desk" : "safety", data, resp);
   if (addr == reg::VERSION && (data != 0x00010000 || resp))
@@ -688,6 +719,8 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
     for (int i = 0; i < 21; i++) kill_action[32 + i] = (data >> i) & 1;
   } else if (addr == reg::RESET_WINDOW) {
     reset_window = data;
+  } else if (addr == reg::WALK_TIMEOUT) {
+    walk_timeout = data;
   } else if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
     int p = (addr - reg::PORT_BASE) / reg::PORT_STRIDE;
     PortCfg& c = ports[p];
@@ -734,9 +767,10 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
 
 // Kill controller
 
-void Model::nonce_step(uint64_t cycle) {
-  if (nonce_changed_cycle == cycle) return;
-  nonce_changed_cycle = cycle;
+// Steps once per cycle in which the kill controller registers any trip or reset
+void Model::nonce_step(uint64_t register_cycle) {
+  if (nonce_changed_cycle == register_cycle) return;
+  nonce_changed_cycle = register_cycle;
   nonce = (nonce + 1) & 0xFFFFFF;
   keys[0].valid = keys[1].valid = false;
 }
@@ -758,26 +792,33 @@ void Model::apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle) {
     keys[port] = {true, scope, cycle, cycle + reset_window};
     return;
   }
-  if (scopes[scope] != SCOPE_TRIPPED || !cause_cleared(scope, cycle) || last_trip_cycle == cycle) {
-    report.debug("model: two-key reset of %s refused", scope_name(scope).c_str());
+  walk_timeout_check(cycle);
+  if (scopes[scope] != SCOPE_TRIPPED || !cause_cleared(scope, cycle) || last_trip_register == cycle + 2 ||
+      walk_set[scope]) {
+    report.debug("[%8llu] model: two-key reset of %s refused%s", (unsigned long long)cycle, scope_name(scope).c_str(),
+                 walk_set[scope] ? " during the walk" : "");
     return;
   }
   scopes[scope] = SCOPE_CANCEL_ONLY;
   closed_set(scope, SCOPE_CANCEL_ONLY, cycle + kLaneKillDelay);
   last_reset_done = cycle;
   last_reset_scope = scope;
-  nonce_step(cycle);
+  nonce_step(cycle + 2);
   ring_expect(scope, 0, 2, key_nonce, cycle);
   resets_done++;
 }
 
 void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack) {
   // A trip in the same cycle as a completed reset wins
+  // Lane causes reach the kill controller one cycle ahead of the others
+  bool lane = cause >= CAUSE_DC_UNKNOWN_TOKEN;
+  uint64_t register_cycle = cycle + (lane ? 1 : 2);
   last_trip_cycle = cycle;
+  last_trip_register = register_cycle;
   last_trip_scope_cycle[scope] = cycle;
   scopes[scope] = SCOPE_TRIPPED;
   closed_set(scope, SCOPE_TRIPPED, cycle, slack);
-  nonce_step(cycle);
+  nonce_step(register_cycle);
   uint64_t clear = cycle;
   if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) clear = cycle + echo_timeout + 3;
   if (clear > cause_clear_at[scope]) cause_clear_at[scope] = clear;
@@ -788,7 +829,12 @@ void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, in
   t.detail = detail;
   predicted_trips.push_back(t);
   ring_expect(scope, cause, 1, detail, cycle, slack);
-  if (kill_action[scope]) walked[scope] = true;
+  if (kill_action[scope]) {
+    walked[scope] = true;
+    walk_set[scope] = true;
+    walk_join[scope] = cycle;
+    walk_last_join = cycle;
+  }
   report.debug("[%8llu] model: trip %s cause %s", (unsigned long long)cycle, scope_name(scope).c_str(),
                cause_name(cause));
 }
@@ -801,7 +847,33 @@ void Model::ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_
   t.cause = cause;
   t.detail = detail;
   t.kind = kind;
-  expected_ring.push_back(t);
+  if (kind != 1) {
+    expected_ring.push_back(t);
+    return;
+  }
+
+  // Order trips by the cycle the kill controller registers them, then desk, safety, watchdogs, echo, lane
+  int rank = 30;
+  if (cause == CAUSE_MANUAL_DESK) rank = 0;
+  else if (cause == CAUSE_MANUAL_SAFETY) rank = 1;
+  else if (cause >= CAUSE_WDOG_PORT && cause <= CAUSE_WDOG_REFPRICE) rank = 2 + int(detail);
+  else if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) rank = 26 + scope - kScopeSessionBase;
+  uint64_t register_cycle = cycle + (rank == 30 ? 1 : 2);
+  t.order = register_cycle * 64 + rank;
+  size_t at = expected_ring.size();
+  while (at > 0 && expected_ring[at - 1].kind == 1 && expected_ring[at - 1].order > t.order) at--;
+  expected_ring.insert(expected_ring.begin() + at, t);
+}
+
+// The walk has been seen idle, so every scope that joined it well before is out of the walked set
+void Model::walk_idle(uint64_t cycle) {
+  for (int scope = 0; scope < kScopes; scope++)
+    if (walk_set[scope] && walk_join[scope] + 16 <= cycle) walk_set[scope] = false;
+}
+
+// A non-zero walk timeout ends the walk that many cycles after the last cancel-on-kill trip joined it
+void Model::walk_timeout_check(uint64_t cycle) {
+  if (walk_timeout && cycle > walk_last_join + walk_timeout + 16) walk_set.fill(false);
 }
 
 void Model::closed_set(int scope, int state, uint64_t cause_cycle, int slack) {
@@ -840,7 +912,7 @@ int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* un
   uint32_t h = token_handle(m.token);
   if (m.type != MSG_NEW) {
     const Order& o = orders[h];
-    current = epoch_known && token_epoch(m.token) == epoch && o.allocated && o.state != ORDER_FREE &&
+    current = epoch_written && token_epoch(m.token) == epoch && o.allocated && o.state != ORDER_FREE &&
               o.generation == token_generation(m.token);
     if (current) entry = &o;
   }
@@ -1158,7 +1230,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
 
   uint32_t h = token_handle(r.token);
   Order& o = orders[h];
-  bool current = epoch_known && token_epoch(r.token) == epoch && o.allocated && o.state != ORDER_FREE &&
+  bool current = epoch_written && token_epoch(r.token) == epoch && o.allocated && o.state != ORDER_FREE &&
                  o.generation == token_generation(r.token);
   uint32_t detail = h | (uint32_t(r.type) << 16);
   if (!current) {
@@ -1440,29 +1512,75 @@ void Model::check_stats(const uint32_t port_stats[][4], const uint32_t session_s
 
 // Event ring
 
-void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle) {
-  if (count != expected_ring.size()) {
-    report.fail(cycle, "event ring holds %u records, model expects %zu", count, expected_ring.size());
-  }
-  size_t n = std::min<size_t>(records.size(), expected_ring.size());
-  size_t first = expected_ring.size() > records.size() ? expected_ring.size() - records.size() : 0;
-  for (size_t i = 0; i < n; i++) {
-    const TripRecord& got = records[i];
-    const Trip& want = expected_ring[first + i];
+void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, uint32_t lost, uint32_t status,
+                       bool allow_loss, uint64_t cycle) {
+  // Every record generated is either written or counted as lost
+  if (uint64_t(count) + lost != expected_ring.size())
+    report.fail(cycle, "RING_COUNT %u plus RING_LOST %u is %llu, the model generated %zu records (Event ring)", count,
+                lost, (unsigned long long)(uint64_t(count) + lost), expected_ring.size());
+  bool overflow = status & reg::STATUS_RING_OVERFLOW;
+  if (overflow != (lost > 0))
+    report.fail(cycle, "STATUS[3] reads %d with RING_LOST %u (Event ring)", overflow, lost);
+  if (lost && !allow_loss)
+    report.fail(cycle, "the event ring lost %u records in a run that does not overflow it (Event ring)", lost);
+
+  auto matches = [&](const TripRecord& got, const Trip& want, uint64_t* want_tod) {
     // Lane causes are presented in the decision cycle, one cycle ahead of the others
     bool lane_cause = want.kind == 1 && want.cause >= CAUSE_DC_UNKNOWN_TOKEN;
-    uint64_t want_tod = want.cycle + (lane_cause ? kRingDelay - 1 : kRingDelay) + tod_offset;
-    bool tod_ok = want.kind == 1 ? (got.tod + want.slack >= want_tod && got.tod <= want_tod + want.slack)
+    *want_tod = want.cycle + (lane_cause ? kRingDelay - 1 : kRingDelay) + tod_offset;
+    bool tod_ok = want.kind == 1 ? (got.tod + want.slack >= *want_tod && got.tod <= *want_tod + want.slack)
                                  : (got.tod >= want.cycle + tod_offset && got.tod <= want.cycle + 8 + tod_offset);
-    if (got.serial != uint8_t(first + i) || got.scope != want.scope || got.cause != want.cause ||
-        got.kind != want.kind || got.detail != want.detail || !tod_ok)
-      report.fail(cycle,
-                  "event ring record %zu: serial %u kind %d %s cause %s detail 0x%x tod %llu, model expects kind %d "
-                  "%s cause %s detail 0x%x tod %llu (Event ring)",
-                  first + i, got.serial, got.kind, scope_name(got.scope).c_str(), cause_name(got.cause), got.detail,
-                  (unsigned long long)got.tod, want.kind, scope_name(want.scope).c_str(), cause_name(want.cause),
-                  want.detail, (unsigned long long)want_tod);
+    return got.scope == want.scope && got.cause == want.cause && got.kind == want.kind &&
+           got.detail == want.detail && tod_ok;
+  };
+
+  // Records read back are the last ones written, and with nothing lost they are the model's last ones
+  uint64_t first_written = uint64_t(count) - records.size();
+  if (lost == 0) {
+    size_t n = std::min<size_t>(records.size(), expected_ring.size());
+    size_t first = expected_ring.size() > records.size() ? expected_ring.size() - records.size() : 0;
+    for (size_t i = 0; i < n; i++) {
+      const TripRecord& got = records[i];
+      const Trip& want = expected_ring[first + i];
+      uint64_t want_tod = 0;
+      if (got.serial != uint8_t(first_written + i) || !matches(got, want, &want_tod))
+        report.fail(cycle,
+                    "event ring record %zu: serial %u kind %d %s cause %s detail 0x%x tod %llu, model expects kind "
+                    "%d %s cause %s detail 0x%x tod %llu (Event ring)",
+                    first + i, got.serial, got.kind, scope_name(got.scope).c_str(), cause_name(got.cause),
+                    got.detail, (unsigned long long)got.tod, want.kind, scope_name(want.scope).c_str(),
+                    cause_name(want.cause), want.detail, (unsigned long long)want_tod);
+    }
+    return;
   }
+
+  // With records lost, written record w is generated record g, where w <= g <= w + lost, in rising order
+  size_t next = 0;
+  size_t unmatched = 0;
+  for (size_t i = 0; i < records.size(); i++) {
+    const TripRecord& got = records[i];
+    uint64_t written = first_written + i;
+    if (got.serial != uint8_t(written))
+      report.fail(cycle, "event ring record %llu has serial %u (Event ring)", (unsigned long long)written,
+                  got.serial);
+    size_t from = std::max<size_t>(next, written);
+    size_t to = std::min<size_t>(expected_ring.size(), written + lost + 1);
+    size_t found = to;
+    uint64_t want_tod = 0;
+    for (size_t g = from; g < to && found == to; g++)
+      if (matches(got, expected_ring[g], &want_tod)) found = g;
+    if (found == to) {
+      if (++unmatched <= 8)
+        report.fail(cycle, "event ring record %llu (kind %d %s cause %s detail 0x%x tod %llu) is not among the "
+                    "generated records %zu to %zu that follow the previous one in order (Event ring)",
+                    (unsigned long long)written, got.kind, scope_name(got.scope).c_str(), cause_name(got.cause),
+                    got.detail, (unsigned long long)got.tod, from, to);
+      continue;
+    }
+    next = found + 1;
+  }
+  report.info("[%8llu] event ring: %zu records read back in generation order, %u lost, %u written",
+              (unsigned long long)cycle, records.size() - unmatched, lost, count);
 }
 
 // Inhibit outputs

@@ -113,6 +113,7 @@ struct Bucket {
 struct Trip {
   int kind = 1;
   int slack = 0;
+  uint64_t order = 0;
   uint64_t cycle = 0;
   int scope = 0;
   int cause = 0;
@@ -179,7 +180,8 @@ class Model {
   // Checks called by scenarios once the model has settled
   void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
   void check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle);
-  void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle);
+  void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint32_t lost, uint32_t status,
+                  bool allow_loss, uint64_t cycle);
   void check_kill_bound(uint64_t upto);
   int live_orders_in_scope(int scope, int skip_session = -1, int only_session = -1,
                            std::vector<uint64_t>* tokens = nullptr) const;
@@ -202,6 +204,8 @@ class Model {
 
   // Queries
   int scope_state(int scope) const { return scopes[scope]; }
+  size_t ring_generated() const { return expected_ring.size(); }
+  bool walk_blocks_reset(int scope) const { return walk_set[scope]; }
   uint32_t current_nonce() const { return nonce; }
   const Order* order_by_token(uint64_t token) const;
   std::vector<uint64_t> live_tokens(int port) const;
@@ -239,7 +243,7 @@ class Model {
   uint64_t handles_allocated = 0;
   uint64_t killed_at_egress = 0;
   int resets_done = 0;
-  bool epoch_known = false;
+  bool epoch_written = false;
   uint32_t epoch = 0;
   uint64_t release_cycle = 0;
 
@@ -254,7 +258,7 @@ class Model {
     uint32_t data[8] = {};
   };
   // Same-cycle events are applied in this order
-  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_GATE, EV_DECISION, EV_DEADLINE };
+  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_GATE, EV_DECISION, EV_DEADLINE, EV_WALK_IDLE };
   std::multimap<std::tuple<uint64_t, int, int, int>, Event> events;
   uint64_t processed_until = 0;
   int event_serial = 0;
@@ -308,10 +312,12 @@ class Model {
   uint32_t reset_window = 0;
   uint32_t echo_timeout = 0;
   uint32_t ack_timeout = 0;
+  uint32_t walk_timeout = 0;
   void apply_deadline(uint64_t token, bool cancel, uint64_t start);
   void apply_due_deadlines(int account, uint64_t cycle);
   void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle);
   uint64_t last_trip_cycle = UINT64_MAX;
+  uint64_t last_trip_register = UINT64_MAX;
   uint64_t last_reset_done = UINT64_MAX;
   int last_reset_scope = -1;
 
@@ -328,6 +334,13 @@ class Model {
   bool cause_cleared(int scope, uint64_t cycle) const;
   void apply_gate(uint64_t token, int session, uint64_t cycle);
   std::array<bool, kScopes> walked{};
+
+  // Walked set that refuses a two-key reset, and the cycle each scope joined it
+  std::array<bool, kScopes> walk_set{};
+  std::array<uint64_t, kScopes> walk_join{};
+  uint64_t walk_last_join = 0;
+  void walk_idle(uint64_t cycle);
+  void walk_timeout_check(uint64_t cycle);
 
   // Echo comparator
   std::deque<std::pair<uint32_t, uint64_t>> inflight[kSessions];
@@ -350,7 +363,7 @@ class Model {
   void apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle);
   void apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle);
   void apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack = 0);
-  void nonce_step(uint64_t cycle);
+  void nonce_step(uint64_t register_cycle);
   void ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle, int slack = 0);
   void closed_set(int scope, int state, uint64_t cause_cycle, int slack = 0);
   bool expected_write_resp(int port, uint32_t addr, uint32_t data, int* resp) const;

@@ -410,11 +410,7 @@ void scenario_flood(Env& env) {
     if (p99 > 96) report.fail(env.cycle, "port %d: 99th-percentile gate latency %llu cycles above 96 (Targets)", p,
                               (unsigned long long)p99);
   }
-  env.model->settle(env.cycle);
-  uint32_t count = 0;
-  std::vector<TripRecord> records = read_ring(env, DESK, &count);
-  print_ring(records, count);
-  env.model->check_ring(records, count, env.cycle);
+  check_ring_now(env);
 }
 
 void scenario_kill(Env& env) {
@@ -543,11 +539,7 @@ void scenario_kill(Env& env) {
   env.run(2000);
   stop_traffic(env);
   env.wait_quiet(40000);
-  uint32_t count = 0;
-  env.model->settle(env.cycle);
-  std::vector<TripRecord> records = read_ring(env, DESK, &count);
-  print_ring(records, count);
-  env.model->check_ring(records, count, env.cycle);
+  check_ring_now(env);
 }
 
 const ScenarioEntry kScenarios[] = {

@@ -105,9 +105,18 @@ void configure_account(Env& env, int a, const Setup& s) {
   env.write(DESK, base + 0x24, a % 8);
 }
 
+// Writes this reset's EPOCH, which must come before any session goes live
+bool write_epoch(Env& env) {
+  uint32_t value = env.epoch_value();
+  int resp = env.write(DESK, reg::EPOCH, value);
+  report.info("[%8llu] EPOCH 0x%06x written (%s)", (unsigned long long)env.cycle, value, resp ? "SLVERR" : "OKAY");
+  return resp == 0;
+}
+
 bool bring_up(Env& env, const Setup& s) {
   if (!wait_init(env)) return false;
   if (env.read(SAFETY, reg::ID) != reg::BLOCK_ID) report.fail(env.cycle, "safety port ID read failed");
+  if (s.epoch) write_epoch(env);
   for (int p = 0; p < kPorts; p++) configure_port(env, p, s);
   for (int a = 0; a < kAccounts; a++) configure_account(env, a, s);
   env.write(DESK, reg::KILL_ACTION, s.kill_action0);
@@ -193,8 +202,14 @@ void quiet_exchange(Env& env) {
   p.unknown_token_prob = 0;
 }
 
-std::vector<TripRecord> read_ring(Env& env, int port, uint32_t* count) {
+std::vector<TripRecord> read_ring(Env& env, int port, uint32_t* count, uint32_t* lost, uint32_t* status) {
   std::vector<TripRecord> records;
+  if (lost) {
+    int resp = 0;
+    *lost = env.read(port, reg::RING_LOST, &resp);
+    if (resp) report.fail(env.cycle, "RING_LOST read got SLVERR (Event ring)");
+  }
+  if (status) *status = env.read(port, reg::STATUS);
   *count = env.read(port, reg::RING_BASE);
   uint32_t n = std::min<uint32_t>(*count, kRingDepth);
   for (uint32_t i = *count - n; i < *count; i++) {
@@ -231,14 +246,20 @@ void check_stats(Env& env) {
   report.info("[%8llu] statistics counters checked", (unsigned long long)env.cycle);
 }
 
-void check_ring(Env& env) {
+void check_ring_now(Env& env, bool allow_loss) {
+  env.model->settle(env.cycle);
+  uint32_t count = 0, lost = 0, status = 0;
+  std::vector<TripRecord> records = read_ring(env, DESK, &count, &lost, &status);
+  print_ring(records, count);
+  report.info("[%8llu] RING_COUNT %u, RING_LOST %u, STATUS 0x%02x, model generated %zu records",
+              (unsigned long long)env.cycle, count, lost, status, env.model->ring_generated());
+  env.model->check_ring(records, count, lost, status, allow_loss, env.cycle);
+}
+
+void check_ring(Env& env, bool allow_loss) {
   env.wait_quiet(20000);
   env.run(32);
-  env.model->settle(env.cycle);
-  uint32_t count = 0;
-  std::vector<TripRecord> records = read_ring(env, DESK, &count);
-  print_ring(records, count);
-  env.model->check_ring(records, count, env.cycle);
+  check_ring_now(env, allow_loss);
 }
 
 int read_scope_state(Env& env, int scope) {

@@ -29,6 +29,7 @@ struct Setup {
   uint32_t kill_action1 = 0;
   bool live = true;
   bool prices = true;
+  bool epoch = true;
   Setup() {
     for (int p = 0; p < kPorts; p++) weight[p] = 1;
   }
@@ -54,9 +55,12 @@ const Sent& transact(Env& env, int port, const Msg& m, uint64_t timeout = 4000);
 int expect_reason(Env& env, const Sent& s, int reason, const char* what);
 void disable_exchange(Env& env);
 void quiet_exchange(Env& env);
-std::vector<TripRecord> read_ring(Env& env, int port, uint32_t* count);
+std::vector<TripRecord> read_ring(Env& env, int port, uint32_t* count, uint32_t* lost = nullptr,
+                                  uint32_t* status = nullptr);
 void print_ring(const std::vector<TripRecord>& records, uint32_t count);
-void check_ring(Env& env);
+void check_ring_now(Env& env, bool allow_loss = false);
+void check_ring(Env& env, bool allow_loss = false);
+bool write_epoch(Env& env);
 void check_stats(Env& env);
 int read_scope_state(Env& env, int scope);
 void expect_scope(Env& env, int scope, int state, const char* when);
