@@ -30,6 +30,7 @@ void usage() {
       "  --stall-session=N   kill: hold session N's egress through the walk\n"
       "  --trip-flood        flood: trip the flooding port with cancel-on-kill halfway\n"
       "  --ack-timeout=N     ack timeout in cycles written at bring-up (0 leaves the wheel off)\n"
+      "  --walk-timeout=N    reset-during-walk: walk timeout in cycles (0 ends the walk only on completion)\n"
       "  --load=R            random: messages per cycle offered by each port\n"
       "  --targets           random: fail when a port's 99th-percentile gate latency is above 96\n"
       "  --no-backpressure   keep every ready high\n"
@@ -66,6 +67,7 @@ int main(int argc, char** argv) {
     else if (option(a, "--stall-session", &value)) opt.stall_session = std::atoi(value.c_str());
     else if (!std::strcmp(a, "--trip-flood")) opt.trip_flood = true;
     else if (option(a, "--ack-timeout", &value)) opt.ack_timeout = std::strtoul(value.c_str(), nullptr, 0);
+    else if (option(a, "--walk-timeout", &value)) opt.walk_timeout = std::strtoul(value.c_str(), nullptr, 0);
     else if (option(a, "--load", &value)) opt.load = std::strtod(value.c_str(), nullptr);
     else if (!std::strcmp(a, "--targets")) opt.targets = true;
     else if (!std::strcmp(a, "--no-backpressure")) opt.backpressure = false;

@@ -556,6 +556,7 @@ const ScenarioEntry kScenarios[] = {
 std::vector<ScenarioEntry> all_scenarios() {
   std::vector<ScenarioEntry> list(std::begin(kScenarios), std::end(kScenarios));
   directed_scenarios(list);
+  kill_scenarios(list);
   return list;
 }
 

@@ -78,5 +78,6 @@ struct ScenarioEntry {
   void (*run)(Env&);
 };
 void directed_scenarios(std::vector<ScenarioEntry>& list);
+void kill_scenarios(std::vector<ScenarioEntry>& list);
 
 }  // namespace pl

@@ -67,7 +67,11 @@ TOP_TESTS := \
   pairs@--scenario=pairs \
   watchdogs@--scenario=watchdogs \
   dc-timing@--scenario=dc-timing \
-  fill-during-replace@--scenario=fill-during-replace
+  fill-during-replace@--scenario=fill-during-replace \
+  ring-overflow@--scenario=ring-overflow~--seed=71~+verilator+seed+71 \
+  reset-during-walk@--scenario=reset-during-walk~--seed=72~+verilator+seed+72 \
+  reset-during-walk-timeout@--scenario=reset-during-walk~--walk-timeout=3000~--seed=73~+verilator+seed+73 \
+  epoch@--scenario=epoch~--seed=74~+verilator+seed+74
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
