@@ -45,6 +45,8 @@ Option                 Meaning
                        cancel-on-kill halfway through the run
 ``--ack-timeout=N``    Ack timeout in cycles, written at bring-up. 0, the
                        default, leaves the ack-deadline wheel off
+``--walk-timeout=N``   Reset-during-walk scenario: ``walk_timeout`` in cycles.
+                       0, the default, lets only completion end the walk
 ``--load=R``           Random scenario: messages offered by each port per cycle
                        (0.04 by default)
 ``--targets``          Random scenario: fail when a port's 99th-percentile gate
@@ -55,6 +57,10 @@ Option                 Meaning
 ``--watchdog=N``       End the run as failed after N cycles
 ``--verbose``          Print model events
 ====================== ========================================================
+
+Every bring-up writes EPOCH before it sets any session mode. The value is a
+base drawn from the seed plus the number of resets so far, so it changes on
+every reset of a run.
 
 Every run also ends as failed if it exceeds its cycle watchdog, if a wait for
 a response, a register access or a table command times out, or if traffic
@@ -124,6 +130,24 @@ fill-during-replace  Fills while a replace is pending, buy and sell, at the
                      edges of the price and quantity rules
 pairs                Back-to-back messages on one slot where the first is
                      rejected, and replaces at an account's notional limit
+ring-overflow        A storm of trips: 12 port watchdogs expiring together
+                     every 48 cycles, TRIP writes from both ports, drop-copy
+                     anomalies back to back and echo faults on all four
+                     sessions. Checks every scope state, the nonce and the
+                     kill bound, then that records were lost, counted in
+                     RING_LOST and flagged in STATUS[3], and that a reset
+                     clears both
+reset-during-walk    Trips a cancel-on-kill account while its session is held
+                     with more orders than credits, so the walk cannot
+                     complete. Both keys during the walk must be refused. With
+                     ``--walk-timeout=0`` the reset succeeds once the session
+                     is released and the walk has ended, otherwise once the
+                     timeout has ended the walk with the session still held
+epoch                SESSION_MODE live and cancel-only refused before EPOCH,
+                     EPOCH written once, then a reset whose release sees the
+                     same ``tod[23:0]`` as the first. A fill naming the order
+                     from before it must be an unknown token, although the
+                     same order after it has the same handle and generation
 ==================== ==========================================================
 
 What the model checks
@@ -155,9 +179,20 @@ It checks:
   a message of the closed scope;
 * the event ring, the scope states, the nonce and the statistics counters.
 
+The model generates one ring record for every trip, completed two-key reset
+and re-arm, in the order the kill controller registers them. Once the ring
+has drained, RING_COUNT plus RING_LOST must equal the number generated, and
+``STATUS[3]`` must be set exactly when RING_LOST is not 0. With nothing lost,
+the records read back must be the last ones generated. With records lost,
+each record read back must match a generated record that follows the one
+matched before it, at most RING_LOST places past its own serial. Only the
+ring-overflow test accepts lost records. Which records are lost is not
+checked beyond this order.
+
 Where the specification leaves a choice to the block, the model checks the
 rule instead of a value. Any free handle may be issued, but it must be free,
-carry the next generation and carry the epoch of the last reset. The
+carry the next generation and carry the epoch written to EPOCH since the last
+reset. The
 interleaving of sessions and ports is free, but a message of one port, class
 and session is never decided before an earlier one. A price record and a
 strategy message a few cycles apart may be ordered either way.
@@ -172,3 +207,9 @@ and account until the bucket is full again. It also stops checking the
 generation of handles issued after such a drop. The missed-deadline report
 of the ack wheel is made somewhere in a window of about 300 cycles, so its
 trip is checked against that window.
+
+The model does not follow the walk's passes, so it cannot tell when a walk
+completes. It refuses a two-key reset of a walked scope until a read of
+``STATUS[2]`` returns 0 at least 16 cycles after the scope joined, or until
+16 cycles past the end of ``walk_timeout``. Tests therefore write such keys
+only after reading ``STATUS[2]`` or well clear of the timeout.
