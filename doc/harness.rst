@@ -186,8 +186,10 @@ has drained, RING_COUNT plus RING_LOST must equal the number generated, and
 the records read back must be the last ones generated. With records lost,
 each record read back must match a generated record that follows the one
 matched before it, at most RING_LOST places past its own serial. Only the
-ring-overflow test accepts lost records. Which records are lost is not
-checked beyond this order.
+ring-overflow test accepts lost records. It also replays the queue of 8
+cycles over the cycles in which the kill controller registers each record,
+once with a cycle's first record written in its arrival cycle and once in
+the next, and RING_LOST must lie between the two counts.
 
 Where the specification leaves a choice to the block, the model checks the
 rule instead of a value. Any free handle may be issued, but it must be free,
@@ -207,6 +209,10 @@ and account until the bucket is full again. It also stops checking the
 generation of handles issued after such a drop. The missed-deadline report
 of the ack wheel is made somewhere in a window of about 300 cycles, so its
 trip is checked against that window.
+
+The specification does not say in which cycle a strategy heartbeat counts
+for its port watchdog. The model counts it 2 cycles after its beat is
+accepted, where the block's watchdog expiries place it.
 
 The model does not follow the walk's passes, so it cannot tell when a walk
 completes. It refuses a two-key reset of a walked scope until a read of

@@ -11,6 +11,8 @@
 #include <string>
 #include <vector>
 
+#include "../../include/pl_regs.h"
+
 namespace pl {
 
 // Block sizes and codes, as in the specification
@@ -116,7 +118,7 @@ constexpr uint32_t ECHO_TIMEOUT = 0x0028;
 constexpr uint32_t ACK_TIMEOUT = 0x002C;
 constexpr uint32_t WALK_TIMEOUT = 0x0030;
 constexpr uint32_t ERROR_ADDR = 0x0034;
-constexpr uint32_t EPOCH = 0x0038;
+constexpr uint32_t EPOCH = PL_REG_EPOCH;
 constexpr uint32_t SESSION_MODE = 0x0040;
 constexpr uint32_t KILL_ACTION = 0x0060;
 constexpr uint32_t SCOPE_STATE = 0x0070;
@@ -133,17 +135,17 @@ constexpr uint32_t PORT_STATS_STRIDE = 0x0020;
 constexpr uint32_t SESSION_STATS_BASE = 0x1200;
 constexpr uint32_t SESSION_STATS_STRIDE = 0x0020;
 constexpr uint32_t RING_BASE = 0x1300;
-constexpr uint32_t RING_LOST = 0x1308;
+constexpr uint32_t RING_LOST = PL_REG_RING_LOST;
 constexpr uint32_t TENANT_BASE = 0x4000;
 constexpr uint32_t TENANT_STRIDE = 0x0800;
 constexpr uint32_t BLOCK_ID = 0x504C5054;
 
 // STATUS fields
-constexpr uint32_t STATUS_INIT_DONE = 1u << 0;
-constexpr uint32_t STATUS_TRIPPED = 1u << 1;
-constexpr uint32_t STATUS_WALK_ACTIVE = 1u << 2;
-constexpr uint32_t STATUS_RING_OVERFLOW = 1u << 3;
-constexpr uint32_t STATUS_EPOCH_SET = 1u << 4;
+constexpr uint32_t STATUS_INIT_DONE = PL_STATUS_INIT_DONE;
+constexpr uint32_t STATUS_TRIPPED = PL_STATUS_TRIPPED;
+constexpr uint32_t STATUS_WALK_ACTIVE = PL_STATUS_WALK_ACTIVE;
+constexpr uint32_t STATUS_RING_OVERFLOW = PL_STATUS_RING_OVERFLOW;
+constexpr uint32_t STATUS_EPOCH_SET = PL_STATUS_EPOCH_SET;
 }  // namespace reg
 
 enum Table { TABLE_SLOT = 0, TABLE_SYMBOL = 1, TABLE_ORDER = 2 };

@@ -91,6 +91,7 @@ void scenario_ring_overflow(Env& env) {
   for (int p = 4; p < kPorts; p++) env.write(DESK, reg::WATCHDOG_BASE + 4 * p, timeout);
 
   // Ports 0 to 3 keep trading on every account, so the lane meets every account trip
+  env.model->settle(env.cycle);
   for (int p = 0; p < 4; p++) {
     start_traffic(env, p, 0.08);
     env.strategies[p].traffic.slots.clear();
@@ -172,6 +173,13 @@ void scenario_ring_overflow(Env& env) {
   report.info("[%8llu] RING_LOST %u, STATUS[3] %d", (unsigned long long)env.cycle, lost,
               bool(status & reg::STATUS_RING_OVERFLOW));
   if (lost == 0) report.fail(env.cycle, "the storm lost no event ring record, so the overflow was not reached");
+  uint64_t low = 0, high = 0, cycles = 0;
+  env.model->ring_loss_bounds(&low, &high, &cycles);
+  report.info("[%8llu] the queue rule of 8 cycles loses %llu to %llu records", (unsigned long long)env.cycle,
+              (unsigned long long)low, (unsigned long long)high);
+  if (lost < low || lost > high)
+    report.fail(env.cycle, "RING_LOST is %u, but the queue of 8 cycles loses %llu to %llu records (Event ring)", lost,
+                (unsigned long long)low, (unsigned long long)high);
   if (!(status & reg::STATUS_RING_OVERFLOW)) report.fail(env.cycle, "STATUS[3] is low after the ring overflowed");
 
   // The kill controller still resets and re-arms, and the overflow flag stays

@@ -19,6 +19,9 @@ constexpr uint64_t kLaneKillDelay = 3;
 constexpr uint64_t kEgressKillDelay = 4;
 // Cycles from a scope change to the event ring record time
 constexpr uint64_t kRingDelay = 2;
+// Cycles from a strategy heartbeat's accepted beat to the heartbeat cycle h of its watchdog. The
+// specification does not give this cycle, and the block's port watchdog expiries place it here.
+constexpr uint64_t kStrategyHeartbeatDelay = 2;
 
 int beats_of(int type) {
   switch (type) {
@@ -84,6 +87,7 @@ void Model::reset(uint64_t cycle) {
   nonce = 0;
   keys[0] = keys[1] = Key();
   nonce_changed_cycle = UINT64_MAX;
+  nonce_cycles.clear();
   reset_window = 0;
   echo_timeout = 0;
   ack_timeout = 0;
@@ -232,7 +236,7 @@ void Model::frame(Sent& s) {
   }
 
   if (type == MSG_HEARTBEAT && reason == RSN_NONE) {
-    watchdog_heartbeat(s.port, s.last_cycle);
+    watchdog_heartbeat(s.port, s.last_cycle + kStrategyHeartbeatDelay);
     s.expects_response = false;
     return;
   }
@@ -769,7 +773,10 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
 
 // Steps once per cycle in which the kill controller registers any trip or reset
 void Model::nonce_step(uint64_t register_cycle) {
-  if (nonce_changed_cycle == register_cycle) return;
+  // Lane trips register a cycle ahead of the others, so a cycle can be reached twice out of order
+  if (nonce_cycles.count(register_cycle)) return;
+  while (!nonce_cycles.empty() && *nonce_cycles.begin() + 16 < register_cycle) nonce_cycles.erase(nonce_cycles.begin());
+  nonce_cycles.insert(register_cycle);
   nonce_changed_cycle = register_cycle;
   nonce = (nonce + 1) & 0xFFFFFF;
   keys[0].valid = keys[1].valid = false;
@@ -863,6 +870,46 @@ void Model::ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_
   size_t at = expected_ring.size();
   while (at > 0 && expected_ring[at - 1].kind == 1 && expected_ring[at - 1].order > t.order) at--;
   expected_ring.insert(expected_ring.begin() + at, t);
+}
+
+// Records the ring queue must lose, replaying its rule over the cycles the kill controller registers them.
+// Whether a cycle's first record can be written in the cycle it arrives is left open, so both are replayed.
+void Model::ring_loss_bounds(uint64_t* low, uint64_t* high, uint64_t* cycles) const {
+  std::map<uint64_t, uint64_t> groups;
+  for (const auto& t : expected_ring) groups[t.kind == 1 ? t.order / 64 : t.cycle + 2]++;
+  uint64_t lost[2] = {};
+  uint64_t lost_cycles[2] = {};
+  for (int same_cycle = 0; same_cycle < 2; same_cycle++) {
+    std::deque<uint64_t> queue;
+    uint64_t now = 0;
+    auto write = [&] {
+      if (queue.empty()) return;
+      if (--queue.front() == 0) queue.pop_front();
+    };
+    for (const auto& g : groups) {
+      // Write one record a cycle up to the cycle before the arrival
+      while (now < g.first && !queue.empty()) {
+        write();
+        now++;
+      }
+      now = g.first;
+      bool leaving = !queue.empty() && queue.front() == 1;
+      if (!same_cycle) write();
+      if (queue.size() >= 8 && !leaving) {
+        lost[same_cycle] += g.second;
+        lost_cycles[same_cycle]++;
+      } else {
+        queue.push_back(g.second);
+      }
+      if (same_cycle) write();
+      now++;
+    }
+  }
+  *low = std::min(lost[0], lost[1]);
+  *high = std::max(lost[0], lost[1]);
+  *cycles = groups.size();
+  report.info("  ring queue replay: %zu cycles with records, %llu or %llu of them lost whole",
+              groups.size(), (unsigned long long)lost_cycles[0], (unsigned long long)lost_cycles[1]);
 }
 
 // The walk has been seen idle, so every scope that joined it well before is out of the walked set
@@ -1570,6 +1617,19 @@ void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, u
     for (size_t g = from; g < to && found == to; g++)
       if (matches(got, expected_ring[g], &want_tod)) found = g;
     if (found == to) {
+      // List the generated records near the first one that fails
+      if (unmatched == 0 && i > 0)
+        report.info("  previous record read: kind %d %s cause %s detail 0x%x tod %llu, matched generated %zu",
+                    records[i - 1].kind, scope_name(records[i - 1].scope).c_str(), cause_name(records[i - 1].cause),
+                    records[i - 1].detail, (unsigned long long)records[i - 1].tod, next - 1);
+      if (unmatched == 0)
+        for (size_t g = next > 12 ? next - 12 : 0; g < std::min(expected_ring.size(), next + 4); g++) {
+          const Trip& want = expected_ring[g];
+          matches(got, want, &want_tod);
+          report.info("  generated record %zu: kind %d %s cause %s detail 0x%x tod %llu", g, want.kind,
+                      scope_name(want.scope).c_str(), cause_name(want.cause), want.detail,
+                      (unsigned long long)want_tod);
+        }
       if (++unmatched <= 8)
         report.fail(cycle, "event ring record %llu (kind %d %s cause %s detail 0x%x tod %llu) is not among the "
                     "generated records %zu to %zu that follow the previous one in order (Event ring)",

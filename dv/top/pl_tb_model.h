@@ -205,6 +205,7 @@ class Model {
   // Queries
   int scope_state(int scope) const { return scopes[scope]; }
   size_t ring_generated() const { return expected_ring.size(); }
+  void ring_loss_bounds(uint64_t* low, uint64_t* high, uint64_t* cycles) const;
   bool walk_blocks_reset(int scope) const { return walk_set[scope]; }
   uint32_t current_nonce() const { return nonce; }
   const Order* order_by_token(uint64_t token) const;
@@ -303,6 +304,7 @@ class Model {
   // Kill controller
   uint32_t nonce = 0;
   uint64_t nonce_changed_cycle = UINT64_MAX;
+  std::set<uint64_t> nonce_cycles;
   struct Key {
     bool valid = false;
     int scope = 0;
