@@ -1,4 +1,4 @@
-// Kill controller tests: ring overflow, resets during a walk, token epoch
+// Kill controller top-level tests
 
 #include <algorithm>
 
