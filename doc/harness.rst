@@ -217,5 +217,6 @@ accepted, where the block's watchdog expiries place it.
 The model does not follow the walk's passes, so it cannot tell when a walk
 completes. It refuses a two-key reset of a walked scope until a read of
 ``STATUS[2]`` returns 0 at least 16 cycles after the scope joined, or until
-16 cycles past the end of ``walk_timeout``. Tests therefore write such keys
+16 cycles past the ``walk_timeout`` in force when the last cancel-on-kill trip
+joined, counted from that trip. Tests therefore write such keys
 only after reading ``STATUS[2]`` or well clear of the timeout.

@@ -95,6 +95,7 @@ void Model::reset(uint64_t cycle) {
   walk_set.fill(false);
   walk_join.fill(0);
   walk_last_join = 0;
+  walk_join_timeout = 0;
   for (int s = 0; s < kSessions; s++) {
     inflight[s].clear();
     echo_hold_until[s] = 0;
@@ -841,6 +842,7 @@ void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, in
     walk_set[scope] = true;
     walk_join[scope] = cycle;
     walk_last_join = cycle;
+    walk_join_timeout = walk_timeout;
   }
   report.debug("[%8llu] model: trip %s cause %s", (unsigned long long)cycle, scope_name(scope).c_str(),
                cause_name(cause));
@@ -918,9 +920,10 @@ void Model::walk_idle(uint64_t cycle) {
     if (walk_set[scope] && walk_join[scope] + 16 <= cycle) walk_set[scope] = false;
 }
 
-// A non-zero walk timeout ends the walk that many cycles after the last cancel-on-kill trip joined it
+// A non-zero walk timeout, as it was when the last cancel-on-kill trip joined, ends the walk that many
+// cycles later
 void Model::walk_timeout_check(uint64_t cycle) {
-  if (walk_timeout && cycle > walk_last_join + walk_timeout + 16) walk_set.fill(false);
+  if (walk_join_timeout && cycle > walk_last_join + walk_join_timeout + 16) walk_set.fill(false);
 }
 
 void Model::closed_set(int scope, int state, uint64_t cause_cycle, int slack) {

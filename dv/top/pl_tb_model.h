@@ -341,6 +341,7 @@ class Model {
   std::array<bool, kScopes> walk_set{};
   std::array<uint64_t, kScopes> walk_join{};
   uint64_t walk_last_join = 0;
+  uint32_t walk_join_timeout = 0;
   void walk_idle(uint64_t cycle);
   void walk_timeout_check(uint64_t cycle);
 
