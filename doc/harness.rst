@@ -194,10 +194,9 @@ the next, and RING_LOST must lie between the two counts.
 Where the specification leaves a choice to the block, the model checks the
 rule instead of a value. Any free handle may be issued, but it must be free,
 carry the next generation and carry the epoch written to EPOCH since the last
-reset. The
-interleaving of sessions and ports is free, but a message of one port, class
-and session is never decided before an earlier one. A price record and a
-strategy message a few cycles apart may be ordered either way.
+reset. The interleaving of sessions and ports is free, but a message of one
+port, class and session is never decided before an earlier one. A price record
+and a strategy message a few cycles apart may be ordered either way.
 
 Limits
 ======
@@ -216,7 +215,7 @@ accepted, where the block's watchdog expiries place it.
 
 The model does not follow the walk's passes, so it cannot tell when a walk
 completes. It refuses a two-key reset of a walked scope until a read of
-``STATUS[2]`` returns 0 at least 16 cycles after the scope joined, or until
-16 cycles past the ``walk_timeout`` in force when the last cancel-on-kill trip
-joined, counted from that trip. Tests therefore write such keys
-only after reading ``STATUS[2]`` or well clear of the timeout.
+``STATUS[2]`` returns 0 at least 16 cycles after the scope joined, or until 16
+cycles past the ``walk_timeout`` in force when the last cancel-on-kill trip
+joined, counted from that trip. Tests therefore write such keys only after
+reading ``STATUS[2]`` or well clear of the timeout.
