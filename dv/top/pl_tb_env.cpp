@@ -215,6 +215,7 @@ Env::Env(const Options& options) : opt(options), rng(options.seed) {
   masters[SAFETY].name = "safety";
   model->ring_sync = [this](uint64_t upto) { ring_sync(upto); };
   cycle_limit = options.watchdog ? options.watchdog : options.cycles * 20 + 200000;
+  epoch_base = uint32_t((options.seed * 0x9E3779B97F4A7C15ULL) >> 40) & 0xFFFFFF;
   // Start with reset released so that asserting it is an edge, as on a real power-up
   dut->clk = 0;
   dut->rst_n = 1;
@@ -505,6 +506,7 @@ void Env::dut_reset_end(int cycles) {
   dut->rst_n = 1;
   in_reset = false;
   reset_release_cycle = cycle;
+  resets++;
   model->release(cycle);
 }
 
@@ -524,31 +526,34 @@ constexpr uint32_t kRingKeep = 64;
 }  // namespace
 
 void RingWatch::clear() {
-  seen = count = 0;
+  seen = count = lost = 0;
   phase = 0;
   next_poll = 0;
   wanted = 0;
   urgent = false;
   count_op.reset();
+  lost_op.reset();
   ops.clear();
 }
 
-// Each poll reads RING_COUNT, then every record written since the last one. A record whose time is kRingLag
-// cycles before the count read is sure to be counted, so the model then knows every report up to that cycle
+// Each poll reads RING_COUNT and RING_LOST, then every record written since the last one. A record whose time is
+// kRingLag cycles before the count read is sure to be counted, so the model then knows every report up to that cycle
 void Env::ring_watch_step() {
   RingWatch& w = ring_watch;
   if (w.phase == 0) {
     bool due = w.urgent ? cycle >= w.wanted + kRingLag : cycle >= w.next_poll && model->wheel_busy();
     if (!due || !masters[SAFETY].idle()) return;
     w.count_op = post_read(SAFETY, reg::RING_BASE);
+    w.lost_op = post_read(SAFETY, reg::RING_LOST);
     w.phase = 1;
     return;
   }
   if (w.phase == 1) {
-    if (!w.count_op->done) return;
+    if (!w.count_op->done || !w.lost_op->done) return;
     w.asked = w.count_op->issue_cycle;
     w.count = w.count_op->rdata;
     if (w.count_op->resp) report.fail(cycle, "ring watch: RING_COUNT read answered SLVERR");
+    if (w.lost_op->resp) report.fail(cycle, "ring watch: RING_LOST read answered SLVERR");
     // Records the writer may overwrite before they are read are given up
     if (w.count - w.seen > uint32_t(kRingKeep)) {
       model->on_ring_gap(w.count - kRingKeep - w.seen, cycle);
@@ -573,6 +578,11 @@ void Env::ring_watch_step() {
     else model->on_ring_record(r, cycle);
   }
   w.ops.clear();
+
+  // Records the ring queue lost were never written, and were registered before the RING_LOST read
+  uint32_t lost = w.lost_op->rdata;
+  if (lost != w.lost) model->on_ring_gap(lost - w.lost, cycle, w.lost_op->issue_cycle);
+  w.lost = lost;
   w.seen = w.count;
   if (w.asked >= kRingLag && w.asked - kRingLag > model->ring_horizon) model->ring_horizon = w.asked - kRingLag;
   w.phase = 0;

@@ -174,12 +174,14 @@ struct Exchange {
 struct RingWatch {
   uint32_t seen = 0;
   uint32_t count = 0;
+  uint32_t lost = 0;
   int phase = 0;
   uint64_t next_poll = 0;
   uint64_t asked = 0;
   uint64_t wanted = 0;
   bool urgent = false;
   std::shared_ptr<AxilMaster::Op> count_op;
+  std::shared_ptr<AxilMaster::Op> lost_op;
   std::vector<std::shared_ptr<AxilMaster::Op>> ops;
   void clear();
 };
@@ -209,6 +211,11 @@ class Env {
   bool hung = false;
   bool inhibit[kSessions] = {};
   RingWatch ring_watch;
+
+  // EPOCH differs after every reset: a base drawn from the seed plus the count of resets
+  uint32_t epoch_base = 0;
+  int resets = 0;
+  uint32_t epoch_value() const { return (epoch_base + uint32_t(resets)) & 0xFFFFFF; }
 
   // Simulation control
   void tick();

@@ -115,6 +115,7 @@ struct Trip {
   bool placed = false;
   int kind = 1;
   int slack = 0;
+  uint64_t order = 0;
   uint64_t cycle = 0;
   int scope = 0;
   int cause = 0;
@@ -198,7 +199,7 @@ class Model {
   void on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle);
   void on_inhibit(int session, bool level, uint64_t cycle);
   void on_ring_record(const TripRecord& record, uint64_t cycle);
-  void on_ring_gap(uint32_t lost, uint64_t cycle);
+  void on_ring_gap(uint32_t lost, uint64_t cycle, uint64_t through = 0);
   void check_nonce(uint32_t read, uint64_t cycle);
 
   // Missed-deadline reports are known through ring_horizon; ring_sync runs the simulation until they are known
@@ -212,7 +213,8 @@ class Model {
   // Checks called by scenarios once the model has settled
   void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
   void check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle);
-  void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle);
+  void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint32_t lost, uint32_t status,
+                  bool allow_loss, uint64_t cycle);
   void check_kill_bound(uint64_t upto);
   int live_orders_in_scope(int scope, int skip_session = -1, int only_session = -1,
                            std::vector<uint64_t>* tokens = nullptr) const;
@@ -235,6 +237,9 @@ class Model {
 
   // Queries
   int scope_state(int scope) const { return scopes[scope]; }
+  size_t ring_generated() const { return expected_ring.size(); }
+  void ring_loss_bounds(uint64_t* low, uint64_t* high, uint64_t* cycles) const;
+  bool walk_blocks_reset(int scope) const { return walk_set[scope]; }
   uint32_t current_nonce() const { return nonce; }
   const Order* order_by_token(uint64_t token) const;
   std::vector<uint64_t> live_tokens(int port) const;
@@ -276,9 +281,9 @@ class Model {
   uint64_t deadline_margin = UINT64_MAX;
   uint64_t deadline_inferred = 0;
   uint64_t deadline_ambiguous = 0;
-  uint64_t ring_lost = 0;
+  uint64_t watch_lost = 0;
   int resets_done = 0;
-  bool epoch_known = false;
+  bool epoch_written = false;
   uint32_t epoch = 0;
   uint64_t release_cycle = 0;
 
@@ -293,7 +298,7 @@ class Model {
     uint32_t data[8] = {};
   };
   // Same-cycle events are applied in this order
-  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_GATE, EV_DECISION, EV_DEADLINE };
+  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_GATE, EV_DECISION, EV_DEADLINE, EV_WALK_IDLE };
   std::multimap<std::tuple<uint64_t, int, int, int>, Event> events;
   uint64_t processed_until = 0;
   int event_serial = 0;
@@ -338,6 +343,7 @@ class Model {
   // Kill controller
   uint32_t nonce = 0;
   uint64_t nonce_changed_cycle = UINT64_MAX;
+  std::set<uint64_t> nonce_cycles;
   struct Key {
     bool valid = false;
     int scope = 0;
@@ -347,6 +353,7 @@ class Model {
   uint32_t reset_window = 0;
   uint32_t echo_timeout = 0;
   uint32_t ack_timeout = 0;
+  uint32_t walk_timeout = 0;
 
   // Ack-deadline wheel
   std::vector<Timer> timers;
@@ -363,6 +370,7 @@ class Model {
   struct BlindSpan {
     uint64_t from = 0;
     uint64_t to = UINT64_MAX;
+    uint64_t through = 0;
     uint64_t lost = 0;
   };
   std::vector<BlindSpan> blind;
@@ -384,6 +392,7 @@ class Model {
   void stop_timers(uint64_t cycle);
   void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle);
   uint64_t last_trip_cycle = UINT64_MAX;
+  uint64_t last_trip_register = UINT64_MAX;
   uint64_t last_reset_done = UINT64_MAX;
   int last_reset_scope = -1;
 
@@ -400,6 +409,14 @@ class Model {
   bool cause_cleared(int scope, uint64_t cycle) const;
   void apply_gate(uint64_t token, int session, uint64_t cycle);
   std::array<bool, kScopes> walked{};
+
+  // Walked set that refuses a two-key reset, and the cycle each scope joined it
+  std::array<bool, kScopes> walk_set{};
+  std::array<uint64_t, kScopes> walk_join{};
+  uint64_t walk_last_join = 0;
+  uint32_t walk_join_timeout = 0;
+  void walk_idle(uint64_t cycle);
+  void walk_timeout_check(uint64_t cycle);
 
   // Echo comparator
   std::deque<std::pair<uint32_t, uint64_t>> inflight[kSessions];
@@ -421,10 +438,11 @@ class Model {
   void apply_table(int table, uint32_t index, const uint32_t* data, uint64_t cycle);
   void apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle);
   void apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle);
-  void apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack = 0);
-  void nonce_step(uint64_t cycle);
-  void check_ring_loose(const std::vector<TripRecord>& records, uint32_t count, uint64_t cycle);
-  void ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle, int slack = 0);
+  void apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack = 0, bool placed = false);
+  void nonce_step(uint64_t register_cycle);
+  void check_ring_loose(const std::vector<TripRecord>& records, uint32_t count, uint32_t lost, uint64_t cycle);
+  void ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_t cycle, int slack = 0,
+                   bool placed = false);
   void closed_set(int scope, int state, uint64_t cause_cycle, int slack = 0);
   bool expected_write_resp(int port, uint32_t addr, uint32_t data, int* resp) const;
   void check_epoch(uint64_t token, uint64_t cycle);
