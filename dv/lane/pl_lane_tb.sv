@@ -53,6 +53,13 @@ module pl_lane_tb;
   logic [31:0][63:0] lane_reg_open_buy, lane_reg_open_sell;
   logic lane_wdog_dropcopy, lane_wdog_refprice;
   logic st_dc_applied, st_dc_discarded, st_px_applied, st_px_gap;
+  logic wheel_report_valid;
+  logic [HANDLE_W-1:0] wheel_report_handle;
+  logic wheel_report_cancel;
+  logic lane_wheel_report_take;
+  logic lane_wheel_unlink_valid;
+  logic [HANDLE_W-1:0] lane_wheel_unlink_handle;
+  logic lane_wheel_unlink_cancel;
 
   pl_lane #(
       .SLOT_DEPTH  (SLOT_DEPTH),
@@ -112,13 +119,13 @@ module pl_lane_tb;
       .lane_stats_dropcopy_discarded(st_dc_discarded),
       .lane_stats_refprice_applied(st_px_applied),
       .lane_stats_refprice_gap(st_px_gap),
-      .wheel_lane_report_valid(1'b0),
-      .wheel_lane_report_handle('0),
-      .wheel_lane_report_cancel(1'b0),
-      .lane_wheel_report_take(),
-      .lane_wheel_unlink_valid(),
-      .lane_wheel_unlink_handle(),
-      .lane_wheel_unlink_cancel()
+      .wheel_lane_report_valid(wheel_report_valid),
+      .wheel_lane_report_handle(wheel_report_handle),
+      .wheel_lane_report_cancel(wheel_report_cancel),
+      .lane_wheel_report_take(lane_wheel_report_take),
+      .lane_wheel_unlink_valid(lane_wheel_unlink_valid),
+      .lane_wheel_unlink_handle(lane_wheel_unlink_handle),
+      .lane_wheel_unlink_cancel(lane_wheel_unlink_cancel)
   );
 
   always #1 clk = ~clk;
@@ -194,6 +201,15 @@ module pl_lane_tb;
 
   // Statistics
   int n_admit, n_reject, n_trip, n_table, n_dc;
+
+  // Wheel stand-in, which reports the timer of a request or cancel that a record has just answered
+  bit reports_mode;
+  bit report_pending;
+  int report_handle;
+  bit report_is_cancel;
+  int n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded;
+  bit readback_hold[int];
+  bit readback_freed;
   int reasons[256];
   int causes [256];
 
@@ -523,6 +539,14 @@ module pl_lane_tb;
             move_exposure(e, a, r.rtype == DC_FILL ? longint'(r.quantity) : 0);
             m_entry[int'(tok.handle)] = a;
             release_handle(int'(tok.handle));
+
+            // Report the answered timer before the lane's unlink can withdraw it
+            if (reports_mode && !report_pending && (e.request != 0 && a.request == 0 || e.cancel && !a.cancel)) begin
+              report_pending = 1;
+              report_handle = h;
+              report_is_cancel = !(e.request != 0 && a.request == 0);
+              n_report_offered++;
+            end
           end
         end
         causes[cause]++;
@@ -556,10 +580,31 @@ module pl_lane_tb;
         m_entry[h] = a;
         release_handle(h);
       end
+      pl_lane_pkg::SRC_DEADLINE: begin
+        bit cancel, outstanding;
+        cancel = o.op.payload.unwind.unwind.mtype == MSG_CANCEL;
+        n_report_discarded++;
+
+        // The record ahead answered the timer, so the lane must neither trip nor set an expired bit
+        e = m_entry.exists(h) ? m_entry[h] : '{default: 0};
+        outstanding = e.state != 0 && (cancel ? e.cancel : e.request != 0);
+        if (outstanding)
+          $display("pl_lane_tb: cycle %0d: report of handle %0d (%s) meets a %s admitted after its answer",
+                   cycle, h, cancel ? "cancel" : "request", cancel ? "cancel" : "request");
+
+        // Read the entry back while it holds the order. A freed handle can be taken again by a new
+        // order just ahead of the read, which the lane answers with the free entry.
+        if (e.state != 0 || readback_freed) begin
+          readback_handle.push_back(h);
+          readback_due.push_back(cycle + 16);
+          readback_hold[h] = 1;
+        end
+      end
       pl_lane_pkg::SRC_TABLE: begin
         pl_lane_pkg::pl_table_cmd_t c;
         c = o.op.payload.table_cmd.command;
         n_table++;
+        if (c.table_id == TABLE_ORDER) readback_hold.delete(int'(c.index));
         x.kind = 2;
         x.table_rsp.requester = c.requester;
         x.table_rsp.error = (c.write && c.requester) ||
@@ -758,6 +803,10 @@ module pl_lane_tb;
     foreach (exch[k]) keys.push_back(k);
     if (keys.size() == 0) return;
     h = keys[$urandom_range(0, keys.size()-1)];
+
+    // Hold the records of an order whose readback waits, because records close on one order hold
+    // a table command back without limit
+    if (readback_hold.exists(h)) return;
     o = exch[h];
     r = '0;
     r.token = o.token;
@@ -856,6 +905,8 @@ module pl_lane_tb;
     cfg.epoch = EPOCH_W'($urandom);
     for (int s = 0; s < 4; s++) cfg.session_mode[s] = MODE_LIVE;
     full_mode = $test$plusargs("full");
+    reports_mode = $test$plusargs("reports");
+    readback_freed = $test$plusargs("readback-freed");
     for (int p = 0; p < 16; p++) begin
       cfg.port_rate[p]  = (p < 3) ? 17'(65536 / 60) : 17'(65536 / 6);
       cfg.port_depth[p] = (p == 15) ? 16'd0 : 16'd4;
@@ -985,6 +1036,9 @@ module pl_lane_tb;
     refprice_tvalid = px_beats.size() != 0;
     refprice_tdata = px_beats.size() != 0 ? px_beats[0] : '0;
     refprice_tlast = px_lasts.size() != 0 ? px_lasts[0] : 0;
+    wheel_report_valid = report_pending;
+    wheel_report_handle = HANDLE_W'(report_handle);
+    wheel_report_cancel = report_is_cancel;
     egr_lane_unwind_valid = unwinds.size() != 0;
     egr_lane_unwind = unwinds.size() != 0 ? unwinds[0] : '0;
     reg_lane_req_valid = table_reqs.size() != 0;
@@ -1032,6 +1086,13 @@ module pl_lane_tb;
     n_dc = 0;
     init_seen = 0;
     reset_edge = 0;
+    report_pending = 0;
+    report_handle = 0;
+    report_is_cancel = 0;
+    n_report_offered = 0;
+    n_report_withdrawn = 0;
+    n_report_taken = 0;
+    n_report_discarded = 0;
     foreach (reasons[i]) reasons[i] = 0;
     foreach (causes[i]) causes[i] = 0;
     foreach (m_held[i]) m_held[i] = 0;
@@ -1058,7 +1119,19 @@ module pl_lane_tb;
       m_fresh = 0;
       m_seq_known = 0;
       foreach (m_level[i]) m_level[i] = 0;
+      report_pending = 0;
     end else begin
+      // Retire the report once the lane takes it or an unlink of its timer withdraws it
+      if (report_pending && lane_wheel_report_take) begin
+        report_pending = 0;
+        n_report_taken++;
+      end else if (report_pending && lane_wheel_unlink_valid &&
+                   int'(lane_wheel_unlink_handle) == report_handle &&
+                   lane_wheel_unlink_cancel == report_is_cancel) begin
+        report_pending = 0;
+        n_report_withdrawn++;
+      end
+
       // Take the epoch from its register
       m_epoch = int'(cfg.epoch);
 
@@ -1355,6 +1428,11 @@ module pl_lane_tb;
     for (int r = 0; r < 256; r++) begin
       if (reasons[r] != 0) $display("  reason %s: %0d", pl_reason_e'(r), reasons[r]);
       if (causes[r] != 0) $display("  cause %s: %0d", pl_cause_e'(r), causes[r]);
+    end
+    if (reports_mode) begin
+      $display("pl_lane_tb: %0d answered timers reported, %0d withdrawn by an unlink, %0d taken, %0d discarded",
+               n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded);
+      if (n_report_discarded == 0) fail("no report of an answered timer reached the lane");
     end
     if (errors != 0) $fatal(1, "pl_lane_tb: FAIL (%0d errors)", errors);
     $display("pl_lane_tb: PASS");

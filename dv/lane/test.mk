@@ -3,12 +3,13 @@
 LANE_BUILD := build/lane-tests
 LANE_TB := dv/lane/pl_lane_tb.sv
 
-TESTS += test-lane-random test-lane-full
-.PHONY: test-lane-random test-lane-full build-test-lane-random build-test-lane-full
+LANE_TESTS := test-lane-random test-lane-full test-lane-deadline-discard test-lane-readback-allocating
+TESTS += $(LANE_TESTS)
+.PHONY: $(LANE_TESTS) $(addprefix build-,$(LANE_TESTS))
 
 TEST_BUILDS += $(LANE_BUILD)/Vtb
 
-build-test-lane-random build-test-lane-full: $(LANE_BUILD)/Vtb
+$(addprefix build-,$(LANE_TESTS)): $(LANE_BUILD)/Vtb
 
 $(LANE_BUILD)/Vtb: rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f rtl/lane/checkers.f) \
   rtl/common/checkers/pl_axis_checker.sv $(LANE_TB) $(COVERAGE_DEPS)
@@ -28,6 +29,14 @@ test-lane-random: build-test-lane-random
 # Handle table filled: quota and limits opened, slow exchange
 test-lane-full: build-test-lane-full
 	$(LANE_BUILD)/Vtb +seed=3 +cycles=150000 +full +verilator+rand+reset+2 +verilator+seed+3
+
+# Missed-deadline reports of timers that a drop-copy record has just answered
+test-lane-deadline-discard: build-test-lane-deadline-discard
+	$(LANE_BUILD)/Vtb +seed=5 +cycles=60000 +reports +verilator+rand+reset+2 +verilator+seed+5
+
+# The same, reading back also the entries of handles the answer freed, which new orders soon take again
+test-lane-readback-allocating: build-test-lane-readback-allocating
+	$(LANE_BUILD)/Vtb +seed=5 +cycles=60000 +reports +readback-freed +verilator+rand+reset+2 +verilator+seed+5
 
 # The same test in four states, where values the lane never wrote stay unknown
 TESTS += test-lane-random-4state
