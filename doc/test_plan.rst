@@ -219,7 +219,7 @@ TRIP and ARM of one scope in one cycle          test-top-same-cycle           pl
 Several scopes tripped in one cycle             test-top-same-cycle           pl_control_cover.cover_trip_several_scopes
 A tripped scope tripped again                   test-top-kill-bound           pl_control_cover.cover_trip_tripped_scope
 A cancel-only scope tripped                     test-top-same-cycle           pl_control_cover.cover_trip_cancel_only_scope
-Missed-deadline report found answered           (none)                        pl_lane_cover.cover_deadline_report_discarded
+Missed-deadline report found answered           test-lane-deadline-discard    pl_lane_cover.cover_deadline_report_discarded
 =============================================== ============================= ==========================================
 
 The exposure forwarding distance counts lane operations between an
@@ -290,21 +290,15 @@ Status
 
 The test and cover point of each row were read from the coverage data of
 every top-level test in ``dv/top/test.mk``, run on a build of the harness with
-``--coverage-user``, and of test-output-echo built the same way. Every point
-was hit except the one below.
-
-=============================================== ===============================
-Cover point                                     Why it is not hit
-=============================================== ===============================
-pl_lane_cover.cover_deadline_report_discarded   A report is discarded only when
-                                                the exchange's answer is
-                                                decided in the few cycles
-                                                between the wheel's report and
-                                                its lane slot. No test aims an
-                                                answer at that window, and the
-                                                model cannot yet tell which
-                                                outcome to expect inside it
-=============================================== ===============================
+``--coverage-user``, and of test-output-echo built the same way. The row of
+``cover_deadline_report_discarded`` was read from test-lane-deadline-discard,
+in which the lane testbench stands in for the wheel. It reports the timer of
+every request or cancel that a drop-copy record has just answered, from the
+record's decision until the lane's unlink withdraws the report. The lane must
+neither trip nor set an expired bit for a report it takes, and the testbench
+reads the entry back while the handle still holds its order. The test fails
+unless some report is taken. At the top level no test aims an answer at the
+few cycles between the wheel's report and its lane slot.
 
 Note that test-top-echo-extra reaches ECHO_MISMATCH, because its extra echo
 arrives while messages are still in flight. ECHO_EXTRA is reached by
