@@ -45,6 +45,8 @@ Option                 Meaning
                        cancel-on-kill halfway through the run
 ``--ack-timeout=N``    Ack timeout in cycles, written at bring-up. 0, the
                        default, leaves the ack-deadline wheel off
+``--walk-timeout=N``   Reset-during-walk scenario: ``walk_timeout`` in cycles.
+                       0, the default, lets only completion end the walk
 ``--load=R``           Random and deadline-burst scenarios: messages offered by
                        each traffic port per cycle (0.04 by default)
 ``--targets``          Random scenario: fail when a port's 99th-percentile gate
@@ -55,6 +57,10 @@ Option                 Meaning
 ``--watchdog=N``       End the run as failed after N cycles
 ``--verbose``          Print model events
 ====================== ========================================================
+
+Every bring-up writes EPOCH before it sets any session mode. The value is a
+base drawn from the seed plus the number of resets so far, so it changes on
+every reset of a run.
 
 Every run also ends as failed if it exceeds its cycle watchdog, if a wait for
 a response, a register access or a table command times out, or if traffic
@@ -131,6 +137,24 @@ fill-during-replace  Fills while a replace is pending, buy and sell, at the
                      edges of the price and quantity rules
 pairs                Back-to-back messages on one slot where the first is
                      rejected, and replaces at an account's notional limit
+ring-overflow        A storm of trips: 12 port watchdogs expiring together
+                     every 48 cycles, TRIP writes from both ports, drop-copy
+                     anomalies back to back and echo faults on all four
+                     sessions. Checks every scope state, the nonce and the
+                     kill bound, then that records were lost, counted in
+                     RING_LOST and flagged in STATUS[3], and that a reset
+                     clears both
+reset-during-walk    Trips a cancel-on-kill account while its session is held
+                     with more orders than credits, so the walk cannot
+                     complete. Both keys during the walk must be refused. With
+                     ``--walk-timeout=0`` the reset succeeds once the session
+                     is released and the walk has ended, otherwise once the
+                     timeout has ended the walk with the session still held
+epoch                SESSION_MODE live and cancel-only refused before EPOCH,
+                     EPOCH written once, then a reset whose release sees the
+                     same ``tod[23:0]`` as the first. A fill naming the order
+                     from before it must be an unknown token, although the
+                     same order after it has the same handle and generation
 ==================== ==========================================================
 
 The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults
@@ -176,13 +200,13 @@ The model starts a timer for every message that starts on egress while
 ``ack_timeout`` is not 0, due at the start cycle plus the timeout. The block
 may report the missed deadline in any cycle of a window, so the model does
 not guess the cycle. While a timer is due, the harness reads the event ring
-on the safety port (RING_COUNT every 128 cycles, then every new record), and
-each missed-deadline record gives the report's lane decision cycle, one cycle
-before its time field. The model checks that the cycle is no earlier than the
-due time and inside the window, then applies the report in that cycle: the
-expired bit, the account trip, the nonce step and the ring record. Events
-are held back until the ring has been read past them, and a check that
-settles the model first waits for that read.
+on the safety port (RING_COUNT and RING_LOST every 128 cycles, then every
+new record), and each missed-deadline record gives the report's lane
+decision cycle, one cycle before its time field. The model checks that the
+cycle is no earlier than the due time and inside the window, then applies
+the report in that cycle: the expired bit, the account trip, the nonce step
+and the ring record. Events are held back until the ring has been read past
+them, and a check that settles the model first waits for that read.
 
 The window is counted as in *Puelo-PTR Interface Specification*, section
 *Ack-deadline wheel*. The model does not know how the buckets are aligned,
@@ -195,11 +219,13 @@ before the due time or after the window, names a timer the lane had already
 cleared, or comes twice, and when a window closes on an open timer with no
 report.
 
-Under a storm of reports, with one every two cycles, the ring is
-overwritten long before the control port can read it (a record takes about
-22 cycles to read). The harness then skips to the newest 64 records and the
-model marks the span of the lost records. For a timer that falls due in
-such a span, the model takes the report from what the other ports show:
+Under a storm of reports, with one every two cycles, the ring is overwritten
+long before the control port can read it (a record takes about 22 cycles to
+read). The harness then skips to the newest 64 records and the model marks
+the span of the lost records. A rise of RING_LOST between two reads marks a
+span in the same way, from the last cycle the model knows to at least the
+RING_LOST read. For a timer that falls due in such a span, the model takes
+the report from what the other ports show:
 
 * a KILLED response for an account the model holds armed places a report of
   that account's earliest due timer between its due time, the last response
@@ -217,15 +243,36 @@ such a timer by handle and span, and a placed report by account and span.
 When a record read later shows that a placed report was another timer's,
 the placement moves to that timer and the record is checked as usual.
 
+Event ring
+----------
+
+The model generates one ring record for every trip, completed two-key reset
+and re-arm, in the order the kill controller registers them. Once the ring
+has drained, RING_COUNT plus RING_LOST must equal the number generated, and
+``STATUS[3]`` must be set exactly when RING_LOST is not 0. With nothing lost,
+the records read back must be the last ones generated. With records lost,
+each record read back must match a generated record that follows the one
+matched before it, at most RING_LOST places past its own serial. Only the
+ring-overflow test accepts lost records. It also replays the queue of 8
+cycles over the cycles in which the kill controller registers each record,
+once with a cycle's first record written in its arrival cycle and once in
+the next, and RING_LOST must lie between the two counts.
+
+While reports are placed or timers were answered inside a lost span, the
+records read back are matched as described above, and the sum of RING_COUNT
+and RING_LOST must lie in the range those timers allow. An expected record
+inside the span read may then be missing only when RING_LOST counts at least
+as many lost records.
+
 Other choices
 -------------
 
 Where the specification leaves a choice to the block, the model checks the
 rule instead of a value. Any free handle may be issued, but it must be free,
-carry the next generation and carry the epoch of the last reset. The
-interleaving of sessions and ports is free, but a message of one port, class
-and session is never decided before an earlier one. A price record and a
-strategy message a few cycles apart may be ordered either way.
+carry the next generation and carry the epoch written to EPOCH since the last
+reset. The interleaving of sessions and ports is free, but a message of one
+port, class and session is never decided before an earlier one. A price record
+and a strategy message a few cycles apart may be ordered either way.
 
 Limits
 ======
@@ -243,3 +290,14 @@ SCOPE_STATE read and no open timer near it leaves no trace at the ports, and
 is only counted. The ring watch adds control port reads while a timer is
 due, so the timing of other register accesses in those runs shifts by a few
 cycles.
+
+The specification does not say in which cycle a strategy heartbeat counts
+for its port watchdog. The model counts it 2 cycles after its beat is
+accepted, where the block's watchdog expiries place it.
+
+The model does not follow the walk's passes, so it cannot tell when a walk
+completes. It refuses a two-key reset of a walked scope until a read of
+``STATUS[2]`` returns 0 at least 16 cycles after the scope joined, or until 16
+cycles past the ``walk_timeout`` in force when the last cancel-on-kill trip
+joined, counted from that trip. Tests therefore write such keys only after
+reading ``STATUS[2]`` or well clear of the timeout.
