@@ -245,6 +245,7 @@ Missed ack deadline trips the account           test-top-ack-deadline         pl
 Reset refused while the cause holds             test-top-watchdogs            pl_control_cover.cover_reset_refused_cause
 Reset refused for a scope that is not tripped   test-top-same-cycle           pl_control_cover.cover_reset_refused_not_tripped
 Reset key with a wrong nonce                    test-top-same-cycle           pl_control_cover.cover_reset_key_wrong_nonce
+Event ring queue full, newest records lost      test-top-ring-overflow        pl_control_cover.cover_ring_overflow
 =============================================== ============================= ==========================================
 
 The remaining rows of the specification's error table are shown by the

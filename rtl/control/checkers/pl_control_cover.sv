@@ -23,7 +23,8 @@ module pl_control_cover
     input logic [          SCOPE_W-1:0]                  pair_scope,
     input logic                                          scope_ready,
     input logic [       NUM_SCOPES-1:0]                  scope_cause_clear,
-    input logic                                          reset_valid
+    input logic                                          reset_valid,
+    input logic                                          ring_drop
 );
 
   logic arm_meets_trip;
@@ -56,6 +57,10 @@ module pl_control_cover
       |(trip_hit_s1 & tripped_q));
   cover_trip_cancel_only_scope: cover property (@(posedge clk) disable iff (!rst_n)
       |(trip_hit_s1 & cancel_only_q));
+
+  // Event ring queue full, newest records lost
+  cover_ring_overflow: cover property (@(posedge clk) disable iff (!rst_n)
+      ring_drop);
 
   // Walk joined by a further cancel-on-kill trip
   cover_walk_joined: cover property (@(posedge clk) disable iff (!rst_n)

@@ -18,5 +18,6 @@ bind pl_kill pl_control_cover u_control_cover (
     .pair_scope       (u_reset.pair_scope),
     .scope_ready      (u_reset.scope_ready),
     .scope_cause_clear(u_reset.scope_cause_clear),
-    .reset_valid      (u_reset.reset_valid)
+    .reset_valid      (u_reset.reset_valid),
+    .ring_drop        (u_ring.batch_drop)
 );
