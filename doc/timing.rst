@@ -101,16 +101,15 @@ Results
 
 The first row was measured by ``make synth`` on the present tree and the others by
 ``make synth-unit UNIT=<unit>``, all at full table sizes. Slacks are setup slacks at
-1876 ps in picoseconds, and cells include registers and macros. The ``pl_top`` and
-``pl_ack_wheel`` rows were measured on the design with the mass-cancel walk, the timer
-wheel and the arbiter's present virtual-time rule. The other unit rows were measured
-before those were added and were not repeated, so the rows of ``pl_arbiter``,
-``pl_kill``, ``pl_egress`` and ``pl_lane``, which they changed, are out of date.
-The ``pl_ack_wheel`` row was measured again after the wheel's per-timer state
-moved from flops into its RAMs, which took the wheel from 68,611 registers and
-371,352 cells to 3,737 registers and 33,158 cells. It was measured once more
-after a timeout of 0 was made to drop the write stage in the same cycle, which
-gave 3,739 registers and 31,012 cells. The ``pl_top`` row predates both. The
+1876 ps in picoseconds, and cells include registers and macros. The ``pl_top`` row was
+measured after the wheel's per-timer state moved into its RAMs and after the kill
+controller's ring overflow count, walk timeout and written epoch were added. The
+``pl_ack_wheel`` row was measured on the same wheel. The other unit rows were measured
+before the mass-cancel walk, the timer wheel and the arbiter's present virtual-time
+rule were added and were not repeated, so the rows of ``pl_arbiter``, ``pl_kill``,
+``pl_egress``, ``pl_lane`` and ``pl_regfile``, which later changes touched, are out of
+date. Moving the wheel's per-timer state from flops into RAM took the wheel from
+68,611 registers and 371,352 cells to 3,739 registers and 31,012 cells. The
 wheel's worst unrepaired path runs from a start queue's read pointer through
 the choice of start and its bucket to the address compare that forwards a
 write to the bucket head RAM's read.
@@ -118,7 +117,7 @@ write to the bucket head RAM's read.
 ================  ========  ==========  =====  ======================================  =======
 Unit              Slack     Unrepaired  Depth  Worst path                              Cells
 ================  ========  ==========  =====  ======================================  =======
-pl_top            51.0      -368.9      39     Static check carry to lane reason       926,924
+pl_top            42.1      -258.0      36     Port rate register to rate bucket       572,668
 pl_arb_sorter     0.4       -189.6      32     Sort stage 3 to stage 4 words           14,443
 pl_arb_merger     17.9      -232.3      24     Sorted words in to merge stage 0        7,469
 pl_arb_grant      14.2      57.8        19     Merged words in to bucket refund out    3,736
@@ -139,11 +138,13 @@ pl_stats          370.9     311.7       31     Counter increment                
 pl_ack_wheel      16.0      -532.7      35     Start queue head to bucket head read    31,012
 ================  ========  ==========  =====  ======================================  =======
 
-The full design has 194,975 registers and 620,863 um2 of cells and macros. Its worst
-unrepaired paths end at wide unbuffered nets, such as the read index of an echo
-session's in-flight FIFO, which selects every entry for the age difference (-368.9 ps),
-and the read address of the order-entry macros, which reaches 512 macros. They meet once those nets are buffered, but the macro address
-is the path to watch in a layout at full size.
+The full design has 130,163 registers and 567,542 um2 of cells and macros. Its worst
+path by the layout estimate runs from a port's rate register in the register file to
+that port's rate bucket level in the lane. Its worst unrepaired path (-258.0 ps) is
+the wheel's, from a start queue's read pointer to the bucket head RAM's forward
+register, as in the wheel's own run. The read address of the
+order-entry macros, which reaches 512 macros, is the path to watch in a layout at
+full size.
 
 An earlier run of the lane missed by 8.3 ps on a chain of 23 full adders from the
 exposure request register to the long headroom base. The exposure unit now offsets
