@@ -150,8 +150,8 @@ def read_checker_covers(paths):
             line = text.count("\n", 0, match.start()) + 1
             label = match.group(1)
 
-            # A block name ahead of an unlabelled cover reads like a label
-            if label and re.search(r"\b(begin|end)\s*$", text[:match.start(1)]):
+            # A keyword such as a case default ahead of an unlabelled cover reads like a label
+            if label in ("begin", "end", "default", "else"):
                 label = None
             if not match.group(2):
                 raise ReportError(f"{path}:{line}: a cover that is not a cover property is not counted")
