@@ -144,107 +144,61 @@ File or folder in build/coverage/  Contents
 Results
 =======
 
-The figures below were measured by ``make ci JOBS=8`` on a fresh clone, on a
-machine of 8 cores that other jobs shared at the time (load average 21 to 29), so
-the times are pessimistic. ``make test`` ran 89 tests, all passed, and
-``make coverage`` counted the 76 that run in Verilator, from 82 data files. No
-test was listed as a known failure, and the tree held no cover properties yet.
+The figures below were measured on a fresh clone of this tree, on a machine of 8
+cores, by ``.ci/run``. ``make test`` ran 102 tests: 100 passed and the 2 listed in
+``dv/known_failures.txt`` failed as listed. ``make coverage`` counted the runs of
+every test that runs in Verilator, the known failures' runs included, and found all
+136 cover points hit. In that run ``make coverage`` first stopped on a checker line
+that its parser took for an unlabelled cover property. The parser was corrected and
+``make coverage`` was run again on the same data, which took 7 seconds.
 
 ============= ================= ============ ================= ============
 Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
 common        98 of 98          100.0%       55 of 55          100.0%
 ingress       296 of 296        100.0%       160 of 161        99.4%
-lane          1265 of 1285      98.4%        548 of 563        97.3%
-output        369 of 369        100.0%       155 of 155        100.0%
-control       681 of 684        99.6%        349 of 353        98.9%
+lane          1246 of 1260      98.9%        544 of 555        98.0%
+output        371 of 371        100.0%       155 of 155        100.0%
+control       701 of 702        99.9%        361 of 364        99.2%
 top level     10 of 10          100.0%       none
-**Total**     **2719 of 2742**  **99.2%**    **1267 of 1287**  **98.4%**
+**Total**     **2722 of 2737**  **99.5%**    **1275 of 1290**  **98.8%**
 ============= ================= ============ ================= ============
 
-The counts are the same as those of the earlier flow, which built every
-testbench a second time and ran the suite again. The top level is
-``rtl/pl_top.sv``. Eight files have no points at all, because they hold only
-declarations, continuous assignments or package functions: ``pl_pkg.sv``,
-``pl_control_pkg.sv``, ``pl_ingress_pkg.sv``, ``pl_arb_step_pkg.sv``,
-``pl_lane_pkg.sv``, ``pl_arb_merger.sv``, ``pl_arb_sorter.sv`` and
-``pl_egress_scope.sv``.
+The top level is ``rtl/pl_top.sv``. The files that hold only declarations,
+continuous assignments or package functions have no points at all, among them
+``pl_pkg.sv``, ``pl_control_pkg.sv``, ``pl_lane_pkg.sv``, ``pl_arb_merger.sv`` and
+``pl_arb_sorter.sv``. The least covered file is the wheel's engine
+(``pl_ack_wheel_engine.sv``, 92.2% of lines and 89.7% of branches).
 
 =================================== ==========================================
 Step of the run                     Time
 =================================== ==========================================
-Lint                                12 seconds
-Top-level harness build, alone      17 minutes
-Other shared testbench builds       25 minutes
-Test runs, with the builds of the   25 minutes
-smaller testbenches
-``make coverage``                   8 seconds
-Elaboration check                   10 seconds
-Mutants                             31 minutes, failed
-Formal proofs                       not run
-**Total**                           99 minutes, failed
+Lint, test and coverage             18 minutes
+Top-level harness build, alone      4 minutes of those 18
 =================================== ==========================================
-
-The run failed in ``make mutants``. Rows M005 and M006 build the top-level
-harness in their own copies with two compile jobs each, and under this load both
-builds passed the 30-minute build limit of the mutant runner, which counts as a
-build error. Every other row was killed, proved equivalent or waived. The formal
-proofs come after the mutants, so they did not run. Everything up to and
-including ``make coverage`` took 68 minutes.
-
-The run was made before the testbenches were left out of the counters
-(``scripts/coverage/coverage.vlt``). That change leaves the counts of the RTL as
-they were. In one comparison under similar load, the build of the arbiter
-testbench took 14 minutes with it and 20 minutes without it.
 
 Least covered files
 ===================
 
-Eight files miss something, and every other file with coverage points is
-complete. What the uncovered lines do is read from the source.
+Seven files miss something, and every other file with coverage points is
+complete. ``build/coverage/uncovered.txt`` lists every missed line and branch.
 
-=================================== ======== ========= ========================
-File                                Lines    Branches  What is missed
-=================================== ======== ========= ========================
-``lane/pl_lane_sequencer.sv``       95.8%    90.9%     A missed-deadline report
-                                                       that waits for its
-                                                       guaranteed lane slot
-                                                       (lines 162, 163, 241,
-                                                       242).
-``lane/pl_ack_wheel.sv``            95.1%    94.4%     A timer due behind the
-                                                       walk position, the link
-                                                       of a timer the walk
-                                                       moved, and lines 718 to
-                                                       771.
-``control/pl_kill_walk.sv``         96.8%    95.3%     A walk that starts with
-                                                       no handle allocated, and
-                                                       a scope or trip joining
-                                                       while the walk reads
-                                                       (lines 95 to 104).
-``lane/pl_dropcopy_ingest.sv``      100.0%   93.8%     The beat count holding
-                                                       at its overlong value
-                                                       (line 53), which needs
-                                                       a drop-copy record of
-                                                       six or more beats.
-``lane/pl_order_match.sv``          99.6%    97.1%     Unwinding a replace
-                                                       after the order was
-                                                       filled or left the live
-                                                       state (lines 245 to
-                                                       249).
-``control/pl_kill.sv``              100.0%   97.7%     The else branch at line
-                                                       325.
-``lane/pl_lane.sv``                 99.2%    98.4%     The table command
-                                                       decode for table 3, a
-                                                       table that does not
-                                                       exist (line 176).
-``ingress/pl_framer.sv``            100.0%   98.8%     The beat index holding
-                                                       past the longest
-                                                       message (line 247),
-                                                       which needs a message
-                                                       of six or more beats.
-=================================== ======== ========= ========================
+=================================== ======== =========
+File                                Lines    Branches
+=================================== ======== =========
+``lane/pl_ack_wheel_engine.sv``     92.2%    89.7%
+``lane/pl_dropcopy_ingest.sv``      100.0%   93.8%
+``control/pl_kill_walk.sv``         99.0%    97.1%
+``control/pl_kill_ring.sv``         100.0%   97.2%
+``lane/pl_order_match.sv``          99.6%    97.1%
+``lane/pl_lane.sv``                 99.1%    98.3%
+``ingress/pl_framer.sv``            100.0%   98.8%
+=================================== ======== =========
 
-Paths are relative to ``rtl/``.
+Paths are relative to ``rtl/``. The wheel's engine misses the relink of a timer
+that the walk finds not yet due, which needs a timeout longer than the wheel's
+span of 262,144 cycles and a run long enough for the walk to reach it. No test
+runs that long, so the relink is a known gap in the tests.
 
 Exclusions
 ==========
