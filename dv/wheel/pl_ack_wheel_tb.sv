@@ -382,6 +382,7 @@ module pl_ack_wheel_tb;
   bit              directed = 1'b0;
   bit              report_seen  [TIMERS];
   longint unsigned report_cycle [TIMERS];
+  int              report_count [TIMERS];
   int              directed_reports = 0;
 
   // Note every report the lane takes while a directed case runs
@@ -391,6 +392,7 @@ module pl_ack_wheel_tb;
       timer = timer_of(report_handle, report_cancel);
       report_seen[timer] = 1'b1;
       report_cycle[timer] = cycle;
+      report_count[timer]++;
       directed_reports++;
     end
   end
@@ -424,7 +426,10 @@ module pl_ack_wheel_tb;
     ack_timeout = timeout;
     reset_pulse(2);
     directed = 1'b1;
-    for (int t = 0; t < TIMERS; t++) report_seen[t] = 1'b0;
+    for (int t = 0; t < TIMERS; t++) begin
+      report_seen[t] = 1'b0;
+      report_count[t] = 0;
+    end
     directed_reports = 0;
     directed_cycle();
   endtask
@@ -593,6 +598,227 @@ module pl_ack_wheel_tb;
     directed_end();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Timeouts longer than the span
+  // ---------------------------------------------------------------------------
+
+  bit              plan_used    [TIMERS];
+  longint unsigned plan_start   [TIMERS];
+  longint unsigned plan_due     [TIMERS];
+  longint unsigned plan_answer  [TIMERS];
+  longint unsigned started_at   [TIMERS];
+  longint unsigned answered_at  [TIMERS];
+  bit              answered     [TIMERS];
+  int              event_timer  [$];
+  bit              event_answer [$];
+  longint unsigned event_at     [$];
+  int              long_checked = 0;
+  int              long_reported = 0;
+  int              long_answered = 0;
+  int              long_passes [4];
+
+  // Add a timer to the plan, with an answer before its due time or none (answer 0)
+  function automatic void plan_timer(int timer, longint unsigned start, longint unsigned due_at,
+                                     longint unsigned answer);
+    if (plan_used[timer]) fail($sformatf("long: timer %0d planned twice", timer));
+    plan_used[timer] = 1'b1;
+    plan_start[timer] = start;
+    plan_due[timer] = due_at;
+    plan_answer[timer] = answer;
+  endfunction
+
+  // Put the starts and answers of the plan in time order
+  function automatic void plan_events();
+    event_timer.delete();
+    event_answer.delete();
+    event_at.delete();
+    for (int t = 0; t < TIMERS; t++) begin
+      if (!plan_used[t]) continue;
+      for (int kind = 0; kind < 2; kind++) begin
+        longint unsigned at;
+        int position;
+        if (kind == 1 && plan_answer[t] == 0) continue;
+        at = kind == 1 ? plan_answer[t] : plan_start[t];
+        position = event_at.size();
+        for (int i = 0; i < event_at.size(); i++) begin
+          if (event_at[i] > at) begin
+            position = i;
+            break;
+          end
+        end
+        event_timer.insert(position, t);
+        event_answer.insert(position, kind == 1);
+        event_at.insert(position, at);
+      end
+    end
+  endfunction
+
+  // Set the timeout that gives the planned due time, then start the timer a cycle later.
+  // The timeout is held for a few cycles after the start so the link sees the same value.
+  task automatic long_start(int timer);
+    int session;
+    session = timer % NUM_SESSIONS;
+    ack_timeout = TIMEOUT_W'(plan_due[timer] - (cycle + 1));
+    directed_cycle();
+    if (hold[session]) fail($sformatf("long: session %0d held at the start of timer %0d", session, timer));
+    directed_start(session, timer);
+    started_at[timer] = cycle;
+    if (cycle + longint'(ack_timeout) != plan_due[timer]) begin
+      fail($sformatf("long: timer %0d due at %0d, planned %0d", timer, cycle + longint'(ack_timeout),
+                     plan_due[timer]));
+    end
+    directed_cycle();
+    repeat (3) directed_cycle();
+  endtask
+
+  task automatic long_answer(int timer);
+    if (cycle >= plan_due[timer]) fail($sformatf("long: answer of timer %0d came after its due time", timer));
+    directed_unlink(timer);
+    answered[timer] = 1'b1;
+    answered_at[timer] = cycle;
+    long_answered++;
+    directed_cycle();
+  endtask
+
+  // Window of a report as the specification gives it for every report taken at once: a tick,
+  // 3 cycles for each other timer linked at the due time in the timer's own or the previous
+  // bucket, 16 for each earlier report still waiting, and one for each start or answer in
+  // between. The 4 extra cycles cover the issue and write stages and the lane's take.
+  function automatic longint unsigned long_window(int timer, longint unsigned reported);
+    longint unsigned due_at;
+    int others;
+    int waiting;
+    int work;
+    due_at = plan_due[timer];
+    others = 0;
+    waiting = 0;
+    work = 0;
+    for (int u = 0; u < TIMERS; u++) begin
+      longint unsigned distance;
+      if (!plan_used[u] || u == timer) continue;
+      distance = (due_at - plan_due[u]) % SPAN;
+      if (started_at[u] != 0 && started_at[u] <= due_at && (!answered[u] || answered_at[u] > due_at) &&
+          (report_count[u] == 0 || report_cycle[u] >= due_at) &&
+          (distance < 2 * TICK || SPAN - distance < 2 * TICK)) begin
+        others++;
+      end
+      if (report_count[u] != 0 && plan_due[u] < due_at && report_cycle[u] >= due_at) waiting++;
+      if (started_at[u] != 0 && started_at[u] >= due_at && started_at[u] <= reported) work++;
+      if (answered[u] && answered_at[u] >= due_at && answered_at[u] <= reported) work++;
+    end
+    return TICK + 3 * longint'(others) + 16 * longint'(waiting) + longint'(work) + 4;
+  endfunction
+
+  // Timers of 300,000 and 600,000 cycles are passed over by the walk once or twice before they
+  // fall due. Some are left unanswered, some are answered after a pass, and one bucket holds
+  // timers due in three turns of the wheel together with short ones due in the first.
+  task automatic case_long_timeouts();
+    longint unsigned begin_at;
+    longint unsigned shared_due;
+    longint unsigned last_due;
+    int              sweep_first;
+    int              sweep_count;
+    if (SPAN >= 300000 || 3 * SPAN <= 600000) begin
+      fail($sformatf("long: needs a span between 200,000 and 300,000 cycles, not %0d", SPAN));
+      return;
+    end
+    directed_begin("timeouts longer than the span", TIMEOUT_W'(SPAN / 2));
+    for (int t = 0; t < TIMERS; t++) begin
+      plan_used[t] = 1'b0;
+      answered[t] = 1'b0;
+      started_at[t] = 0;
+    end
+    begin_at = cycle + 16;
+    shared_due = begin_at + 310000;
+
+    // Unanswered timers past the span
+    plan_timer(0, begin_at, begin_at + 300000, 0);
+    plan_timer(256 + 1, begin_at + 10, begin_at + 10 + 600000, 0);
+
+    // One bucket in three turns, with short and long timeouts in the first
+    plan_timer(2, begin_at + 20, shared_due, 0);
+    plan_timer(256 + 3, begin_at + 30, shared_due + SPAN, 0);
+    plan_timer(4, begin_at + 40, shared_due + 2 * SPAN, 0);
+    plan_timer(256 + 5, begin_at + 50, shared_due + 2, 0);
+    plan_timer(6, begin_at + 60, shared_due + SPAN + 5, 0);
+    plan_timer(256 + 7, shared_due - 1000, shared_due, 0);
+    plan_timer(8, shared_due - SPAN - 1000, shared_due, 0);
+
+    // Answered after one pass and after two
+    plan_timer(10, begin_at + 80, begin_at + 80 + 300000, begin_at + 150000);
+    plan_timer(256 + 11, begin_at + 90, begin_at + 90 + 600000, begin_at + 400000);
+    plan_timer(12, begin_at + 100, shared_due + SPAN, shared_due + 1000);
+
+    // Timers of the shared bucket's next turn, answered 4 cycles apart while the walk passes
+    sweep_first = 16;
+    sweep_count = 80;
+    for (int k = 0; k < sweep_count; k++) begin
+      int timer;
+      timer = (k % 2 == 0) ? sweep_first + k : 256 + sweep_first + k;
+      plan_timer(timer, begin_at + 110 + 10 * k, shared_due + SPAN + 3,
+                 shared_due - 40 + 4 * longint'(k));
+    end
+
+    // Drive the plan, then wait out the last window
+    plan_events();
+    $display("[%0d] long: %0d starts and answers planned, shared bucket due at %0d", cycle,
+             event_at.size(), shared_due);
+    for (int i = 0; i < event_at.size(); i++) begin
+      while (cycle < event_at[i]) directed_cycle();
+      if (event_answer[i]) long_answer(event_timer[i]);
+      else long_start(event_timer[i]);
+      if (i % 20 == 19) $display("[%0d] long: %0d events applied", cycle, i + 1);
+    end
+    last_due = 0;
+    for (int t = 0; t < TIMERS; t++) begin
+      if (plan_used[t] && plan_due[t] > last_due) last_due = plan_due[t];
+    end
+    while (cycle < last_due + 4 * TICK) begin
+      directed_cycle();
+      if (cycle % 100000 == 0) $display("[%0d] long: %0d reports so far", cycle, directed_reports);
+    end
+
+    // Check every timer of the plan
+    for (int t = 0; t < TIMERS; t++) begin
+      if (!plan_used[t] && report_count[t] != 0) fail($sformatf("long: unplanned timer %0d reported", t));
+      if (!plan_used[t]) continue;
+      long_checked++;
+      if (answered[t]) begin
+        if (report_count[t] != 0) begin
+          fail($sformatf("long: timer %0d answered at %0d, due at %0d, reported at %0d", t,
+                         answered_at[t], plan_due[t], report_cycle[t]));
+        end
+      end else if (report_count[t] != 1) begin
+        fail($sformatf("long: timer %0d due at %0d reported %0d times", t, plan_due[t],
+                       report_count[t]));
+      end else begin
+        longint unsigned late;
+        longint unsigned window;
+        int passes;
+        passes = int'((plan_due[t] - started_at[t]) / SPAN);
+        if (passes < 4) long_passes[passes]++;
+        long_reported++;
+        if (report_cycle[t] < plan_due[t]) begin
+          fail($sformatf("long: timer %0d reported at %0d before its due time %0d (started %0d)", t,
+                         report_cycle[t], plan_due[t], started_at[t]));
+        end else begin
+          late = report_cycle[t] - plan_due[t];
+          window = long_window(t, report_cycle[t]);
+          $display("[%0d] long: timer %0d started %0d, due %0d, %0d full turns, reported %0d cycles late, window %0d",
+                   cycle, t, started_at[t], plan_due[t], passes, late, window);
+          if (late > window) fail($sformatf("long: timer %0d reported outside its window", t));
+        end
+      end
+    end
+    $display("[%0d] long: %0d timers, %0d reported (%0d after one full turn, %0d after two, %0d after three), %0d answered",
+             cycle, long_checked, long_reported, long_passes[1], long_passes[2], long_passes[3], long_answered);
+    if (long_passes[1] == 0 || long_passes[2] == 0) fail("long: no report after one and after two full turns");
+    if (directed_reports != long_reported) begin
+      fail($sformatf("long: %0d reports taken, %0d timers reported", directed_reports, long_reported));
+    end
+    directed_end();
+  endtask
+
   task automatic run(longint unsigned count);
     for (longint unsigned i = 0; i < count; i++) begin
       step();
@@ -624,108 +850,114 @@ module pl_ack_wheel_tb;
     if (init_done) fail("initialization done at reset");
     check_sweep("reset");
 
-    $display("[%0d] random starts, answers and timeouts", cycle);
-    run(phase);
-    for (int k = 0; k < 4; k++) begin
-      set_timeout(TIMEOUT_W'(pick_timeout()));
-      run(phase / 8);
-    end
+    // Run only the long timeouts when asked
+    if ($test$plusargs("long")) begin
+      case_long_timeouts();
+    end else begin
+      $display("[%0d] random starts, answers and timeouts", cycle);
+      run(phase);
+      for (int k = 0; k < 4; k++) begin
+        set_timeout(TIMEOUT_W'(pick_timeout()));
+        run(phase / 8);
+      end
 
-    $display("[%0d] lane takes no reports for a while, so the wheel falls behind", cycle);
-    take_percent = 0;
-    start_percent = 40;
-    relaxed_until = cycle + 64 * SPAN;
-    run(2 * SPAN);
-    relaxed_until = cycle + 8 * SPAN;
-    take_percent = 70;
-    start_percent = 10;
-    run(phase);
+      $display("[%0d] lane takes no reports for a while, so the wheel falls behind", cycle);
+      take_percent = 0;
+      start_percent = 40;
+      relaxed_until = cycle + 64 * SPAN;
+      run(2 * SPAN);
+      relaxed_until = cycle + 8 * SPAN;
+      take_percent = 70;
+      start_percent = 10;
+      run(phase);
 
-    $display("[%0d] timeout 0 turns the wheel off, then on again", cycle);
-    set_timeout('0);
-    run(phase / 4);
-    set_timeout(TIMEOUT_W'(pick_timeout()));
-    run(phase);
-
-    $display("[%0d] timeout off for one cycle with timers running", cycle);
-    for (int k = 0; k < 3; k++) begin
-      int running_before;
-      running_before = timed_count;
+      $display("[%0d] timeout 0 turns the wheel off, then on again", cycle);
       set_timeout('0);
-      run(1);
+      run(phase / 4);
       set_timeout(TIMEOUT_W'(pick_timeout()));
-      check_sweep("turn-off");
-      if (running_before == 0) fail("no timer running when the timeout was turned off");
-      run(phase / 8);
+      run(phase);
+
+      $display("[%0d] timeout off for one cycle with timers running", cycle);
+      for (int k = 0; k < 3; k++) begin
+        int running_before;
+        running_before = timed_count;
+        set_timeout('0);
+        run(1);
+        set_timeout(TIMEOUT_W'(pick_timeout()));
+        check_sweep("turn-off");
+        if (running_before == 0) fail("no timer running when the timeout was turned off");
+        run(phase / 8);
+      end
+
+      $display("[%0d] answers close behind their starts, and restarts", cycle);
+      answer_gap = 0;
+      restart_percent = 20;
+      start_percent = 20;
+      set_timeout(TIMEOUT_W'(SPAN / 2));
+      run(phase);
+      answer_gap = 10;
+      restart_percent = 0;
+      start_percent = 10;
+
+      $display("[%0d] reset in mid-traffic", cycle);
+      reset_pulse(3);
+      run(phase);
+      reset_pulse(1);
+      set_timeout(TIMEOUT_W'(SPAN + TICK / 2));
+      run(phase);
+
+      $display("[%0d] timeouts longer than the span", cycle);
+      set_timeout(TIMEOUT_W'(2 * SPAN + 3));
+      run(phase);
+
+      $display("[%0d] light traffic, every report taken at once", cycle);
+      take_percent = 100;
+      start_percent = 1;
+      relaxed_until = cycle + 4 * SPAN;
+      run(4 * SPAN);
+      quiet = 1'b1;
+      set_timeout(TIMEOUT_W'(3 * TICK / 2));
+      run(phase / 2);
+      set_timeout(TIMEOUT_W'(SPAN - 5));
+      run(phase / 2);
+      quiet = 1'b0;
+      take_percent = 70;
+
+      $display("[%0d] drain: no more starts", cycle);
+      start_percent = 0;
+      run(4 * SPAN + 1000);
+      for (int t = 0; t < TIMERS; t++) begin
+        if (state[t] == TIMED) fail($sformatf("timer %0d still running at the end", t));
+      end
+
+      case_start_during_sweep();
+      case_backlog();
+      case_answer_at_restart();
+      case_turn_off_in_write_stage();
+
+      $display("starts %0d (timed %0d), reports %0d (%0d past the span), answers %0d",
+               starts, timed_starts, reports, long_reports, unlinks);
+      $display("resets %0d, off periods %0d, worst lateness %0d cycles", resets, off_periods,
+               worst_late);
+      $display("light traffic: %0d reports, worst lateness %0d cycles", quiet_reports,
+               worst_quiet_late);
+      $display("answers 0 to 7 cycles after their starts: %0d %0d %0d %0d %0d %0d %0d %0d",
+               gap_answers[0], gap_answers[1], gap_answers[2], gap_answers[3], gap_answers[4],
+               gap_answers[5], gap_answers[6], gap_answers[7]);
+      $display("restarts %0d (%0d found linked), steps on answered timers %0d", restarts,
+               engine_restarts, suppressed_steps);
+      $display("sweeps %0d, cycles held by a sweep %0d", sweeps, sweep_hold_cycles);
+      if (reports == 0 || unlinks == 0 || long_reports == 0 || quiet_reports == 0) begin
+        fail("traffic did not reach every case");
+      end
+      for (int g = 0; g < 8; g++) begin
+        if (gap_answers[g] == 0) fail($sformatf("no answer %0d cycles after its start", g));
+      end
+      if (engine_restarts == 0 || sweeps < 6 || sweep_hold_cycles == 0) begin
+        fail("restarts or sweeps not reached");
+      end
     end
 
-    $display("[%0d] answers close behind their starts, and restarts", cycle);
-    answer_gap = 0;
-    restart_percent = 20;
-    start_percent = 20;
-    set_timeout(TIMEOUT_W'(SPAN / 2));
-    run(phase);
-    answer_gap = 10;
-    restart_percent = 0;
-    start_percent = 10;
-
-    $display("[%0d] reset in mid-traffic", cycle);
-    reset_pulse(3);
-    run(phase);
-    reset_pulse(1);
-    set_timeout(TIMEOUT_W'(SPAN + TICK / 2));
-    run(phase);
-
-    $display("[%0d] timeouts longer than the span", cycle);
-    set_timeout(TIMEOUT_W'(2 * SPAN + 3));
-    run(phase);
-
-    $display("[%0d] light traffic, every report taken at once", cycle);
-    take_percent = 100;
-    start_percent = 1;
-    relaxed_until = cycle + 4 * SPAN;
-    run(4 * SPAN);
-    quiet = 1'b1;
-    set_timeout(TIMEOUT_W'(3 * TICK / 2));
-    run(phase / 2);
-    set_timeout(TIMEOUT_W'(SPAN - 5));
-    run(phase / 2);
-    quiet = 1'b0;
-    take_percent = 70;
-
-    $display("[%0d] drain: no more starts", cycle);
-    start_percent = 0;
-    run(4 * SPAN + 1000);
-    for (int t = 0; t < TIMERS; t++) begin
-      if (state[t] == TIMED) fail($sformatf("timer %0d still running at the end", t));
-    end
-
-    case_start_during_sweep();
-    case_backlog();
-    case_answer_at_restart();
-    case_turn_off_in_write_stage();
-
-    $display("starts %0d (timed %0d), reports %0d (%0d past the span), answers %0d",
-             starts, timed_starts, reports, long_reports, unlinks);
-    $display("resets %0d, off periods %0d, worst lateness %0d cycles", resets, off_periods,
-             worst_late);
-    $display("light traffic: %0d reports, worst lateness %0d cycles", quiet_reports,
-             worst_quiet_late);
-    $display("answers 0 to 7 cycles after their starts: %0d %0d %0d %0d %0d %0d %0d %0d",
-             gap_answers[0], gap_answers[1], gap_answers[2], gap_answers[3], gap_answers[4],
-             gap_answers[5], gap_answers[6], gap_answers[7]);
-    $display("restarts %0d (%0d found linked), steps on answered timers %0d", restarts,
-             engine_restarts, suppressed_steps);
-    $display("sweeps %0d, cycles held by a sweep %0d", sweeps, sweep_hold_cycles);
-    if (reports == 0 || unlinks == 0 || long_reports == 0 || quiet_reports == 0) begin
-      fail("traffic did not reach every case");
-    end
-    for (int g = 0; g < 8; g++) begin
-      if (gap_answers[g] == 0) fail($sformatf("no answer %0d cycles after its start", g));
-    end
-    if (engine_restarts == 0 || sweeps < 6 || sweep_hold_cycles == 0) begin
-      fail("restarts or sweeps not reached");
-    end
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1, "wheel test failed");

@@ -21,12 +21,14 @@ endef
 $(eval $(call wheel_build,small,-GHANDLE_DEPTH=64 -GBUCKET_W=4 -GTICK_W=7))
 $(eval $(call wheel_build,full,-GHANDLE_DEPTH=256 -GBUCKET_W=10 -GTICK_W=8))
 
-TESTS += test-wheel-small test-wheel-full
+TESTS += test-wheel-small test-wheel-full test-wheel-long
 TEST_BUILDS += $(WHEEL_BUILD)/small/Vtb $(WHEEL_BUILD)/full/Vtb
-.PHONY: test-wheel-small test-wheel-full build-test-wheel-small build-test-wheel-full
+.PHONY: test-wheel-small test-wheel-full test-wheel-long
+.PHONY: build-test-wheel-small build-test-wheel-full build-test-wheel-long
 
 build-test-wheel-small: $(WHEEL_BUILD)/small/Vtb
 build-test-wheel-full: $(WHEEL_BUILD)/full/Vtb
+build-test-wheel-long: $(WHEEL_BUILD)/full/Vtb
 
 # Two seeds on the small wheel, one long run on the full one
 test-wheel-small: build-test-wheel-small
@@ -35,3 +37,7 @@ test-wheel-small: build-test-wheel-small
 
 test-wheel-full: build-test-wheel-full
 	$(WHEEL_BUILD)/full/Vtb +seed=3 +cycles=4000000 +verilator+rand+reset+2 +verilator+seed+3
+
+# Timeouts of 300,000 and 600,000 cycles on the full wheel, passed over once or twice
+test-wheel-long: build-test-wheel-long
+	$(WHEEL_BUILD)/full/Vtb +long +seed=4 +verilator+rand+reset+2 +verilator+seed+4
