@@ -601,6 +601,53 @@ void scenario_rate_edge(Env& env) {
 
 // Echo faults, each followed by a two-key reset and clean traffic
 
+// Require one trip record of the scope since reset, with the given cause and detail
+void expect_trip_cause(Env& env, int scope, int cause, uint32_t detail) {
+  uint32_t count = 0;
+  std::vector<TripRecord> records = read_ring(env, DESK, &count);
+  int trips = 0;
+  for (const auto& r : records) {
+    if (r.kind != 1 || r.scope != scope) continue;
+    trips++;
+    if (r.cause != cause || r.detail != detail)
+      report.fail(env.cycle, "%s: trip record #%u has cause %s detail 0x%08x, expected %s detail 0x%08x",
+                  scope_name(scope).c_str(), r.serial, cause_name(r.cause), r.detail, cause_name(cause), detail);
+    else
+      report.info("[%8llu] %s: trip record #%u has cause %s detail 0x%08x", (unsigned long long)env.cycle,
+                  scope_name(scope).c_str(), r.serial, cause_name(r.cause), r.detail);
+  }
+  if (trips != 1)
+    report.fail(env.cycle, "%s: %d trip records in the event ring, expected 1 with cause %s", scope_name(scope).c_str(),
+                trips, cause_name(cause));
+}
+
+// An echo is extra only when the session has nothing in flight, so the extra echo is sent once
+// every message has been echoed, as the session's own counters show
+bool send_extra_echo(Env& env, int session, uint32_t* crc) {
+  stop_traffic(env);
+  if (!env.wait_quiet(20000)) return false;
+  env.run(100);
+  uint32_t base = reg::SESSION_STATS_BASE + session * reg::SESSION_STATS_STRIDE;
+  uint32_t sent = env.read(SAFETY, base);
+  uint32_t matched = env.read(SAFETY, base + 0x04);
+  uint32_t trips = env.read(SAFETY, base + 0x08);
+  report.info("[%8llu] session %d: %u messages sent, %u echoes matched, %u echo trips", (unsigned long long)env.cycle,
+              session, sent, matched, trips);
+  if (sent == 0 || sent != matched || trips != 0) {
+    report.fail(env.cycle, "session %d still has messages in flight before the extra echo", session);
+    return false;
+  }
+
+  StreamSource::Item extra;
+  extra.beats = {MSG_HEARTBEAT, 0x0123456789ABCDEFULL};
+  *crc = crc_of(extra.beats);
+  env.sessions[session].echo.queue.push_back(extra);
+  report.info("[%8llu] extra echo on session %d with nothing in flight, CRC 0x%08x", (unsigned long long)env.cycle,
+              session, *crc);
+  env.run(1000);
+  return true;
+}
+
 void scenario_echo(Env& env) {
   env.reset(8);
   Setup s;
@@ -620,16 +667,29 @@ void scenario_echo(Env& env) {
     report.fail(env.cycle, "unknown --fault=%s for echo", fault.c_str());
     return;
   }
-  env.sessions[session].faults.push_back(f);
-  report.info("[%8llu] next echo on session %d: %s", (unsigned long long)env.cycle, session, fault.c_str());
-  env.run(3000);
-  stop_traffic(env);
+
+  // Inject the fault
+  uint32_t extra_crc = 0;
+  if (f == ECHO_EXTRA) {
+    env.run(3000);
+    if (!send_extra_echo(env, session, &extra_crc)) return;
+  } else {
+    env.sessions[session].faults.push_back(f);
+    report.info("[%8llu] next echo on session %d: %s", (unsigned long long)env.cycle, session, fault.c_str());
+    env.run(3000);
+    stop_traffic(env);
+  }
   env.wait_quiet(20000);
   env.run(1000);
   env.model->check_kill_bound(env.cycle);
+
+  // Check the trip and its record
   int scope = scope_of_session(session);
   expect_scope(env, scope, SCOPE_TRIPPED, "after the echo fault");
   check_ring(env);
+  if (f == ECHO_EXTRA) expect_trip_cause(env, scope, CAUSE_ECHO_EXTRA, extra_crc);
+
+  // Reset, re-arm and run clean traffic
   two_key_reset(env, scope);
   expect_scope(env, scope, SCOPE_CANCEL_ONLY, "after the two-key reset");
   arm(env, scope);
