@@ -195,10 +195,15 @@ File                                Lines    Branches
 ``ingress/pl_framer.sv``            100.0%   98.8%
 =================================== ======== =========
 
-Paths are relative to ``rtl/``. The wheel's engine misses the relink of a timer
-that the walk finds not yet due, which needs a timeout longer than the wheel's
-span of 262,144 cycles and a run long enough for the walk to reach it. No test
-runs that long, so the relink is a known gap in the tests.
+Paths are relative to ``rtl/``. The wheel's engine misses 12 lines and 6
+branches. test-wheel-long, which runs timers longer than the wheel's span of
+262,144 cycles that the walk passes once or twice before they fall due, hits
+none of them. Its counts merged with those of test-wheel-small and
+test-wheel-full give the same 142 of 154 lines and 52 of 58 branches as the
+other two alone, and test-wheel-full already reports timers due more than a
+span after their start. The missed lines are therefore not on the path of a
+timer that the walk passes before its due time, and which case reaches them
+is still open.
 
 Exclusions
 ==========

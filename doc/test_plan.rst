@@ -130,7 +130,7 @@ WDOG_ECHO           test-top-watchdogs            cover_cause_wdog_echo
 WDOG_REFPRICE       test-top-watchdogs            cover_cause_wdog_refprice
 ECHO_MISMATCH       test-top-echo-corrupt         cover_cause_echo_mismatch
 ECHO_MISSING        test-top-echo-lost            cover_cause_echo_missing
-ECHO_EXTRA          test-top-echo-aged            cover_cause_echo_extra
+ECHO_EXTRA          test-top-echo-extra           cover_cause_echo_extra
 DC_UNKNOWN_TOKEN    test-top-dc-unknown-token     cover_cause_dc_unknown_token
 DC_FIELD_MISMATCH   test-top-dc-mismatch          cover_cause_dc_field_mismatch
 DC_OVERFILL         test-top-dc-overfill          cover_cause_dc_overfill
@@ -237,7 +237,7 @@ Error                                           Test                          Co
 Echo matches only the next entry                test-top-echo-lost            pl_output_cover.cover_echo_missing_by_next
 Echo head older than the timeout                test-top-echo-aged            pl_output_cover.cover_echo_missing_by_age
 Echo matches neither entry                      test-top-echo-corrupt         pl_output_cover.cover_echo_mismatch
-Echo with the in-flight FIFO empty              test-top-echo-aged            pl_output_cover.cover_echo_extra
+Echo with the in-flight FIFO empty              test-top-echo-extra           pl_output_cover.cover_echo_extra
 Echo dropped while draining after a trip        test-top-echo-duplicate       pl_output_cover.cover_echo_dropped_while_draining
 In-flight FIFO emptied after the drain          test-top-echo-lost            pl_output_cover.cover_echo_flush
 Starts held at 62 messages in flight            test-top-echo-aged            pl_output_cover.cover_echo_inflight_full
@@ -285,6 +285,7 @@ Tokens from before a reset                      test-top-reset-stale-token, test
 Reset in mid-traffic and the first cycle after  test-top-reset
 Exposure unit boundary and forwarding           test-exposure-directed, test-exposure-random
 Arbiter boundary and finish tag lead range      test-arbiter-directed, test-arbiter-random
+Ack-deadline timers longer than the wheel span  test-wheel-long
 =============================================== ==========================================
 
 Status
@@ -302,7 +303,21 @@ reads the entry back while the handle still holds its order. The test fails
 unless some report is taken. At the top level no test aims an answer at the
 few cycles between the wheel's report and its lane slot.
 
-Note that test-top-echo-extra reaches ECHO_MISMATCH, because its extra echo
-arrives while messages are still in flight. ECHO_EXTRA is reached by
-test-top-echo-aged and test-top-reset, where an echo arrives after a flush or a
-reset has emptied the in-flight FIFO.
+test-top-echo-extra sends its extra echo only once the session's statistics
+show as many echoes matched as messages sent, with no echo trip, so nothing is
+in flight. The test fails unless the event ring holds exactly one trip record
+for the session, with cause ECHO_EXTRA and the CRC of the extra echo as its
+detail. This check reads the ring itself and does not depend on the model.
+
+The relink of a timer that the walk finds not yet due has no cover point,
+because the wheel's ports do not show it. test-wheel-long checks its outcome
+instead. On the full wheel (1,024 buckets of 256 cycles) it starts timers of
+about 300,000 and 600,000 cycles, which the walk passes once or twice before
+they fall due, and several timers due in one bucket over three turns of the
+wheel together with short timers due in the first. Every unanswered timer
+must be reported exactly once, never before its due time and within the
+window given under *Buckets and reports* in the specification, counted from the
+timers, answers and reports the testbench saw. Every answered timer must
+never be reported. These are timers answered after one or two passes, and 80
+timers of the shared bucket's second turn answered 4 cycles apart, from 40
+cycles before the first turn's due time until after its walk.
