@@ -606,15 +606,18 @@ module pl_ack_wheel_tb;
   longint unsigned plan_start   [TIMERS];
   longint unsigned plan_due     [TIMERS];
   longint unsigned plan_answer  [TIMERS];
+  longint unsigned plan_restart [TIMERS];
+  longint unsigned plan_due_restarted [TIMERS];
   longint unsigned started_at   [TIMERS];
   longint unsigned answered_at  [TIMERS];
   bit              answered     [TIMERS];
   int              event_timer  [$];
-  bit              event_answer [$];
+  int              event_kind   [$];
   longint unsigned event_at     [$];
   int              long_checked = 0;
   int              long_reported = 0;
   int              long_answered = 0;
+  int              long_restarts = 0;
   int              long_passes [4];
 
   // Add a timer to the plan, with an answer before its due time or none (answer 0)
@@ -625,20 +628,28 @@ module pl_ack_wheel_tb;
     plan_start[timer] = start;
     plan_due[timer] = due_at;
     plan_answer[timer] = answer;
+    plan_restart[timer] = 0;
   endfunction
 
-  // Put the starts and answers of the plan in time order
+  // Start a planned timer again while it runs, with a new due time
+  function automatic void plan_again(int timer, longint unsigned restart, longint unsigned due_at);
+    plan_restart[timer] = restart;
+    plan_due_restarted[timer] = due_at;
+  endfunction
+
+  // Put the starts, answers and restarts of the plan in time order
   function automatic void plan_events();
     event_timer.delete();
-    event_answer.delete();
+    event_kind.delete();
     event_at.delete();
     for (int t = 0; t < TIMERS; t++) begin
       if (!plan_used[t]) continue;
-      for (int kind = 0; kind < 2; kind++) begin
+      for (int kind = 0; kind < 3; kind++) begin
         longint unsigned at;
         int position;
         if (kind == 1 && plan_answer[t] == 0) continue;
-        at = kind == 1 ? plan_answer[t] : plan_start[t];
+        if (kind == 2 && plan_restart[t] == 0) continue;
+        at = kind == 2 ? plan_restart[t] : kind == 1 ? plan_answer[t] : plan_start[t];
         position = event_at.size();
         for (int i = 0; i < event_at.size(); i++) begin
           if (event_at[i] > at) begin
@@ -647,7 +658,7 @@ module pl_ack_wheel_tb;
           end
         end
         event_timer.insert(position, t);
-        event_answer.insert(position, kind == 1);
+        event_kind.insert(position, kind);
         event_at.insert(position, at);
       end
     end
@@ -711,13 +722,15 @@ module pl_ack_wheel_tb;
 
   // Timers of 300,000 and 600,000 cycles are passed over by the walk once or twice before they
   // fall due. Some are left unanswered, some are answered after a pass, and one bucket holds
-  // timers due in three turns of the wheel together with short ones due in the first.
+  // timers due in three turns of the wheel together with short ones due in the first. Timers
+  // of another bucket are started again while the walk passes it.
   task automatic case_long_timeouts();
     longint unsigned begin_at;
     longint unsigned shared_due;
     longint unsigned last_due;
     int              sweep_first;
     int              sweep_count;
+    longint unsigned restart_due;
     if (SPAN >= 300000 || 3 * SPAN <= 600000) begin
       fail($sformatf("long: needs a span between 200,000 and 300,000 cycles, not %0d", SPAN));
       return;
@@ -759,14 +772,32 @@ module pl_ack_wheel_tb;
                  shared_due - 40 + 4 * longint'(k));
     end
 
+    // Timers of a second bucket, started again 8 cycles apart while the walk passes it
+    restart_due = shared_due + 10000;
+    for (int k = 0; k < 48; k++) begin
+      int timer;
+      longint unsigned again;
+      timer = (k % 2 == 0) ? 100 + k : 256 + 100 + k;
+      again = restart_due - 16 + 8 * longint'(k);
+      plan_timer(timer, begin_at + 1000 + 10 * k, restart_due + SPAN, 0);
+      plan_again(timer, again, again + 300000);
+    end
+
     // Drive the plan, then wait out the last window
     plan_events();
     $display("[%0d] long: %0d starts and answers planned, shared bucket due at %0d", cycle,
              event_at.size(), shared_due);
     for (int i = 0; i < event_at.size(); i++) begin
       while (cycle < event_at[i]) directed_cycle();
-      if (event_answer[i]) long_answer(event_timer[i]);
-      else long_start(event_timer[i]);
+      if (event_kind[i] == 1) begin
+        long_answer(event_timer[i]);
+      end else begin
+        if (event_kind[i] == 2) begin
+          plan_due[event_timer[i]] = plan_due_restarted[event_timer[i]];
+          long_restarts++;
+        end
+        long_start(event_timer[i]);
+      end
       if (i % 20 == 19) $display("[%0d] long: %0d events applied", cycle, i + 1);
     end
     last_due = 0;
@@ -810,8 +841,9 @@ module pl_ack_wheel_tb;
         end
       end
     end
-    $display("[%0d] long: %0d timers, %0d reported (%0d after one full turn, %0d after two, %0d after three), %0d answered",
-             cycle, long_checked, long_reported, long_passes[1], long_passes[2], long_passes[3], long_answered);
+    $display("[%0d] long: %0d timers, %0d reported (%0d after one full turn, %0d after two, %0d after three), %0d answered, %0d started again",
+             cycle, long_checked, long_reported, long_passes[1], long_passes[2], long_passes[3], long_answered,
+             long_restarts);
     if (long_passes[1] == 0 || long_passes[2] == 0) fail("long: no report after one and after two full turns");
     if (directed_reports != long_reported) begin
       fail($sformatf("long: %0d reports taken, %0d timers reported", directed_reports, long_reported));
