@@ -320,4 +320,7 @@ window given under *Buckets and reports* in the specification, counted from the
 timers, answers and reports the testbench saw. Every answered timer must
 never be reported. These are timers answered after one or two passes, and 80
 timers of the shared bucket's second turn answered 4 cycles apart, from 40
-cycles before the first turn's due time until after its walk.
+cycles before the first turn's due time until after its walk. A further 48
+timers of another bucket are started again 8 cycles apart while the walk
+passes that bucket, and each must be reported once, in the window of its new
+due time.
