@@ -1410,6 +1410,33 @@ module pl_lane_tb;
     end
   end
 
+  // Measure how long table commands wait for a lane slot
+  int unsigned table_wait_now = 0;
+  int unsigned table_wait_order_max = 0;
+  int unsigned table_wait_other_max = 0;
+  int unsigned n_order_gap_held = 0;
+  bit          order_gap_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_sequencer.table_seq_valid && dut.init_done_q) begin
+      if (dut.u_sequencer.table_is_order && dut.u_sequencer.new_order_ahead && !order_gap_seen) begin
+        order_gap_seen = 1;
+        n_order_gap_held++;
+      end
+      if (dut.u_sequencer.seq_table_take) begin
+        if (dut.u_sequencer.table_is_order) begin
+          if (table_wait_now > table_wait_order_max) table_wait_order_max = table_wait_now;
+        end else if (table_wait_now > table_wait_other_max) begin
+          table_wait_other_max = table_wait_now;
+        end
+        table_wait_now = 0;
+        order_gap_seen = 0;
+      end else begin
+        table_wait_now++;
+      end
+    end
+  end
+
   // Progress
   always @(posedge clk) begin
     if (cycle != 0 && cycle % 25000 == 0) begin
@@ -1429,6 +1456,9 @@ module pl_lane_tb;
       if (reasons[r] != 0) $display("  reason %s: %0d", pl_reason_e'(r), reasons[r]);
       if (causes[r] != 0) $display("  cause %s: %0d", pl_cause_e'(r), causes[r]);
     end
+    $display("pl_lane_tb: longest table wait %0d cycles (order), %0d (slot and symbol), %0d order commands behind a new order",
+             table_wait_order_max, table_wait_other_max, n_order_gap_held);
+    if (readback_freed && n_order_gap_held == 0) fail("no order command met a new order within the gap");
     if (reports_mode) begin
       $display("pl_lane_tb: %0d answered timers reported, %0d withdrawn by an unlink, %0d taken, %0d discarded",
                n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded);

@@ -59,10 +59,14 @@ module pl_lane_sequencer
   logic        [      WAIT_W-1:0] deadline_wait_q;
   logic        [   SESSION_W-1:0] rr_q;
   logic                           walk_last_q;
+  logic        [  HANDLE_GAP-2:0] new_order_q;
 
   logic                           unwind_ready;
   logic                           table_ready;
   logic                           table_is_slot_write;
+  logic                           table_is_order;
+  logic                           new_order_ahead;
+  logic                           hold_new_order;
   logic                           walk_ready;
   logic                           deadline_ready;
   logic                           pick_deadline;
@@ -88,9 +92,19 @@ module pl_lane_sequencer
   // A slot write must be followed by a cycle without an exposure request
   assign table_is_slot_write = table_seq_command.table_id == TABLE_SLOT &&
       table_seq_command.write && !table_seq_command.error;
+  assign table_is_order = table_seq_command.table_id == TABLE_ORDER && !table_seq_command.error;
+
+  // A new order names its handle only at its decision, so an order command stays out of the
+  // gap behind every new order. New orders are held back while an order command waits, so
+  // the gap is clear within 4 cycles of its arrival and cannot refill behind a message that
+  // keeps its handle busy.
+  assign new_order_ahead = |new_order_q;
+  assign hold_new_order = table_seq_valid && table_is_order && init_done;
+
   assign table_ready = table_seq_valid && init_done &&
       !(table_is_slot_write && dc_seq_ahead_valid[0]) &&
-      !(table_seq_command.table_id == TABLE_ORDER && !table_seq_command.error && blocked(
+      !(table_is_order && new_order_ahead) &&
+      !(table_is_order && blocked(
       table_seq_command.index,
       lane_seq_busy_valid,
       lane_seq_busy_handle,
@@ -120,7 +134,8 @@ module pl_lane_sequencer
     logic names_order;
 
     assign names_order = arb_lane_msg[s].mtype != MSG_NEW;
-    assign message_ready[s] = arb_lane_valid[s] && !(names_order && blocked(
+    assign message_ready[s] = arb_lane_valid[s] && !(!names_order && hold_new_order) &&
+        !(names_order && blocked(
         arb_lane_msg[s].token[HANDLE_W-1:0],
         lane_seq_busy_valid,
         lane_seq_busy_handle,
@@ -191,7 +206,7 @@ module pl_lane_sequencer
     end else if (pick_table) begin
       op.source = SRC_TABLE;
       op.payload.table_cmd.command = table_seq_command;
-      op.uses_handle = table_seq_command.table_id == TABLE_ORDER && !table_seq_command.error;
+      op.uses_handle = table_is_order;
       op.handle = table_seq_command.index;
     end else if (pick_walk) begin
       op.source = SRC_WALK;
@@ -220,17 +235,20 @@ module pl_lane_sequencer
   assign seq_wheel_take = pick_deadline;
   assign lane_arb_pop = pick_message ? message_pick : '0;
 
-  // Sequencer state: bubble after a slot write, table wait count, last walk read, round robin
+  // Sequencer state: bubble after a slot write, table wait count, last walk read, new orders
+  // in the gap, round robin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bubble_q     <= 1'b0;
-      table_wait_q <= '0;
-      walk_last_q  <= 1'b0;
+      bubble_q        <= 1'b0;
+      table_wait_q    <= '0;
+      walk_last_q     <= 1'b0;
       deadline_wait_q <= '0;
-      rr_q         <= '0;
+      new_order_q     <= '0;
+      rr_q            <= '0;
     end else begin
       bubble_q <= pick_table && table_is_slot_write;
       walk_last_q <= pick_walk;
+      new_order_q <= {new_order_q[HANDLE_GAP-3:0], pick_message && op.payload.msg.mtype == MSG_NEW};
       if (pick_table || !table_seq_valid) begin
         table_wait_q <= '0;
       end else if (table_wait_q != TABLE_URGENT) begin

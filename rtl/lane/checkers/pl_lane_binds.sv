@@ -60,6 +60,8 @@ bind pl_lane_sequencer pl_lane_sequencer_checker u_sequencer_checker (
     .dc_seq_ahead_valid  (dc_seq_ahead_valid),
     .dc_seq_ahead_handle (dc_seq_ahead_handle),
     .table_seq_valid     (table_seq_valid),
+    .table_seq_command   (table_seq_command),
+    .new_order_q         (new_order_q),
     .table_wait_q        (table_wait_q),
     .arb_lane_valid      (arb_lane_valid),
     .unwind_seq_valid    (unwind_seq_valid)

@@ -21,6 +21,8 @@ module pl_lane_sequencer_checker
     input logic        [           2:0]               dc_seq_ahead_valid,
     input logic        [           2:0][HANDLE_W-1:0] dc_seq_ahead_handle,
     input logic                                       table_seq_valid,
+    input pl_table_cmd_t                              table_seq_command,
+    input logic        [HANDLE_GAP-2:0]               new_order_q,
     input logic        [           3:0]               table_wait_q,
     input logic        [NUM_SESSIONS-1:0]             arb_lane_valid,
     input logic                                       unwind_seq_valid
@@ -90,11 +92,60 @@ module pl_lane_sequencer_checker
   )))
   else $error("pl_lane_sequencer_checker: record too close behind another operation");
 
-  // Once initialized, table commands get a slot within the bound
+  // Order commands stay out of the gap behind a new order, and hold new orders back
+  logic order_command;
+
+  assign order_command = table_seq_valid && table_seq_command.table_id == TABLE_ORDER &&
+      !table_seq_command.error;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_table && seq_lane_op_s0.uses_handle |-> new_order_q == '0)
+  else $error("pl_lane_sequencer_checker: order command behind an unallocated new order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) init_done && order_command && pick_message |->
+      seq_lane_op_s0.payload.msg.mtype != MSG_NEW)
+  else $error("pl_lane_sequencer_checker: new order taken while an order command waits");
+
+  // Track drop-copy records close to the waiting command's order
+  logic [HANDLE_GAP-2:0]               record_q;
+  logic [HANDLE_GAP-2:0][HANDLE_W-1:0] record_handle_q;
+  logic                                record_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q <= '0;
+    end else begin
+      record_q <= {record_q[HANDLE_GAP-3:0], pick_dropcopy};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    record_handle_q <= {record_handle_q[HANDLE_GAP-3:0], seq_lane_op_s0.handle};
+  end
+
+  always_comb begin
+    record_close = 1'b0;
+    for (int unsigned i = 0; i < HANDLE_GAP - 1; i++) begin
+      if (record_q[i] && record_handle_q[i] == table_seq_command.index) begin
+        record_close = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (dc_seq_ahead_valid[i] && dc_seq_ahead_handle[i] == table_seq_command.index) begin
+        record_close = 1'b1;
+      end
+    end
+    record_close &= order_command;
+  end
+
+  // Once initialized, a table command gets a slot within 16 cycles of its arrival, or of the
+  // last drop-copy record close to its order. An order command may first wait up to 4 cycles
+  // for new orders ahead to be allocated, which ends before it turns urgent at 8 and so
+  // leaves the bound as it was.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_age_q <= '0;
-    end else if (!init_done || !table_seq_valid || pick_table) begin
+    end else if (!init_done || !table_seq_valid || pick_table || record_close) begin
       table_age_q <= '0;
     end else if (table_age_q != '1) begin
       table_age_q <= table_age_q + 1'b1;
