@@ -11,8 +11,9 @@ DR-25 were found later in the kill controller's event ring, mass-cancel walk
 and token epoch. Rows DR-26 to DR-33 come from a review of two later changes
 to the specification, the wheel's timer state in RAM and the kill
 controller's ring overflow, walk timeout, walked-scope refusal and written
-epoch. Row DR-34 was found in the synthesis of the wheel. The last column
-names the test or run that covers each row.
+epoch. Row DR-34 was found in the synthesis of the wheel, and row DR-35 in
+the lane testbench's readback of freed handles. The last column names the
+test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -413,3 +414,16 @@ names the test or run that covers each row.
        one cycle with timers running, restarts, answers 0 to 7 cycles after
        their starts), the wheel checker in every wheel and top-level run,
        ``make synth-unit UNIT=pl_ack_wheel``
+   * - DR-35
+     - An order table read entered the lane 3 or 4 cycles behind the new
+       order that took its handle and returned the free entry. The lane keeps
+       operations on one handle apart only once the handle is named, and a new
+       order names its handle only at its decision stage, so a table read or
+       release selected 1 to 4 cycles after a new order missed the allocation.
+     - High
+     - The sequencer selects no order table command while a new order is in
+       the 4 stages after select, and holds back new orders while such a
+       command waits. The command's added wait ends within 4 cycles of its
+       arrival, before it turns urgent, so the 16-cycle slot bound holds.
+     - test-lane-readback-allocating, the sequencer checker (gap, held new
+       orders and slot bound) in every lane and top-level run
