@@ -32,6 +32,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold to 15 ps beyond the check after the clock tree and after global
+# routing. The detailed router's parasitics differ from the global estimate, and
+# a register-file write pin that met hold at global routing missed it by 6 ps
+# once routed. Floorplan repair ignores a positive margin.
+export HOLD_SLACK_MARGIN = 15
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1

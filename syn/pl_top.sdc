@@ -16,12 +16,33 @@ set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold 15 [get_clocks clk]
 set_clock_transition 20 [get_clocks clk]
 
-# Port delays on every port but the clock
+# Count port delays from the clock at a register of this block
+#
+# A neighbouring block on the same clock tree launches and captures at the tree's
+# insertion delay, not at the clock port. The port delays are therefore given
+# against the clock as it arrives at the last stage of the reset synchronizer,
+# which stands for any register of the tree, at every corner. Before the tree is
+# built that arrival is the ideal edge, so synthesis and placement see the same
+# budgets as before.
+set port_reference {}
+if {!([info exists pl_before_placement] && $pl_before_placement)} {
+  set port_reference [get_pins -quiet {u_reset_sync.stage2_q*/CLK}]
+  if {[llength $port_reference] != 1} {
+    error "pl_top.sdc: expected one clock pin of u_reset_sync.stage2_q, found [llength $port_reference]"
+  }
+}
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $input_delay_max $data_inputs
-set_input_delay -clock clk -min $input_delay_min $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+if {$port_reference eq {}} {
+  set_input_delay -clock clk -max $input_delay_max $data_inputs
+  set_input_delay -clock clk -min $input_delay_min $data_inputs
+  set_output_delay -clock clk -max $output_delay_max [all_outputs]
+  set_output_delay -clock clk -min $output_delay_min [all_outputs]
+} else {
+  set_input_delay -clock clk -max $input_delay_max -reference_pin $port_reference $data_inputs
+  set_input_delay -clock clk -min $input_delay_min -reference_pin $port_reference $data_inputs
+  set_output_delay -clock clk -max $output_delay_max -reference_pin $port_reference [all_outputs]
+  set_output_delay -clock clk -min $output_delay_min -reference_pin $port_reference [all_outputs]
+}
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
