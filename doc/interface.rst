@@ -644,7 +644,10 @@ beat is accepted. Drop-copy records never wait. A drop-copy stream that
 stalls inside a record therefore holds back the admission queue whose head
 names that record's order, while the other queues go on. A replace
 directly behind a fill of the same order is therefore delayed and checked
-against the filled quantity after that fill. A model can apply lane
+against the filled quantity after that fill. A new order names its handle
+only at its decision, so an order table command also waits while a new order
+is in the 4 stages after select, and new orders wait while an order table
+command is pending. Replaces and cancels are not held. A model can apply lane
 operations one at a time in lane order.
 
 One case differs from that model. A token that names a handle being
