@@ -14,6 +14,13 @@ SYN_ENV = SYN_LIBS="$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)" \
   SYN_DEFINES="PL_RAM_MACROS" \
   SYN_THREADS="$(SYN_THREADS)"
 
+# Record the commit that a run reads, and whether its sources differ from it
+SYN_INPUTS := rtl syn/asap7.mk syn/pl_top.sdc syn/pl_unit.sdc tools/synth.mk tools/synth.tcl
+SYN_COMMIT = { echo "commit $$(git rev-parse --short=12 HEAD 2>/dev/null || echo unknown)"; \
+  if git diff --quiet HEAD -- $(SYN_INPUTS) 2>/dev/null \
+    && [ -z "$$(git ls-files --others --exclude-standard -- $(SYN_INPUTS))" ]; then echo "tree clean"; \
+  else echo "tree modified"; fi; } >$(1)/commit.txt
+
 # Run the synthesis script. Arguments: top, file list, constraints, output folder,
 # top-level parameters (SYN_PARAMS when not given) and a folder for the inner stages
 # that guide the equivalence check (none when not given).
@@ -26,6 +33,7 @@ SYN_RUN = SYN_TOP=$(1) SYN_FILELIST=$(2) SYN_SDC=$(3) SYN_OUT=$(4) $(SYN_ENV) \
 synth:
 	@test -f rtl/pl_top.f || { echo "synth: rtl/pl_top.f does not exist" >&2; exit 1; }
 	@mkdir -p $(SYN_BUILD)/pl_top && rm -f $(SYN_BUILD)/pl_top/summary.txt
+	@$(call SYN_COMMIT,$(SYN_BUILD)/pl_top)
 	@printf '%s\n' "-f rtl/common/ram_macros.f" "-f rtl/pl_top.f" >$(SYN_BUILD)/pl_top/files.f
 	@echo "synth: pl_top at the slow corner, reports in $(SYN_BUILD)/pl_top"
 	@$(call SYN_RUN,pl_top,$(SYN_BUILD)/pl_top/files.f,syn/pl_top.sdc,$(SYN_BUILD)/pl_top)
@@ -34,6 +42,7 @@ synth:
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>" >&2; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$(UNIT) && rm -f $(SYN_BUILD)/$(UNIT)/summary.txt
+	@$(call SYN_COMMIT,$(SYN_BUILD)/$(UNIT))
 	@{ echo "-f rtl/common/ram_macros.f"; \
 	  if [ -f rtl/pl_top.f ]; then echo "-f rtl/pl_top.f"; \
 	  else echo rtl/pl_pkg.sv; \
@@ -60,4 +69,4 @@ $(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%:
 	  || { echo "synth-units: $* FAILED, see $(SYN_BUILD)/$*.log" >&2; exit 1; }
 
 synth-table:
-	@python3 syn/synth_table.py $(SYN_BUILD) pl_top $(SYN_UNITS)
+	@python3 syn/synth_table.py --doc doc/timing.rst $(SYN_BUILD) pl_top $(SYN_UNITS)
