@@ -83,11 +83,14 @@ Running synthesis
 
 ``make synth`` synthesizes ``pl_top`` under ``syn/pl_top.sdc``, and
 ``make synth-unit UNIT=<module>`` one module under ``syn/pl_unit.sdc``. Results go to
-``build/syn/<module>/``, and ``summary.txt`` there gives the figures of the table below.
-``make -j2 synth-units`` synthesizes every unit of the table, and ``make synth-table``
-then prints the table from the summaries of ``pl_top`` and those units. It fails on a
-missing summary or figure, so the table is only printed for a complete set of runs.
-The tools used are listed in ``tools/README.rst``.
+``build/syn/<module>/``. There, ``summary.txt`` gives the figures of the table below, and
+``commit.txt`` gives the commit that the run read and whether the RTL, constraints or
+synthesis files differed from it. ``make -j2 synth-units`` synthesizes every unit of the
+table. ``make synth-table`` then prints the table from the summaries of ``pl_top`` and
+those units and writes it into the Results section of this document. It fails on a
+missing summary, figure or commit record, and on a clock period other than 1876 ps, so
+the table is only written for a complete set of runs. The tools used are listed in
+``tools/README.rst``.
 
 The worst slack is taken from the synthesis tool's estimate of the layout, which
 counts wires, the clock tree and buffers at the ports. The tool trades spare time for
@@ -99,63 +102,79 @@ you can see which paths depend on that repair.
 Results
 -------
 
-The first row was measured by ``make synth`` on the present tree and the others by
-``make synth-unit UNIT=<unit>``, all at full table sizes. Slacks are setup slacks at
-1876 ps in picoseconds, and cells include registers and macros. The ``pl_top`` row was
-measured after the wheel's per-timer state moved into its RAMs and after the kill
-controller's ring overflow count, walk timeout and written epoch were added. The
-``pl_ack_wheel`` row was measured on the same wheel. The other unit rows were measured
-before the mass-cancel walk, the timer wheel and the arbiter's present virtual-time
-rule were added and were not repeated, so the rows of ``pl_arbiter``, ``pl_kill``,
-``pl_egress``, ``pl_lane`` and ``pl_regfile``, which later changes touched, are out of
-date. Moving the wheel's per-timer state from flops into RAM took the wheel from
-68,611 registers and 371,352 cells to 3,739 registers and 31,012 cells. The
-wheel's worst unrepaired path runs from a start queue's read pointer through
-the choice of start and its bucket to the address compare that forwards a
-write to the bucket head RAM's read.
+The block between the two marker comments below is written by ``make synth-table`` and
+is not edited by hand. The ``pl_top`` row comes from ``make synth`` and the other rows
+from ``make synth-unit UNIT=<unit>``, all at full table sizes. After a change to the RTL,
+you rerun the units it touches and ``make synth``, then ``make synth-table``, which
+replaces the rows and states the commit of each. Slacks are setup slacks at 1876 ps in
+picoseconds, and cells include registers and macros. The ends of the worst path are
+named by register, or by port where the path starts or ends at one.
 
-================  ========  ==========  =====  ======================================  =======
-Unit              Slack     Unrepaired  Depth  Worst path                              Cells
-================  ========  ==========  =====  ======================================  =======
-pl_top            42.1      -258.0      36     Port rate register to rate bucket       572,668
-pl_arb_sorter     0.4       -189.6      32     Sort stage 3 to stage 4 words           14,443
-pl_arb_merger     17.9      -232.3      24     Sorted words in to merge stage 0        7,469
-pl_arb_grant      14.2      57.8        19     Merged words in to bucket refund out    3,736
-pl_arbiter        3.1       -253.7      34     Grant register to request word          82,839
-pl_framer         15.5      21.1        26     Skid buffer to cancel queue             5,881
-pl_lane_decision  24.7      23.7        18     Operation in to consume out             259
-pl_exposure       42.3      -373.3      28     Commit in to account candidate          44,703
-pl_order_table    9.8       -209.3      13     Entry RAM bank select to entry out      20,043
-pl_symbol_table   104.8     67.1        7      Price RAM read to price out             16,983
-pl_lane           51.8      -431.5      38     Static check carry to lane reason       126,689
-pl_egress         7.6       14.1        17     Session read index to killed queue      52,211
-pl_response       13.4      -211.4      13     Egress response valid in to ready out   60,767
-pl_echo           67.2      -47.9       31     Cycle counter to age limit              69,666
-pl_kill           23.6      -183.9      22     Ring batch FIFO pointer to storage      14,746
-pl_regfile        9.5       -135.0      16     Desk write address to watchdog write    47,781
-pl_watchdog       307.0     226.7       32     Timer count increment                   5,028
-pl_stats          370.9     311.7       31     Counter increment                       10,267
-pl_ack_wheel      16.0      -532.7      35     Start queue head to bucket head read    31,012
-================  ========  ==========  =====  ======================================  =======
+.. begin generated synthesis table
 
-The full design has 130,163 registers and 567,542 um2 of cells and macros. Its worst
-path by the layout estimate runs from a port's rate register in the register file to
-that port's rate bucket level in the lane. Its worst unrepaired path (-258.0 ps) is
-the wheel's, from a start queue's read pointer to the bucket head RAM's forward
-register, as in the wheel's own run. The read address of the
-order-entry macros, which reaches 512 macros, is the path to watch in a layout at
-full size.
+.. This block is written by make synth-table from the synthesis summaries.
 
-An earlier run of the lane missed by 8.3 ps on a chain of 23 full adders from the
-exposure request register to the long headroom base. The exposure unit now offsets
-both the limit and its cap by the position in parallel, and the cap compare only
-selects between the two sums, so the compare and its mux no longer lie ahead of the
-adder. The ``pl_exposure`` and ``pl_lane`` rows were measured after this change by
-``make synth-unit UNIT=pl_exposure`` and ``make synth-unit UNIT=pl_lane``, and the
-headroom base is the worst path of neither run. Before the change the same two targets
-gave 39.4 ps for the exposure unit, on the sum of the held-quantity partial products,
-and 50.0 ps for the lane, in the static check, so the miss had not recurred there
-either.
+Every row was measured on commit ``943c20e96c2c``.
+
+================  =====  ==========  =====  ============================================================================================================================  =======  =========
+Unit              Slack  Unrepaired  Depth  Worst path                                                                                                                    Cells    Registers
+================  =====  ==========  =====  ============================================================================================================================  =======  =========
+pl_top            42.1   -258.0      36     u_regfile.u_config.port_rate_q[102] to u_lane.u_rate_limiter.g_bucket[6].level_q[28]                                          572,668  130,163
+pl_arb_sorter     0.4    -189.6      32     g_stage[3].u_stage.stage_words_q[70] to g_stage[4].u_stage.stage_words_q[99]                                                  14,443   2,640
+pl_arb_merger     17.9   -232.3      24     merge_words_in[69] to g_stage[0].u_stage.stage_words_q[625]                                                                   7,469    1,885
+pl_arb_grant      14.2   57.8        19     merge_grant_words[37] to grant_bucket_refund[11]                                                                              3,736    120
+pl_arbiter        0.4    -112.1      32     u_grant.grant_q[118] to u_request.word_q[286]                                                                                 83,003   14,763
+pl_framer         22.3   37.1        30     u_skid.main_data_q[32] to msg_q[183]                                                                                          5,540    1,555
+pl_lane_decision  1.4    11.0        21     lane_op_s6[193] to decide_consume_s6                                                                                          273      0
+pl_exposure       42.1   -376.4      41     after_product_s5_q[0] to account_alone_s6_q[63]                                                                               45,073   8,112
+pl_order_table    27.3   -214.4      13     u_entry_ram.g_macros.u_banked.read_bank_q[6] to ord_lane_entry_s1[74]                                                         21,330   1,160
+pl_symbol_table   158.8  82.9        8      u_price_ram.g_macros.u_banked.read_pending_q to sym_lane_price_s2[5]                                                          17,143   4,455
+pl_lane           54.4   -364.1      47     u_static_check.carry_s4_q[3] to u_static_check.over_notional_s5_q                                                             127,131  22,357
+pl_ack_wheel      16.0   -532.7      24     u_engine.walk_tick_q[0] to u_engine.u_prev_ram.g_bank[2].u_ram.g_macros.u_banked.g_bank[2].g_column[0].g_deep.u_macro/ren_in  31,012   3,739
+pl_egress         1.6    -153.8      15     g_session[3].u_session.read_index_q[1] to g_session[3].u_session.u_killed_queue.storage_q[1][27]                              51,634   13,101
+pl_response       46.5   -100.6      17     egr_rsp[112] to g_port[2].u_port.u_queue.storage_q[7][73]                                                                     61,754   15,664
+pl_echo           28.4   -118.6      30     cycle_q[0] to age_limit_q[32]                                                                                                 69,557   17,387
+pl_kill           7.9    -124.0      14     echo_trip_s1[170] to kill_lane_walk_valid                                                                                     17,210   4,326
+pl_regfile        7.1    -27.3       25     u_desk.ar_held_q to data_r2_q[8]                                                                                              47,814   11,922
+pl_watchdog       304.9  188.3       32     g_timer[21].count_q[0] to g_timer[21].count_q[31]                                                                             5,027    816
+pl_stats          323.3  271.9       25     counter_q[2240] to counter_q[2271]                                                                                            10,021   2,868
+================  =====  ==========  =====  ============================================================================================================================  =======  =========
+
+The ``pl_top`` run has 130,163 registers and 567,542 um2 of cells and macros.
+
+.. end generated synthesis table
+
+On commit ``943c20e96c2c`` no run has a negative slack by the layout estimate, and the
+full design meets the clock with 42.1 ps. Four units are met by less than 5 ps:
+
+================  ===========  ==============================================  ==========================================================  =====
+Unit              Slack (ps)   Start                                           End                                                         Depth
+================  ===========  ==============================================  ==========================================================  =====
+pl_arb_sorter     0.4          ``g_stage[3].u_stage.stage_words_q[70]``        ``g_stage[4].u_stage.stage_words_q[99]``                    32
+pl_arbiter        0.4          ``u_grant.grant_q[118]``                        ``u_request.word_q[286]``                                   32
+pl_lane_decision  1.4          ``lane_op_s6[193]`` (port)                      ``decide_consume_s6`` (port)                                21
+pl_egress         1.6          ``g_session[3].u_session.read_index_q[1]``      ``g_session[3].u_session.u_killed_queue.storage_q[1][27]``  15
+================  ===========  ==============================================  ==========================================================  =====
+
+For each of the four, the synthesis tool guessed that a build for speed would leave 569
+to 1,024 ps of the period unused, so the small slack is the area trade described above
+and not a path at its limit. The sorter's path is the two compare levels of one sort
+stage. The arbiter's runs from a landed grant through the finish-tag add into the
+port's request word. The decision unit has no registers, so its path runs from input
+to output and carries the unit budget of 375 ps at both ends.
+
+The worst path of the full design by the layout estimate runs from a port's rate
+register in the register file to that port's rate bucket level in the lane. Its worst
+unrepaired path (-258.0 ps) is the wheel's, from a start queue's read pointer to the
+forward register of the bucket head RAM, as in the wheel's own run (-532.7 ps). The
+full design holds 1,736 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros. The
+read address of the order-entry macros, which fans out to 512 of them, is the path to
+watch in a layout at full size.
+
+The exposure unit offsets both the limit and its cap by the position in parallel, and
+the cap compare only selects between the two sums. No compare or mux therefore lies
+ahead of the headroom adder. An earlier form, with the compare ahead of the adder,
+missed the clock by 8.3 ps in the lane.
 
 Layout
 ------
