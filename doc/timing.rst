@@ -293,11 +293,35 @@ out) with the platform's RVT cell models and the macro models of ``dv/macros``:
   output is unknown on any of the 2,000 cycles after release, or if the ingress ports
   never become ready.
 
-Both passed on the netlist at the layout sizes. ``idle-latency`` gave the same
-latencies as the RTL (26 cycles to the first egress beat and to a lane reject,
-7 cycles to a framer reject), and ``--scenario=one-port`` also passed. After reset the
-ingress ports were ready 260 cycles after release. With reset never asserted, the same
-testbench failed with every control output unknown.
+The runs below were made on commit ``943c20e96c2c``, with the netlist of
+``make pnr-netlist`` at the sizes of ``PNR_PARAMS`` (544,447 cells and 133,677
+registers). They ran on a shared machine with other jobs, so take the times as a guide.
+The synthesis ran on four threads, and the time of ``make gls-top`` is mostly the build
+of the harness, which each call repeats (the scenario itself ran in 13 to 16 s).
+
+=================================================  ======  ========
+Make target                                        Result  Time (s)
+=================================================  ======  ========
+``make pnr-netlist``                               Done    227
+``make gls-top``                                   Pass    116
+``make gls-top GLS_SCENARIO=--scenario=one-port``  Pass    86
+``make gls-reset``                                 Pass    10
+=================================================  ======  ========
+
+``idle-latency`` took 26 cycles from the first ingress beat to the first egress beat
+and to the response of a lane reject, and 7 cycles to the response of a framer reject,
+the same as the RTL harness. ``one-port`` sent an order, a replace and a cancel with
+their acknowledgements, read back the slots and account notionals after each, and had
+the cancel of a freed order rejected. After reset the ingress ports were ready 260
+cycles after release. A copy of the reset testbench that never asserts reset failed on
+the same netlist, with control outputs unknown on all 2,000 cycles and the ingress ports
+never ready.
+
+At these sizes the handle tables have 64 entries, so their two-port wrappers hold a
+single bank of macros, and synthesis warns that the bank select of the read data can
+index past that bank. The select is loaded from the bank of each read, which is always
+0, and the read data is only used in the cycle after a read, so the netlist behaves as
+the RTL. The warning does not occur at full size, where ``make elab`` checks the design.
 
 Known issues
 ------------
@@ -311,6 +335,7 @@ Known issues
 * Narrow two-port tables (the free list) use a quarter of each macro word.
 * The ``fakeregfile`` macros route clean only with the M5 blockage at their pin edge.
   A routable macro view would make the hook unnecessary.
-* At full size the unrepaired paths of the echo comparator (-368.9 ps) and of the
-  symbol table's held write (from an admission queue's read address, -295.0 ps) depend
-  on the buffering of wide fan-out nets, which only a layout at full size would show.
+* At full size the unrepaired paths of the timer wheel (-532.7 ps in its own run,
+  -258.0 ps in the full design) and of the exposure unit's partial products (-376.4 ps
+  in its own run, -364.1 ps in the lane) meet the clock only by the layout estimate,
+  which a layout at full size would have to confirm (see Results).
