@@ -317,11 +317,12 @@ cycles after release. A copy of the reset testbench that never asserts reset fai
 the same netlist, with control outputs unknown on all 2,000 cycles and the ingress ports
 never ready.
 
-At these sizes the handle tables have 64 entries, so their two-port wrappers hold a
-single bank of macros, and synthesis warns that the bank select of the read data can
-index past that bank. The select is loaded from the bank of each read, which is always
-0, and the read data is only used in the cycle after a read, so the netlist behaves as
-the RTL. The warning does not occur at full size, where ``make elab`` checks the design.
+At these sizes the slot and handle tables have 64 entries, so their two-port wrappers
+hold a single bank of macros, and synthesis warns that the bank select of the read data
+can index past that bank. The select is loaded from the bank of each read, which is
+always 0, and the macro data is only taken in the cycle after a read, so the netlist
+behaves as the RTL. The warning does not occur at full size, where ``make elab`` checks
+the design.
 
 Known issues
 ------------
