@@ -210,6 +210,9 @@ module pl_lane_tb;
   int n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded;
   bit readback_hold[int];
   bit readback_freed;
+  bit gap_mode;
+  bit gap_flood;
+  bit gap_flood_dropcopy;
   int reasons[256];
   int causes [256];
 
@@ -907,6 +910,9 @@ module pl_lane_tb;
     full_mode = $test$plusargs("full");
     reports_mode = $test$plusargs("reports");
     readback_freed = $test$plusargs("readback-freed");
+    gap_flood = $test$plusargs("gap-flood");
+    gap_flood_dropcopy = $test$plusargs("gap-flood-dropcopy");
+    gap_mode = gap_flood || $test$plusargs("gap-cases");
     for (int p = 0; p < 16; p++) begin
       cfg.port_rate[p]  = (p < 3) ? 17'(65536 / 60) : 17'(65536 / 6);
       cfg.port_depth[p] = (p == 15) ? 16'd0 : 16'd4;
@@ -955,63 +961,66 @@ module pl_lane_tb;
       for (int s = 0; s < 4; s++) begin
         if (lane_arb_pop[s]) void'(queue_msgs[s].pop_front());
       end
-      if ($urandom_range(0, 99) < 60 && cycle > 400) make_message();
-      if ($urandom_range(0, 99) < (full_mode ? 3 : 20) && dc_beats.size() < 8) exchange_step();
-      if ($urandom_range(0, 999) < 3 && dc_beats.size() < 8) begin
-        pl_dc_rec_t r;
-        r = '0;
-        r.rtype = pl_dc_type_e'($urandom_range(1, 7));
-        r.token = {$urandom, $urandom};
-        push_dc(r, 0);
-      end
-      if ($urandom_range(0, 999) < 5 && px_beats.size() < 4) begin
-        if ($urandom_range(0, 9) == 0) px_seq += 3;
-        push_price($urandom_range(0, N_SYMBOLS - 1), 1000 + $urandom_range(0, 300), px_seq);
-        px_seq++;
-      end
-      // Read back an entry after its replace has ended
-      if (readback_due.size() != 0 && readback_due[0] <= cycle && table_reqs.size() < 2) begin
-        void'(readback_due.pop_front());
-        push_table(0, TABLE_ORDER, 0, readback_handle.pop_front(), '0);
-      end
-      if ($urandom_range(0, 999) < 4 && table_reqs.size() < 2) begin
-        int which;
-        which = $urandom_range(0, 3);
-        if (which == 0)
-          push_table($urandom_range(0, 1), TABLE_SLOT, 0, $urandom_range(0, N_SLOTS - 1), '0);
-        else if (which == 1) push_table(0, TABLE_SYMBOL, 0, $urandom_range(0, N_SYMBOLS), '0);
-        else if (which == 2)
-          push_table($urandom_range(0, 1), TABLE_ORDER, 0, $urandom_range(0, 1100), '0);
-        else if (!full_mode) begin
-          logic [255:0] d;
-          int i;
-          i = $urandom_range(0, N_SLOTS - 1);
-          d = '0;
-          d[31:0] = 32'($urandom_range(150, 400));
-          d[63:32] = 32'($urandom_range(150, 400));
-          d[95:64] = 32'($urandom_range(0, 40)) - 32'd20;
-          d[164:160] = 5'(i % N_ACCOUNTS);
-          d[187:176] = 12'(i % N_SYMBOLS);
-          push_table(0, TABLE_SLOT, 1, i, d);
+      // Random stimulus, unless a directed case drives its own
+      if (!gap_mode) begin
+        if ($urandom_range(0, 99) < 60 && cycle > 400) make_message();
+        if ($urandom_range(0, 99) < (full_mode ? 3 : 20) && dc_beats.size() < 8) exchange_step();
+        if ($urandom_range(0, 999) < 3 && dc_beats.size() < 8) begin
+          pl_dc_rec_t r;
+          r = '0;
+          r.rtype = pl_dc_type_e'($urandom_range(1, 7));
+          r.token = {$urandom, $urandom};
+          push_dc(r, 0);
         end
+        if ($urandom_range(0, 999) < 5 && px_beats.size() < 4) begin
+          if ($urandom_range(0, 9) == 0) px_seq += 3;
+          push_price($urandom_range(0, N_SYMBOLS - 1), 1000 + $urandom_range(0, 300), px_seq);
+          px_seq++;
+        end
+        // Read back an entry after its replace has ended
+        if (readback_due.size() != 0 && readback_due[0] <= cycle && table_reqs.size() < 2) begin
+          void'(readback_due.pop_front());
+          push_table(0, TABLE_ORDER, 0, readback_handle.pop_front(), '0);
+        end
+        if ($urandom_range(0, 999) < 4 && table_reqs.size() < 2) begin
+          int which;
+          which = $urandom_range(0, 3);
+          if (which == 0)
+            push_table($urandom_range(0, 1), TABLE_SLOT, 0, $urandom_range(0, N_SLOTS - 1), '0);
+          else if (which == 1) push_table(0, TABLE_SYMBOL, 0, $urandom_range(0, N_SYMBOLS), '0);
+          else if (which == 2)
+            push_table($urandom_range(0, 1), TABLE_ORDER, 0, $urandom_range(0, 1100), '0);
+          else if (!full_mode) begin
+            logic [255:0] d;
+            int i;
+            i = $urandom_range(0, N_SLOTS - 1);
+            d = '0;
+            d[31:0] = 32'($urandom_range(150, 400));
+            d[63:32] = 32'($urandom_range(150, 400));
+            d[95:64] = 32'($urandom_range(0, 40)) - 32'd20;
+            d[164:160] = 5'(i % N_ACCOUNTS);
+            d[187:176] = 12'(i % N_SYMBOLS);
+            push_table(0, TABLE_SLOT, 1, i, d);
+          end
+        end
+        // Kill state changes now and then
+        if ($urandom_range(0, 1999) == 0) begin
+          kill_state.port_tripped[$urandom_range(0, 15)] <= 1'b1;
+        end
+        if ($urandom_range(0, 1999) == 0) begin
+          kill_state.account_cancel_only[$urandom_range(0, N_ACCOUNTS-1)] <= 1'b1;
+        end
+        if ($urandom_range(0, 2999) == 0) kill_state <= '0;
+        if ($urandom_range(0, 4999) == 0) kill_state.global_tripped <= 1'b1;
+        if ($urandom_range(0, 1999) == 0) begin
+          kill_state.account_tripped[$urandom_range(0, N_ACCOUNTS-1)] <= 1'b1;
+        end
+        if ($urandom_range(0, 2999) == 0)
+          kill_state.session_cancel_only[$urandom_range(0, 3)] <= 1'b1;
+        if ($urandom_range(0, 2999) == 0)
+          cfg.session_mode[$urandom_range(0, 3)] <= pl_session_mode_e'($urandom_range(0, 3));
+        if ($urandom_range(0, 999) == 0) for (int k = 0; k < 4; k++) cfg.session_mode[k] <= MODE_LIVE;
       end
-      // Kill state changes now and then
-      if ($urandom_range(0, 1999) == 0) begin
-        kill_state.port_tripped[$urandom_range(0, 15)] <= 1'b1;
-      end
-      if ($urandom_range(0, 1999) == 0) begin
-        kill_state.account_cancel_only[$urandom_range(0, N_ACCOUNTS-1)] <= 1'b1;
-      end
-      if ($urandom_range(0, 2999) == 0) kill_state <= '0;
-      if ($urandom_range(0, 4999) == 0) kill_state.global_tripped <= 1'b1;
-      if ($urandom_range(0, 1999) == 0) begin
-        kill_state.account_tripped[$urandom_range(0, N_ACCOUNTS-1)] <= 1'b1;
-      end
-      if ($urandom_range(0, 2999) == 0)
-        kill_state.session_cancel_only[$urandom_range(0, 3)] <= 1'b1;
-      if ($urandom_range(0, 2999) == 0)
-        cfg.session_mode[$urandom_range(0, 3)] <= pl_session_mode_e'($urandom_range(0, 3));
-      if ($urandom_range(0, 999) == 0) for (int k = 0; k < 4; k++) cfg.session_mode[k] <= MODE_LIVE;
     end
   end
 
@@ -1284,7 +1293,7 @@ module pl_lane_tb;
             issued_tokens.push_back(t);
             if (issued_tokens.size() > 64) void'(issued_tokens.pop_front());
             // The exchange sees it, unless egress drops it
-            if ($urandom_range(0, 99) < 5) begin
+            if (!gap_mode && $urandom_range(0, 99) < 5) begin
               pl_unwind_t u;
               u.mtype = MSG_NEW;
               u.handle = t.handle;
@@ -1437,6 +1446,286 @@ module pl_lane_tb;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Directed order commands around new orders
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int  handle;
+    int  port;
+    bit  write;
+    bit  check_entry;
+    bit  expect_live;
+    bit  expect_error;
+  } gap_check_t;
+
+  gap_check_t      gap_checks[$];
+  longint unsigned gap_accepts[$];
+  longint unsigned last_new_select = 0;
+  longint unsigned last_close_record = 0;
+  bit              new_seen = 0;
+  bit              gap_started = 0;
+  bit              table_valid_before = 0;
+  bit              distance_seen[8];
+  int unsigned     n_gap_reads = 0;
+  int unsigned     n_gap_writes = 0;
+  int unsigned     command_latency_max = 0;
+  int unsigned     hold_now = 0;
+  int unsigned     hold_max = 0;
+  int unsigned     hold_after_record_max = 0;
+  int unsigned     n_polls = 0;
+
+  // A new order that passes every check on its slot
+  function automatic pl_msg_t gap_new_order(int port, int session, int slot);
+    pl_msg_t m;
+    m = '0;
+    m.mtype = MSG_NEW;
+    m.port = 4'(port);
+    m.session = 2'(session);
+    m.seq = 16'($urandom);
+    m.slot = 13'(slot);
+    m.account = 5'(slot % N_ACCOUNTS);
+    m.symbol = 12'(slot % N_SYMBOLS);
+    m.side = 0;
+    m.price = 32'(1100 + 20 * (slot % N_SYMBOLS));
+    m.quantity = 32'd5;
+    m.client_id = $urandom;
+    return m;
+  endfunction
+
+  function automatic int gap_slot(int n);
+    int slot;
+    slot = n % N_SLOTS;
+    if (slot % N_SYMBOLS == 7) slot--;
+    return slot;
+  endfunction
+
+  // Place a new order and an order command k cycles apart, the command first for negative k
+  task automatic gap_case(int k, bit write, int handle, int port);
+    logic [255:0] d;
+    gap_check_t c;
+    d = '0;
+    if (k < 0) begin
+      push_table(0, TABLE_ORDER, write, handle, d);
+      repeat (-k) @(posedge clk);
+      queue_msgs[0].push_back(gap_new_order(port, 0, gap_slot(handle)));
+    end else begin
+      queue_msgs[0].push_back(gap_new_order(port, 0, gap_slot(handle)));
+      repeat (k) @(posedge clk);
+      push_table(0, TABLE_ORDER, write, handle, d);
+    end
+    c.handle = handle;
+    c.port = port;
+    c.write = write;
+    c.check_entry = 1;
+    c.expect_live = k >= 0;
+    c.expect_error = 0;
+    gap_checks.push_back(c);
+    if (write) begin
+      // Read the entry back after the refused release
+      repeat (30) @(posedge clk);
+      push_table(0, TABLE_ORDER, 0, handle, d);
+      c.write = 0;
+      c.expect_live = 1;
+      gap_checks.push_back(c);
+    end
+    repeat (60) @(posedge clk);
+  endtask
+
+  // Keep every admission queue stocked with new orders and poll allocated entries
+  task automatic gap_flood_run(int unsigned length);
+    int unsigned n;
+    n = 0;
+    for (int unsigned t = 0; t < length; t++) begin
+      @(posedge clk);
+      for (int s = 0; s < 4; s++) begin
+        while (queue_msgs[s].size() < 4) begin
+          int port;
+          port = $urandom_range(3, 14);
+          if (port == 5) port = 6;
+          queue_msgs[s].push_back(gap_new_order(port, s, gap_slot(n)));
+          n++;
+        end
+      end
+      if (t % 50 == 49 && m_fresh != 0 && table_reqs.size() == 0) begin
+        int h;
+        gap_check_t c;
+        h = $urandom_range(0, m_fresh - 1);
+        c = '{handle: h, port: 0, write: 0, check_entry: 0, expect_live: 0, expect_error: 0};
+        n_polls++;
+        // Every fourth poll comes from both control ports back to back
+        push_table(0, TABLE_ORDER, 0, h, '0);
+        gap_checks.push_back(c);
+        if (t % 200 == 199) begin
+          push_table(1, TABLE_ORDER, 0, (h + 1) % m_fresh, '0);
+          c.handle = (h + 1) % m_fresh;
+          gap_checks.push_back(c);
+        end
+        // Records on the polled order every 4 cycles, in the drop-copy variant
+        if (gap_flood_dropcopy && t % 200 == 99 && dc_beats.size() == 0) begin
+          for (int r = 0; r < 25; r++) begin
+            pl_dc_rec_t rec;
+            pl_token_t tok;
+            rec = '0;
+            rec.rtype = DC_FILL;
+            tok = '0;
+            tok.handle = HANDLE_W'(h);
+            tok.epoch = ~cfg.epoch;
+            rec.token = tok;
+            push_dc(rec, 0);
+          end
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    if (gap_mode) begin
+      wait (init_done);
+      wait (cycle >= 400 && table_reqs.size() == 0);
+      repeat (100) @(posedge clk);
+      gap_started = 1;
+      if (gap_flood) begin
+        $display("pl_lane_tb: flood of new orders with order table polls every 50 cycles%0s",
+                 gap_flood_dropcopy ? ", 25 records on every fourth polled order" : "");
+        gap_flood_run(cycles_to_run - 2000);
+      end else begin
+        int handle;
+        handle = 0;
+        for (int write = 0; write < 2; write++) begin
+          for (int k = -2; k <= 6; k++) begin
+            $display("pl_lane_tb: order %0s %0d cycles %0s the new order that takes handle %0d",
+                     write ? "release" : "read", k < 0 ? -k : k, k < 0 ? "before" : "after",
+                     handle);
+            gap_case(k, write, handle, 3 + handle % 2);
+            handle++;
+          end
+        end
+
+        // A refused order command and a slot read neither wait behind a new order nor hold one
+        for (int k = -1; k <= 1; k++) begin
+          gap_check_t c;
+          $display("pl_lane_tb: order read beyond the table and slot read %0d cycles from a new order", k);
+          c = '{handle: HANDLE_DEPTH + 5, port: 0, write: 0, check_entry: 0, expect_live: 0,
+                expect_error: 1};
+          if (k < 0) push_table(0, TABLE_ORDER, 0, HANDLE_DEPTH + 5, '0);
+          queue_msgs[1].push_back(gap_new_order(6, 1, gap_slot(handle)));
+          handle++;
+          if (k > 0) @(posedge clk);
+          if (k >= 0) push_table(0, TABLE_ORDER, 0, HANDLE_DEPTH + 5, '0);
+          gap_checks.push_back(c);
+          push_table(0, TABLE_SLOT, 0, 3, '0);
+          c.handle = 3;
+          c.expect_error = 0;
+          gap_checks.push_back(c);
+          repeat (60) @(posedge clk);
+        end
+      end
+    end
+  end
+
+  // Distances between a new order's select and an order command's arrival, and the hold
+  always @(posedge clk) begin
+    if (gap_mode && rst_n) begin
+      if (dut.u_sequencer.pick_dropcopy &&
+          dut.u_sequencer.op.handle == dut.u_sequencer.table_seq_command.index)
+        last_close_record = cycle;
+      if (dut.u_sequencer.table_seq_valid && !table_valid_before &&
+          dut.u_sequencer.table_is_order && new_seen && cycle - last_new_select < 8) begin
+        distance_seen[cycle-last_new_select] = 1;
+      end
+      if (dut.u_sequencer.seq_table_take && dut.u_sequencer.table_is_order && new_seen &&
+          cycle - last_new_select < 5) begin
+        fail($sformatf("order command selected %0d cycles after a new order",
+                       cycle - last_new_select));
+      end
+      if (dut.u_sequencer.pick_message && dut.u_sequencer.op.payload.msg.mtype == MSG_NEW) begin
+        last_new_select = cycle;
+        new_seen = 1;
+      end
+      table_valid_before = dut.u_sequencer.table_seq_valid && !dut.u_sequencer.seq_table_take;
+
+      // Count cycles in which a new order at a queue head is held back
+      begin
+        bit held;
+        held = 0;
+        for (int s = 0; s < 4; s++) begin
+          if (arb_lane_valid[s] && arb_lane_msg[s].mtype == MSG_NEW &&
+              dut.u_sequencer.hold_new_order)
+            held = 1;
+        end
+        if (held) begin
+          hold_now++;
+          if (hold_now > hold_max) hold_max = hold_now;
+        end else if (hold_now != 0) begin
+          if (last_close_record + hold_now >= cycle &&
+              cycle - last_close_record > hold_after_record_max)
+            hold_after_record_max = int'(cycle - last_close_record);
+          hold_now = 0;
+        end
+      end
+
+      // Command latency from acceptance to response
+      if (gap_started && reg_lane_req_valid && lane_reg_req_ready) gap_accepts.push_back(cycle);
+      if (gap_started && lane_reg_rsp_valid && gap_accepts.size() != 0) begin
+        int unsigned latency;
+        latency = int'(cycle - gap_accepts.pop_front());
+        if (latency > command_latency_max) command_latency_max = latency;
+      end
+
+      // Directed responses
+      if (lane_reg_rsp_valid && gap_checks.size() != 0) begin
+        gap_check_t c;
+        c = gap_checks.pop_front();
+        if (c.write) begin
+          n_gap_writes++;
+          if (!lane_reg_rsp.error) fail($sformatf("release of handle %0d not refused", c.handle));
+        end else begin
+          n_gap_reads++;
+          if (lane_reg_rsp.error != c.expect_error)
+            fail($sformatf("read of index %0d: error bit %0d", c.handle, lane_reg_rsp.error));
+          // A command ahead of the new order reads the free entry, one behind it the allocation
+          if (c.check_entry && c.expect_live && (lane_reg_rsp.rdata[217:216] != 2'd1 ||
+                                                 int'(lane_reg_rsp.rdata[203:200]) != c.port ||
+                                                 lane_reg_rsp.rdata[219:218] != 2'd1))
+            fail($sformatf("read of handle %0d: state %0d request %0d port %0d, expected live new order of port %0d",
+                           c.handle, lane_reg_rsp.rdata[217:216], lane_reg_rsp.rdata[219:218],
+                           lane_reg_rsp.rdata[203:200], c.port));
+          if (c.check_entry && !c.expect_live && lane_reg_rsp.rdata[217:216] != 2'd0)
+            fail($sformatf("read of handle %0d ahead of its new order: state %0d, expected free",
+                           c.handle, lane_reg_rsp.rdata[217:216]));
+        end
+      end
+    end
+  end
+
+  function automatic void gap_report();
+    $display("pl_lane_tb: %0d order reads and %0d releases checked, %0d polls, longest command latency %0d cycles",
+             n_gap_reads, n_gap_writes, n_polls, command_latency_max);
+    $display("pl_lane_tb: new orders held at most %0d cycles, ending at most %0d cycles after a close record",
+             hold_max, hold_after_record_max);
+    if (gap_checks.size() != 0) fail($sformatf("%0d directed commands never answered", gap_checks.size()));
+    if (!gap_flood) begin
+      for (int d = 1; d <= 5; d++) begin
+        $display("pl_lane_tb: order command arriving %0d cycles after a new order: %0s", d,
+                 distance_seen[d] ? "seen" : "not seen");
+        if (!distance_seen[d]) fail($sformatf("no order command arrived %0d cycles after a new order", d));
+      end
+      if (n_gap_reads != 24 || n_gap_writes != 9) fail("directed responses missing");
+      if (hold_max > 1) fail($sformatf("new orders held %0d cycles in the directed cases", hold_max));
+      if (table_wait_other_max != 0)
+        fail("a slot read or refused order command waited");
+    end else begin
+      if (n_polls < 10) fail("too few polls");
+      if (!gap_flood_dropcopy && command_latency_max > 40)
+        fail($sformatf("command latency %0d above 40 cycles", command_latency_max));
+      if (!gap_flood_dropcopy && hold_max > 16)
+        fail($sformatf("new orders held %0d cycles behind an order command", hold_max));
+      if (hold_after_record_max > 16)
+        fail($sformatf("new orders held %0d cycles after the last close record", hold_after_record_max));
+    end
+  endfunction
+
   // Progress
   always @(posedge clk) begin
     if (cycle != 0 && cycle % 25000 == 0) begin
@@ -1459,6 +1748,7 @@ module pl_lane_tb;
     $display("pl_lane_tb: longest table wait %0d cycles (order), %0d (slot and symbol), %0d order commands behind a new order",
              table_wait_order_max, table_wait_other_max, n_order_gap_held);
     if (readback_freed && n_order_gap_held == 0) fail("no order command met a new order within the gap");
+    if (gap_mode) gap_report();
     if (reports_mode) begin
       $display("pl_lane_tb: %0d answered timers reported, %0d withdrawn by an unlink, %0d taken, %0d discarded",
                n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded);

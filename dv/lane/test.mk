@@ -53,3 +53,19 @@ build-test-lane-random-4state: $(LANE_BUILD)/4state/files.f
 
 test-lane-random-4state: build-test-lane-random-4state
 	$(call SIM4_RUN_CMD,$(LANE_BUILD)/4state/files.f,pl_lane_tb,1) +seed=4 +cycles=60000
+
+# Order table reads and releases arriving 2 cycles before to 6 cycles after the new order that takes their handle
+TESTS += test-lane-gap-cases test-lane-gap-flood test-lane-gap-flood-dropcopy
+.PHONY: test-lane-gap-cases test-lane-gap-flood test-lane-gap-flood-dropcopy
+build-test-lane-gap-cases build-test-lane-gap-flood build-test-lane-gap-flood-dropcopy: $(LANE_BUILD)/Vtb
+
+test-lane-gap-cases: build-test-lane-gap-cases
+	$(LANE_BUILD)/Vtb +seed=6 +cycles=4000 +gap-cases +verilator+rand+reset+2 +verilator+seed+6
+
+# Every admission queue full of new orders, order table polls every 50 cycles from one or both ports
+test-lane-gap-flood: build-test-lane-gap-flood
+	$(LANE_BUILD)/Vtb +seed=7 +cycles=20000 +gap-flood +verilator+rand+reset+2 +verilator+seed+7
+
+# The same, with 25 back-to-back records on every fourth polled order
+test-lane-gap-flood-dropcopy: build-test-lane-gap-flood-dropcopy
+	$(LANE_BUILD)/Vtb +seed=8 +cycles=20000 +gap-flood-dropcopy +verilator+rand+reset+2 +verilator+seed+8
