@@ -12,8 +12,10 @@ and token epoch. Rows DR-26 to DR-33 come from a review of two later changes
 to the specification, the wheel's timer state in RAM and the kill
 controller's ring overflow, walk timeout, walked-scope refusal and written
 epoch. Row DR-34 was found in the synthesis of the wheel, and row DR-35 in
-the lane testbench's readback of freed handles. The last column names the
-test or run that covers each row.
+the lane testbench's readback of freed handles. Rows DR-36 to DR-39 come
+from a review of that fix by concrete cases. They are still open, and their
+fix column gives the change proposed. The last column names the test or run
+that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -427,3 +429,49 @@ test or run that covers each row.
        arrival, before it turns urgent, so the 16-cycle slot bound holds.
      - test-lane-readback-allocating, the sequencer checker (gap, held new
        orders and slot bound) in every lane and top-level run
+   * - DR-36
+     - The desk polls the order table entry of an order that takes 25 fills
+       back to back, one drop-copy record every 4 cycles, while every
+       admission queue holds new orders. The command waits for the records,
+       as Table access allows, but new orders from every port wait with it.
+       The lane testbench measured new orders held for 107 cycles and the
+       command answered 115 cycles after it was accepted. A desk read can
+       therefore hold every port past the isolation figure of 96 cycles for
+       as long as fills on one order continue.
+     - Medium
+     - Hold new orders only while the command's own handle is clear of
+       records and operations. The command then waits like a strategy
+       message first and takes its slot within 4 cycles of its handle
+       clearing, and the specification gives the hold in those terms.
+     - test-lane-gap-flood-dropcopy (reports the hold and checks that it ends
+       within 16 cycles of the last record on the order), isolation effect
+       reasoned, no test
+   * - DR-37
+     - Check lane says that replaces and cancels are not held. A cancel in an
+       admission queue behind a held new order waits with it, because each
+       queue is taken in order. During the hold of DR-36 a strategy's
+       cancels on that session wait as long as its new orders.
+     - Low
+     - State that a replace or cancel at the head of its queue is not held,
+       and that one behind a held new order waits with it.
+     - Reasoned, no test
+   * - DR-38
+     - Check lane says that new orders wait while an order table command is
+       pending. The sequencer holds them only while the command waits at the
+       lane, not from the go write, and not for a command refused for its
+       index or for a write from the safety port, which also does not wait
+       behind a new order. Results are the same, but a model that holds new
+       orders from the go write is out by the cycles of the register path.
+     - Low
+     - State that new orders wait while an order table command that is not
+       refused waits for its lane slot.
+     - test-lane-gap-cases (refused order read and slot read beside new
+       orders, neither waits nor holds)
+   * - DR-39
+     - While new orders are held, the mass-cancel walk still leaves every
+       other cycle to the waiting messages, which cannot take it. During the
+       hold of DR-36 the walk runs at half rate with the lane otherwise idle.
+     - Low
+     - Leave the cycle after a walk read only to a message that is ready to
+       be selected.
+     - Reasoned, no test
