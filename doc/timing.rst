@@ -28,7 +28,14 @@ Input drive              BUFx2         Typical on-chip driver
 Output load              4 fF          A few gates and a short wire
 =======================  ============  ====================================================
 
-Every port but ``clk`` has both delays. Two exceptions apply:
+Every port but ``clk`` has both delays. A neighbouring block on the same clock tree
+launches and captures at the tree's insertion delay, not at the clock port. Once the
+layout has a clock tree, the port delays are therefore counted from the clock's arrival
+at a register of the block, at each corner. At the top this is the last register of the
+reset synchronizer (``u_reset_sync.stage2_q``), and in a unit the first register by
+name. The constraints stop with an error if that register is missing. Before the tree
+exists the arrival is the ideal edge, so synthesis and placement see the budgets of the
+table unchanged. Two exceptions apply:
 
 * At the top, ``rst_n`` is a false path. It is asynchronous to ``clk`` and reaches only
   the clear pins of the reset synchronizer, which resolves its release.

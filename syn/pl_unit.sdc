@@ -17,12 +17,32 @@ set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold 15 [get_clocks clk]
 set_clock_transition 20 [get_clocks clk]
 
-# Port delays on every port but the clock
+# Count port delays from the clock at a register of this unit
+#
+# The neighbouring units sit on the same clock tree and register at its insertion
+# delay, so after the tree is built the port delays are given against the clock at
+# one of this unit's own registers, the first by name. Before the tree is built
+# that arrival is the ideal edge.
+set port_reference {}
+if {!([info exists pl_before_placement] && $pl_before_placement)} {
+  set clock_pins [all_registers -edge_triggered -clock_pins]
+  if {[llength $clock_pins] == 0} {
+    error "pl_unit.sdc: no register clock pin to refer the port delays to"
+  }
+  set port_reference [get_pins [lindex [lsort [lmap pin $clock_pins {get_full_name $pin}]] 0]]
+}
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $input_delay_max $data_inputs
-set_input_delay -clock clk -min $input_delay_min $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+if {$port_reference eq {}} {
+  set_input_delay -clock clk -max $input_delay_max $data_inputs
+  set_input_delay -clock clk -min $input_delay_min $data_inputs
+  set_output_delay -clock clk -max $output_delay_max [all_outputs]
+  set_output_delay -clock clk -min $output_delay_min [all_outputs]
+} else {
+  set_input_delay -clock clk -max $input_delay_max -reference_pin $port_reference $data_inputs
+  set_input_delay -clock clk -min $input_delay_min -reference_pin $port_reference $data_inputs
+  set_output_delay -clock clk -max $output_delay_max -reference_pin $port_reference [all_outputs]
+  set_output_delay -clock clk -min $output_delay_min -reference_pin $port_reference [all_outputs]
+}
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
