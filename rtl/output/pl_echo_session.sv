@@ -42,15 +42,6 @@ module pl_echo_session
     STATE_DRAIN
   } state_e;
 
-  typedef struct packed {
-    logic         pop_one;
-    logic         pop_two;
-    logic         trip;
-    pl_cause_e    cause;
-    logic [31:0]  detail;
-    logic         head_match;
-  } decision_t;
-
   // In-flight storage
   logic      [  CRC_W-1:0] crc_store_q     [DEPTH];
   logic      [ TIME_W-1:0] stamp_store_q   [DEPTH];
@@ -77,13 +68,10 @@ module pl_echo_session
   logic      [  CRC_W-1:0] next_crc;
   logic      [  CRC_W-1:0] push_crc;
   logic                    stored_present;
-  logic                    stored_two;
-  logic                    head_equal;
-  logic                    next_equal;
-  decision_t               decision_idle;
-  decision_t               decision_push;
-  decision_t               decision;
+  logic                    head_present;
+  logic                    next_present;
   logic                    head_match;
+  logic                    next_match;
   logic      [ TIME_W-1:0] age_diff_q;
   logic                    age_check_q;
   logic                    head_expired;
@@ -91,8 +79,6 @@ module pl_echo_session
   logic                    pop_two;
   logic                    flush;
   logic      [INDEX_W-1:0] read_index_next;
-  logic      [COUNT_W-1:0] count_idle;
-  logic      [COUNT_W-1:0] count_push;
   logic      [COUNT_W-1:0] count_next;
   logic                    queue_enable;
 
@@ -163,11 +149,12 @@ module pl_echo_session
   assign push_crc = ~egress_crc_next;
   assign next_index = read_index_q + 1'b1;
   assign stored_present = count_q != '0;
-  assign stored_two = count_q > COUNT_W'(1);
   assign head_crc = stored_present ? crc_store_q[read_index_q] : push_crc;
-  assign next_crc = stored_two ? crc_store_q[next_index] : push_crc;
-  assign head_equal = echo_value == head_crc;
-  assign next_equal = echo_value == next_crc;
+  assign next_crc = (count_q > COUNT_W'(1)) ? crc_store_q[next_index] : push_crc;
+  assign head_present = stored_present || push;
+  assign next_present = (count_q > COUNT_W'(1)) || (stored_present && push);
+  assign head_match = head_present && (echo_value == head_crc);
+  assign next_match = next_present && (echo_value == next_crc);
 
   // Age the head against the limit, one cycle ahead of the cycle it is checked in.
   // The difference is used only when the head has not moved since, so a new head is
@@ -186,59 +173,36 @@ module pl_echo_session
   assign head_expired = age_check_q && !age_diff_q[TIME_W-1] && (echo_timeout != '0);
 
   // Decide the outcome. Echoes that finish while draining are dropped unchecked.
-  function automatic decision_t decide(input logic pushed);
-    decision_t result;
-    logic head_present;
-    logic next_present;
-    logic next_match;
-    head_present = stored_present || pushed;
-    next_present = stored_two || (stored_present && pushed);
-    next_match = next_present && next_equal;
-    result = '0;
-    result.cause = CAUSE_NONE;
-    result.detail = echo_value;
-    result.head_match = head_present && head_equal;
+  always_comb begin
+    pop_one = 1'b0;
+    pop_two = 1'b0;
+    trip_now = 1'b0;
+    trip_cause = CAUSE_NONE;
+    trip_detail = echo_value;
     if (state_q == STATE_COMPARE) begin
       if (echo_done) begin
-        if (result.head_match) begin
-          result.pop_one = 1'b1;
+        if (head_match) begin
+          pop_one = 1'b1;
         end else if (next_match) begin
-          result.pop_two = 1'b1;
-          result.trip = 1'b1;
-          result.cause = CAUSE_ECHO_MISSING;
-          result.detail = head_crc;
+          pop_two = 1'b1;
+          trip_now = 1'b1;
+          trip_cause = CAUSE_ECHO_MISSING;
+          trip_detail = head_crc;
         end else if (!head_present) begin
-          result.trip  = 1'b1;
-          result.cause = CAUSE_ECHO_EXTRA;
+          trip_now   = 1'b1;
+          trip_cause = CAUSE_ECHO_EXTRA;
         end else begin
-          result.trip  = 1'b1;
-          result.cause = CAUSE_ECHO_MISMATCH;
+          trip_now   = 1'b1;
+          trip_cause = CAUSE_ECHO_MISMATCH;
         end
       end else if (head_expired) begin
-        result.pop_one = 1'b1;
-        result.trip = 1'b1;
-        result.cause = CAUSE_ECHO_MISSING;
-        result.detail = head_crc;
+        pop_one = 1'b1;
+        trip_now = 1'b1;
+        trip_cause = CAUSE_ECHO_MISSING;
+        trip_detail = head_crc;
       end
     end
-    return result;
-  endfunction
-
-  // Decide for both values of the push and let the handshake pick one. The ready
-  // input arrives late in the cycle, so it must only select between outcomes that
-  // are already settled rather than pass through the compare and the count.
-  always_comb begin
-    decision_idle = decide(1'b0);
-    decision_push = decide(1'b1);
   end
-
-  assign decision = push ? decision_push : decision_idle;
-  assign head_match = decision.head_match;
-  assign pop_one = decision.pop_one;
-  assign pop_two = decision.pop_two;
-  assign trip_now = decision.trip;
-  assign trip_cause = decision.cause;
-  assign trip_detail = decision.detail;
 
   // Wait one echo timeout and one more cycle after a trip, then empty the queue
   assign flush = (state_q == STATE_DRAIN) && (wait_q == '0);
@@ -273,29 +237,19 @@ module pl_echo_session
   // Move the queue pointers. A flush keeps only an entry pushed in the same cycle.
   always_comb begin
     read_index_next = read_index_q;
+    count_next = count_q;
     if (flush) begin
       read_index_next = write_index_q;
-    end else if (pop_two) begin
-      read_index_next = read_index_q + INDEX_W'(2);
-    end else if (pop_one) begin
-      read_index_next = read_index_q + INDEX_W'(1);
-    end
-  end
-
-  // Count both ways and let the handshake pick, for the same reason as the decision
-  always_comb begin
-    if (flush) begin
-      count_idle = '0;
-      count_push = COUNT_W'(1);
+      count_next = COUNT_W'(push);
     end else begin
-      count_idle = count_q - COUNT_W'(decision_idle.pop_one)
-          - (decision_idle.pop_two ? COUNT_W'(2) : '0);
-      count_push = count_q + COUNT_W'(1) - COUNT_W'(decision_push.pop_one)
-          - (decision_push.pop_two ? COUNT_W'(2) : '0);
+      if (pop_two) begin
+        read_index_next = read_index_q + INDEX_W'(2);
+      end else if (pop_one) begin
+        read_index_next = read_index_q + INDEX_W'(1);
+      end
+      count_next = count_q + COUNT_W'(push) - COUNT_W'(pop_one) - (pop_two ? COUNT_W'(2) : '0);
     end
   end
-
-  assign count_next = push ? count_push : count_idle;
 
   assign queue_enable = push || pop_one || pop_two || flush;
 
