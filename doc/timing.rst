@@ -181,7 +181,7 @@ The full design is far over 40,000 cells, so it is laid out at the reduced table
 of ``PNR_PARAMS`` in ``syn/asap7.mk``: ``SLOT_DEPTH=64``, ``SYMBOL_DEPTH=256`` and
 ``HANDLE_DEPTH=64``. These are the smallest sizes at which the top-level harness can
 still configure its 64 slots and symbols 100 to 163, so the gate-level test runs on the
-netlist that is laid out. Tables over 4,096 bits keep their macros at these sizes (25 in
+netlist that is laid out. Tables over 4,096 bits keep their macros at these sizes (24 in
 all: the wheel's head table, the order entries, the slot table, the two symbol tables
 and the event ring). ``PNR_TOP=<module>`` lays out a single module under
 ``syn/pl_unit.sdc`` instead, but most units have more ports (the configuration bus alone
@@ -215,38 +215,43 @@ Each macro kind was laid out in a wrapper of 512 words of 64 bits:
      - 293 without the blockage, 0 with it
      - 822.2 / 18.7
 
-The layout of the full design at these sizes was run with ``make pnr`` on four cores
-of a shared machine under heavy load, in 110 minutes. It routes every net with no
-router DRC violation and writes the GDS, but misses both slacks by a few picoseconds,
-so the check fails:
+The hold repair after the clock tree and after global routing aims 15 ps beyond the
+check (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). A margin is needed because the
+detailed router's parasitics differ from the global estimate. Without it, the write data
+pin of a ``fakeregfile_64x64`` macro in the slot table met hold at global routing and
+missed it by 6.44 ps at BC once routed.
+
+The layout of the full design at these sizes was run with ``make pnr NUM_CORES=4`` on
+commit ``ae9a1fc`` of a shared machine, in 49.5 minutes (42.5 minutes of layout after
+synthesis), with a peak of 7.8 GB in detailed routing. It passes the check:
 
 ========================================  ===========================================
 Figure                                    Value
 ========================================  ===========================================
 Router DRC violations                     0
-Signal nets / unrouted nets               652,689 / 0
-Standard cells (without fill) / macros    668,517 / 25 (21 ``fakeregfile``,
+Signal nets / unrouted nets               618,314 / 0
+Standard cells (without fill) / macros    633,517 / 24 (20 ``fakeregfile``,
                                           4 ``fakeram7``)
-Core area (um2)                           221,881
-Clock tree insertion delay (ps)           446 to 463, 16.6 skew
-Setup worst slack, WC / BC (ps)           -0.36 / 799.9 (2 endpoints fail)
-Hold worst slack, WC / BC (ps)            24.8 / -6.44 (37 endpoints fail)
+Core area (um2)                           228,259
+Clock tree insertion delay (ps)           461 to 481, 19.8 skew
+Hold buffers in the routed netlist        4,247
+Setup worst slack, WC / BC (ps)           151.7 / 827.6
+Hold worst slack, WC / BC (ps)            30.1 / 11.3
 ========================================  ===========================================
 
-The worst setup path runs from ``egress_tready[1]`` to the in-flight count of echo
-session 1 (``u_echo.g_session[1].u_session.count_q[3]``). The worst hold path runs
-from the held write data of the slot table's two-port wrapper
-(``u_lane.u_exposure.u_slot_ram``, ``pending_data_q[8]``) to the data pin of its
-``fakeregfile_64x64`` macro.
+The clock tree and hold figures are from the flow's clock tree step and the routed
+netlist. After the clock tree 1,142 endpoints fell short of the 15 ps margin, by at most
+7.8 ps, and repair inserted 1,031 hold buffers there and 3,216 after global routing. The
+earlier run, with the port delays taken from the ideal clock edge, found 29,329
+endpoints that missed hold by up to 423 ps after the clock tree and inserted 57,833 hold
+buffers there. That padding also made it miss setup by 0.36 ps at WC from
+``egress_tready[1]`` to the in-flight count of echo session 1, a path that is no longer
+among the worst.
 
-After clock tree synthesis 29,329 endpoints missed hold, by up to 423 ps (at
-``u_regfile.u_safety.r_valid_q``), and hold repair inserted 57,833 buffers to close
-them. The minimum port delays are taken from the ideal clock edge at the port, while
-the registers see the whole insertion delay of the tree, so every path from an input
-port to a register arrives early by about that delay. Timing the ports against a clock
-that carries the tree's insertion delay would avoid these buffers, but has not been
-tried. The layout figures measured earlier, at sizes that kept every two-port table in
-flops and before the mass-cancel walk and the timer wheel, no longer apply.
+The commit that was laid out also computed the echo session's decision and in-flight
+count for both values of the egress handshake, so that the handshake only selected
+between them. Synthesis shared the count adder between the two outcomes, which left the
+handshake in front of the adder, so the change was taken back.
 
 Equivalence
 -----------
@@ -290,10 +295,7 @@ testbench failed with every control output unknown.
 Known issues
 ------------
 
-* The layout at the reduced sizes misses setup by 0.36 ps at WC and hold by 6.44 ps at
-  BC (see Layout), so ``make pnr`` fails.
-* Input ports get some 58,000 hold buffers because their minimum delays are not
-  referenced to the clock tree's insertion delay (see Layout).
+* The layout was measured at the reduced table sizes only (see Layout).
 * The equivalence of the full netlists at the layout sizes is not proved (see
   Equivalence).
 * Narrow two-port tables (the free list) use a quarter of each macro word.
