@@ -60,12 +60,18 @@ module pl_lane_sequencer
   logic        [   SESSION_W-1:0] rr_q;
   logic                           walk_last_q;
   logic        [  HANDLE_GAP-2:0] new_order_q;
+  logic        [  HANDLE_GAP-2:0] record_q;
 
   logic                           unwind_ready;
   logic                           table_ready;
   logic                           table_is_slot_write;
   logic                           table_is_order;
   logic                           new_order_ahead;
+  logic        [  HANDLE_GAP-2:0] table_busy_hit;
+  logic                           table_ahead_hit;
+  logic                           table_blocked;
+  logic                           table_record_close;
+  logic                           hold_order_handle;
   logic                           hold_new_order;
   logic                           walk_ready;
   logic                           deadline_ready;
@@ -94,23 +100,33 @@ module pl_lane_sequencer
       table_seq_command.write && !table_seq_command.error;
   assign table_is_order = table_seq_command.table_id == TABLE_ORDER && !table_seq_command.error;
 
+  // Compare the order command's handle once, splitting out the records
+  always_comb begin
+    for (int unsigned i = 0; i < HANDLE_GAP - 1; i++) begin
+      table_busy_hit[i] = lane_seq_busy_valid[i] &&
+          lane_seq_busy_handle[i] == table_seq_command.index;
+    end
+    table_ahead_hit = 1'b0;
+    for (int unsigned i = 0; i < AHEAD; i++) begin
+      table_ahead_hit |= dc_seq_ahead_valid[i] && dc_seq_ahead_handle[i] == table_seq_command.index;
+    end
+  end
+
+  assign table_blocked = |table_busy_hit || table_ahead_hit;
+  assign table_record_close = table_ahead_hit || |(table_busy_hit & record_q);
+
   // A new order names its handle only at its decision, so an order command stays out of the
-  // gap behind every new order. New orders are held back while an order command waits, so
-  // the gap is clear within 4 cycles of its arrival and cannot refill behind a message that
-  // keeps its handle busy.
+  // gap behind every new order. While the command waits, new orders are held back unless a
+  // drop-copy record on its handle is close, and messages naming its handle are held back
+  // always. A burst of fills on the order then cannot hold every port, and a stream of
+  // replaces on it cannot keep the gap refilling.
   assign new_order_ahead = |new_order_q;
-  assign hold_new_order = table_seq_valid && table_is_order && init_done;
+  assign hold_order_handle = table_seq_valid && table_is_order && init_done;
+  assign hold_new_order = hold_order_handle && !table_record_close;
 
   assign table_ready = table_seq_valid && init_done &&
       !(table_is_slot_write && dc_seq_ahead_valid[0]) &&
-      !(table_is_order && new_order_ahead) &&
-      !(table_is_order && blocked(
-      table_seq_command.index,
-      lane_seq_busy_valid,
-      lane_seq_busy_handle,
-      dc_seq_ahead_valid,
-      dc_seq_ahead_handle
-  ));
+      !(table_is_order && (new_order_ahead || table_blocked));
 
   // A walk read waits behind every unwind, and leaves every other cycle to waiting messages
   assign walk_ready = walk_seq_valid && !unwind_seq_valid && !(walk_last_q && |arb_lane_valid) &&
@@ -135,6 +151,8 @@ module pl_lane_sequencer
 
     assign names_order = arb_lane_msg[s].mtype != MSG_NEW;
     assign message_ready[s] = arb_lane_valid[s] && !(!names_order && hold_new_order) &&
+        !(names_order && hold_order_handle &&
+          arb_lane_msg[s].token[HANDLE_W-1:0] == table_seq_command.index) &&
         !(names_order && blocked(
         arb_lane_msg[s].token[HANDLE_W-1:0],
         lane_seq_busy_valid,
@@ -236,7 +254,7 @@ module pl_lane_sequencer
   assign lane_arb_pop = pick_message ? message_pick : '0;
 
   // Sequencer state: bubble after a slot write, table wait count, last walk read, new orders
-  // in the gap, round robin
+  // and records in the gap, round robin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bubble_q        <= 1'b0;
@@ -244,11 +262,13 @@ module pl_lane_sequencer
       walk_last_q     <= 1'b0;
       deadline_wait_q <= '0;
       new_order_q     <= '0;
+      record_q        <= '0;
       rr_q            <= '0;
     end else begin
       bubble_q <= pick_table && table_is_slot_write;
       walk_last_q <= pick_walk;
       new_order_q <= {new_order_q[HANDLE_GAP-3:0], pick_message && op.payload.msg.mtype == MSG_NEW};
+      record_q <= {record_q[HANDLE_GAP-3:0], pick_dropcopy};
       if (pick_table || !table_seq_valid) begin
         table_wait_q <= '0;
       end else if (table_wait_q != TABLE_URGENT) begin

@@ -102,14 +102,11 @@ module pl_lane_sequencer_checker
       pick_table && seq_lane_op_s0.uses_handle |-> new_order_q == '0)
   else $error("pl_lane_sequencer_checker: order command behind an unallocated new order");
 
-  assert property (@(posedge clk) disable iff (!rst_n) init_done && order_command && pick_message |->
-      seq_lane_op_s0.payload.msg.mtype != MSG_NEW)
-  else $error("pl_lane_sequencer_checker: new order taken while an order command waits");
-
   // Track drop-copy records close to the waiting command's order
   logic [HANDLE_GAP-2:0]               record_q;
   logic [HANDLE_GAP-2:0][HANDLE_W-1:0] record_handle_q;
   logic                                record_close;
+  logic [2:0]                          settle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,6 +135,17 @@ module pl_lane_sequencer_checker
     record_close &= order_command;
   end
 
+  // While an order command waits, new orders wait too unless a record on its order is close
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && order_command && !record_close && pick_message |->
+      seq_lane_op_s0.payload.msg.mtype != MSG_NEW)
+  else $error("pl_lane_sequencer_checker: new order taken while an order command waits");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && order_command && pick_message && seq_lane_op_s0.uses_handle |->
+      seq_lane_op_s0.handle != table_seq_command.index)
+  else $error("pl_lane_sequencer_checker: message on the handle of a waiting order command");
+
   // Once initialized, a table command gets a slot within 16 cycles of its arrival, or of the
   // last drop-copy record close to its order. An order command may first wait up to 4 cycles
   // for new orders ahead to be allocated, which ends before it turns urgent at 8 and so
@@ -154,6 +162,23 @@ module pl_lane_sequencer_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(table_age_q) < TABLE_WAIT_BOUND)
   else $error("pl_lane_sequencer_checker: table command waited 16 cycles");
+
+  // An urgent order command with no close record takes its slot within 5 cycles, not counting
+  // cycles taken by records on other orders. The gap behind the last new order clears within
+  // 4 cycles, and an unwind or walk read on its handle taken in the first of them adds one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (!init_done || !order_command || pick_table || record_close ||
+                 table_wait_q != 4'd8) begin
+      settle_q <= '0;
+    end else if (!pick_dropcopy && settle_q != '1) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q <= 3'd5)
+  else $error("pl_lane_sequencer_checker: urgent order command waited 6 cycles after its records");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(table_wait_q) <= 8)
   else $error("pl_lane_sequencer_checker: table wait count out of range");
