@@ -1719,7 +1719,8 @@ module pl_lane_tb;
       if (n_polls < 10) fail("too few polls");
       if (!gap_flood_dropcopy && command_latency_max > 40)
         fail($sformatf("command latency %0d above 40 cycles", command_latency_max));
-      if (!gap_flood_dropcopy && hold_max > 16)
+      // Records on the polled order keep the command waiting but must not hold new orders
+      if (hold_max > 16)
         fail($sformatf("new orders held %0d cycles behind an order command", hold_max));
       if (hold_after_record_max > 16)
         fail($sformatf("new orders held %0d cycles after the last close record", hold_after_record_max));
