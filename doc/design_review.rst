@@ -13,7 +13,7 @@ to the specification, the wheel's timer state in RAM and the kill
 controller's ring overflow, walk timeout, walked-scope refusal and written
 epoch. Row DR-34 was found in the synthesis of the wheel, and row DR-35 in
 the lane testbench's readback of freed handles. Rows DR-36 to DR-39 come
-from a review of that fix by concrete cases. They are still open, and their
+from a review of that fix by concrete cases. Row DR-39 is still open, and its
 fix column gives the change proposed. The last column names the test or run
 that covers each row.
 
@@ -425,8 +425,9 @@ that covers each row.
      - High
      - The sequencer selects no order table command while a new order is in
        the 4 stages after select, and holds back new orders while such a
-       command waits. The command's added wait ends within 4 cycles of its
-       arrival, before it turns urgent, so the 16-cycle slot bound holds.
+       command waits with no drop-copy record on its handle close (see
+       DR-36). The gap clears within 4 cycles of the hold starting, so the
+       16-cycle slot bound holds.
      - test-lane-readback-allocating, the sequencer checker (gap, held new
        orders and slot bound) in every lane and top-level run
    * - DR-36
@@ -439,21 +440,26 @@ that covers each row.
        therefore hold every port past the isolation figure of 96 cycles for
        as long as fills on one order continue.
      - Medium
-     - Hold new orders only while the command's own handle is clear of
-       records and operations. The command then waits like a strategy
-       message first and takes its slot within 4 cycles of its handle
-       clearing, and the specification gives the hold in those terms.
-     - test-lane-gap-flood-dropcopy (reports the hold and checks that it ends
-       within 16 cycles of the last record on the order), isolation effect
-       reasoned, no test
+     - New orders are held only while no record on the command's handle is in
+       the 4 stages after select or about to enter. Strategy messages naming
+       the command's handle are held for as long as it waits, so a stream of
+       replaces on the order cannot refill the gap each time the hold drops.
+       Once urgent with no close record, the command is selected within 5
+       cycles, not counting cycles taken by records on other orders.
+     - test-lane-gap-flood-dropcopy (new orders held at most 5 cycles, fails
+       above 16, and held 107 cycles on the previous sequencer), the
+       sequencer checker (both holds and the 5-cycle bound) in every lane and
+       top-level run, isolation effect reasoned, no test
    * - DR-37
      - Check lane says that replaces and cancels are not held. A cancel in an
        admission queue behind a held new order waits with it, because each
        queue is taken in order. During the hold of DR-36 a strategy's
        cancels on that session wait as long as its new orders.
      - Low
-     - State that a replace or cancel at the head of its queue is not held,
-       and that one behind a held new order waits with it.
+     - Check lane states that a replace or cancel behind a held new order in
+       its queue waits with it, and that one naming the command's handle is
+       held. The hold now lasts only until the command's gap and handle
+       clear, so such a cancel waits a few cycles at most.
      - Reasoned, no test
    * - DR-38
      - Check lane says that new orders wait while an order table command is
@@ -463,8 +469,8 @@ that covers each row.
        behind a new order. Results are the same, but a model that holds new
        orders from the go write is out by the cycles of the register path.
      - Low
-     - State that new orders wait while an order table command that is not
-       refused waits for its lane slot.
+     - Check lane states that the hold applies only while an order table
+       command that is not refused waits for its lane slot.
      - test-lane-gap-cases (refused order read and slot read beside new
        orders, neither waits nor holds)
    * - DR-39
@@ -473,5 +479,7 @@ that covers each row.
        hold of DR-36 the walk runs at half rate with the lane otherwise idle.
      - Low
      - Leave the cycle after a walk read only to a message that is ready to
-       be selected.
+       be selected. Left open, because new orders are now held only until the
+       command's gap and handle clear, a few cycles outside a burst of
+       records on its order, so the walk loses at most a few of its reads.
      - Reasoned, no test

@@ -646,9 +646,18 @@ names that record's order, while the other queues go on. A replace
 directly behind a fill of the same order is therefore delayed and checked
 against the filled quantity after that fill. A new order names its handle
 only at its decision, so an order table command also waits while a new order
-is in the 4 stages after select, and new orders wait while an order table
-command is pending. Replaces and cancels are not held. A model can apply lane
-operations one at a time in lane order.
+is in the 4 stages after select. While an order table command that is not
+refused waits for its lane slot, no strategy message that names its handle is
+selected, and no new order is selected unless a drop-copy record on its handle
+is in the 4 stages after select or will enter within 4 cycles. New orders
+therefore go on while records on the command's order keep it waiting. A
+replace or cancel behind a held new order in its admission queue waits with
+it, because each queue is taken in order. A command refused for its index and
+a command for another table neither wait behind a new order nor hold one back.
+Once an order table command has waited 8 cycles and no record on its handle
+is close, it is selected within 5 cycles, not counting cycles taken by
+drop-copy records on other orders. A model can apply lane operations one at a
+time in lane order.
 
 One case differs from that model. A token that names a handle being
 allocated by one of the 4 operations just ahead is treated as unknown. No
@@ -1822,7 +1831,8 @@ the error bit set and never reaches the lane. Once initialization is done a
 command finishes within 40 cycles, and a command issued before that waits for
 it. An order table command waits like a strategy message while drop-copy
 records on the same order are close (see `Check lane`_), so back-to-back
-records on one order can hold it longer. A table write takes effect for every lane operation selected after it.
+records on one order can hold it longer. New orders are not held during that
+wait. A table write takes effect for every lane operation selected after it.
 
 A command ends with its error bit set, and without effect, when the table
 number is 3, the index is at or above the table's depth, the safety port
