@@ -117,9 +117,9 @@ module pl_lane_sequencer
 
   // A new order names its handle only at its decision, so an order command stays out of the
   // gap behind every new order. While the command waits, new orders are held back unless a
-  // drop-copy record on its handle is close, and messages naming its handle are held back
-  // always. A burst of fills on the order then cannot hold every port, and a stream of
-  // replaces on it cannot keep the gap refilling.
+  // drop-copy record on its handle is close, so a burst of fills on the order cannot hold
+  // every port. Messages naming its handle are held back always, so none takes the handle
+  // while the gap clears.
   assign new_order_ahead = |new_order_q;
   assign hold_order_handle = table_seq_valid && table_is_order && init_done;
   assign hold_new_order = hold_order_handle && !table_record_close;

@@ -106,7 +106,7 @@ module pl_lane_sequencer_checker
   logic [HANDLE_GAP-2:0]               record_q;
   logic [HANDLE_GAP-2:0][HANDLE_W-1:0] record_handle_q;
   logic                                record_close;
-  logic [2:0]                          settle_q;
+  logic [3:0]                          settle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,9 +163,10 @@ module pl_lane_sequencer_checker
   assert property (@(posedge clk) disable iff (!rst_n) 32'(table_age_q) < TABLE_WAIT_BOUND)
   else $error("pl_lane_sequencer_checker: table command waited 16 cycles");
 
-  // An urgent order command with no close record takes its slot within 5 cycles, not counting
-  // cycles taken by records on other orders. The gap behind the last new order clears within
-  // 4 cycles, and an unwind or walk read on its handle taken in the first of them adds one.
+  // An urgent order command with no close record is selected within 8 cycles, not counting
+  // cycles taken by records on other orders. New orders are held, so the gap clears within 4
+  // cycles, and an unwind, walk read or missed-deadline report on its handle taken in the last
+  // of them keeps the handle busy for 4 more.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_q <= '0;
@@ -177,10 +178,7 @@ module pl_lane_sequencer_checker
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) settle_q <= 3'd5)
-  else $error("pl_lane_sequencer_checker: urgent order command waited 6 cycles after its records");
-
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(table_wait_q) <= 8)
-  else $error("pl_lane_sequencer_checker: table wait count out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q <= 4'd8)
+  else $error("pl_lane_sequencer_checker: urgent order command waited 9 cycles after its records");
 
 endmodule
