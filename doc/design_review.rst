@@ -442,13 +442,13 @@ that covers each row.
      - Medium
      - New orders are held only while no record on the command's handle is in
        the 4 stages after select or about to enter. Strategy messages naming
-       the command's handle are held for as long as it waits, so a stream of
-       replaces on the order cannot refill the gap each time the hold drops.
-       Once urgent with no close record, the command is selected within 5
+       the command's handle are held for as long as it waits, so none takes
+       the handle while the gap clears.
+       Once urgent with no close record, the command is selected within 8
        cycles, not counting cycles taken by records on other orders.
      - test-lane-gap-flood-dropcopy (new orders held at most 5 cycles, fails
        above 16, and held 107 cycles on the previous sequencer), the
-       sequencer checker (both holds and the 5-cycle bound) in every lane and
+       sequencer checker (both holds and the 8-cycle bound) in every lane and
        top-level run, isolation effect reasoned, no test
    * - DR-37
      - Check lane says that replaces and cancels are not held. A cancel in an

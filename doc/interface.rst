@@ -655,7 +655,7 @@ replace or cancel behind a held new order in its admission queue waits with
 it, because each queue is taken in order. A command refused for its index and
 a command for another table neither wait behind a new order nor hold one back.
 Once an order table command has waited 8 cycles and no record on its handle
-is close, it is selected within 5 cycles, not counting cycles taken by
+is close, it is selected within a further 8 cycles, not counting cycles taken by
 drop-copy records on other orders. A model can apply lane operations one at a
 time in lane order.
 
