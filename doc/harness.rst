@@ -234,14 +234,22 @@ the report from what the other ports show:
 * a window that closes on an open timer places its report inside the
   window, after the account's last passing response.
 
-A placed trip carries its span as slack in the kill bound, the lane
-decisions and the ring check. A timer answered inside a lost span may or may
-not have been reported first. NONCE and RING_COUNT may then run ahead of the
-model by at most the number of such timers, and a NONCE read adopts the
-block's value within that bound. The final ring check matches a record of
-such a timer by handle and span, and a placed report by account and span.
-When a record read later shows that a placed report was another timer's,
-the placement moves to that timer and the record is checked as usual.
+The report is put on the earliest due timer, but any other due timer of the
+account that the ports leave open may have made it. The trip is therefore
+placed in the union of the spans of all such timers, which ends no later than
+two cycles before the KILLED decision or at the SCOPE_STATE read. A placed
+trip carries this span as slack in the lane decisions and the ring check.
+The kill bound is counted from the last cycle of the span, which is the
+latest cycle the cause can have taken. A trip whose record is read from the
+ring is checked from its exact cause cycle.
+
+A timer answered inside a lost span may or may not have been reported first.
+NONCE and RING_COUNT may then run ahead of the model by at most the number
+of such timers, and a NONCE read adopts the block's value within that bound.
+The final ring check matches a record of such a timer by handle and span,
+and a placed report by account and span. When a record read later shows that
+a placed report was another timer's, the placement moves to that timer and
+the record is checked as usual.
 
 Event ring
 ----------

@@ -1651,7 +1651,8 @@ bool Model::blind_overlap(uint64_t low, uint64_t high, uint64_t* from, uint64_t*
 }
 
 // A report the ring watch could not read, placed in the span the ports allow
-void Model::infer_report(size_t index, uint64_t low, uint64_t high, const char* why) {
+void Model::infer_report(size_t index, uint64_t low, uint64_t high, const char* why, uint64_t trip_low,
+                         uint64_t trip_high) {
   Timer& t = timers[index];
   uint32_t handle = token_handle(t.token);
   if (high < low) {
@@ -1688,8 +1689,15 @@ void Model::infer_report(size_t index, uint64_t low, uint64_t high, const char* 
                (unsigned long long)high, why);
   uint32_t detail = handle | (t.cancel ? 1u << 20 : 0);
   uint32_t kept = nonce;
-  apply_trip(scope_of_account(t.account), CAUSE_DC_ACK_DEADLINE, low + (high - low) / 2, detail,
-             int((high - low + 1) / 2 + 1), true);
+
+  // The trip may be another candidate timer's, so its span covers them all
+  trip_low = std::min(trip_low, low);
+  trip_high = std::max(trip_high, high);
+  report.debug("[%8llu] model: trip of account %d placed between cycles %llu and %llu", (unsigned long long)high,
+               t.account, (unsigned long long)trip_low, (unsigned long long)trip_high);
+  apply_trip(scope_of_account(t.account), CAUSE_DC_ACK_DEADLINE, trip_low + (trip_high - trip_low) / 2, detail,
+             int((trip_high - trip_low + 1) / 2 + 1), true);
+  closed.back().latest = trip_high;
   if (counted) nonce = kept;
 }
 
@@ -1701,15 +1709,17 @@ void Model::on_scope_state(int scope, int state, uint64_t cycle) {
   uint64_t pass = account_last_pass[account];
   uint64_t floor = pass > 3 ? pass - 3 : 0;
   size_t best = SIZE_MAX;
+  uint64_t union_low = UINT64_MAX, union_high = 0;
   for (size_t i = 0; i < timers.size(); i++) {
     const Timer& t = timers[i];
-    if (t.ambiguous && t.account == account && t.infer_high >= floor &&
-        (best == SIZE_MAX || t.due < timers[best].due))
-      best = i;
+    if (!t.ambiguous || t.account != account || t.infer_high < floor) continue;
+    union_low = std::min(union_low, std::max(t.infer_low, floor));
+    union_high = std::max(union_high, std::min(t.infer_high, cycle));
+    if (best == SIZE_MAX || t.due < timers[best].due) best = i;
   }
   if (best == SIZE_MAX) return;
   infer_report(best, std::max(timers[best].infer_low, floor), std::min(timers[best].infer_high, cycle),
-               "SCOPE_STATE");
+               "SCOPE_STATE", union_low, union_high);
 }
 
 // A KILLED response for an account the model holds open means a report the ring watch did not see
@@ -1719,9 +1729,15 @@ void Model::infer_from_killed(int account, uint64_t cycle) {
   uint64_t floor = pass > 3 ? pass - 3 : 0;
   size_t best = SIZE_MAX;
   uint64_t best_low = 0, best_high = 0;
+  uint64_t union_low = UINT64_MAX, union_high = 0;
+
+  // Name the earliest due candidate, but any candidate may have made the trip
   auto consider = [&](size_t index, uint64_t low, uint64_t high) {
     low = std::max(low, floor);
-    if (low > high || (best != SIZE_MAX && timers[index].due >= timers[best].due)) return;
+    if (low > high) return;
+    union_low = std::min(union_low, low);
+    union_high = std::max(union_high, high);
+    if (best != SIZE_MAX && timers[index].due >= timers[best].due) return;
     best = index;
     best_low = low;
     best_high = high;
@@ -1737,7 +1753,7 @@ void Model::infer_from_killed(int account, uint64_t cycle) {
     const Timer& t = timers[i];
     if (t.ambiguous && t.account == account) consider(i, t.infer_low, std::min(t.infer_high, cycle - 2));
   }
-  if (best != SIZE_MAX) infer_report(best, best_low, best_high, "a KILLED response");
+  if (best != SIZE_MAX) infer_report(best, best_low, best_high, "a KILLED response", union_low, union_high);
 }
 
 // NONCE is read at the two-key reset. Reports of timers answered in a blind span may have stepped it
@@ -2301,7 +2317,8 @@ void Model::check_kill_bound(uint64_t upto) {
       for (const auto& c : closed) {
         if (c.scope != x) continue;
         if (!(c.state == SCOPE_TRIPPED || (order && c.state == SCOPE_CANCEL_ONLY))) continue;
-        if (rec.start <= c.cause + kKillBound + (c.placed ? c.slack : 0)) continue;
+        // A placed trip is checked from the latest cycle its cause can have taken
+        if (rec.start <= (c.placed ? c.latest : c.cause) + kKillBound) continue;
         // Open again before the start?
         bool reopened = false;
         for (const auto& d : closed)
@@ -2309,9 +2326,13 @@ void Model::check_kill_bound(uint64_t upto) {
               (d.state == SCOPE_ARMED || (d.state == SCOPE_CANCEL_ONLY && !order)))
             reopened = true;
         if (!reopened) {
-          report.fail(rec.start, "kill bound: %s on session %d started %llu cycles after %s closed (Kill bound)",
-                      type_name(rec.type), rec.session, (unsigned long long)(rec.start - c.cause),
-                      scope_name(x).c_str());
+          uint64_t from = c.placed ? c.latest : c.cause;
+          report.fail(rec.start, "kill bound: %s on session %d started %llu cycles after %s closed%s (Kill bound)",
+                      type_name(rec.type), rec.session, (unsigned long long)(rec.start - from),
+                      scope_name(x).c_str(), c.placed ? " at the latest cycle the responses allow" : "");
+          if (rec.sent_id >= 0)
+            report.info("  port %d seq %u, cause cycle %llu", sent[rec.sent_id].port,
+                        sent[rec.sent_id].intent.seq, (unsigned long long)from);
           break;
         }
       }

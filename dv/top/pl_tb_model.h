@@ -135,6 +135,7 @@ struct EgressRecord {
 struct ClosedInterval {
   bool placed = false;
   int slack = 0;
+  uint64_t latest = 0;
   int scope = 0;
   int state = 0;
   uint64_t cause = 0;
@@ -379,7 +380,8 @@ class Model {
   uint32_t ambiguous_confirmed = 0;
   std::array<uint64_t, kAccounts> account_last_pass{};
   bool blind_overlap(uint64_t low, uint64_t high, uint64_t* from, uint64_t* to) const;
-  void infer_report(size_t index, uint64_t low, uint64_t high, const char* why);
+  void infer_report(size_t index, uint64_t low, uint64_t high, const char* why, uint64_t trip_low = UINT64_MAX,
+                    uint64_t trip_high = 0);
   void infer_from_killed(int account, uint64_t cycle);
   void start_timer(uint64_t token, bool cancel, uint64_t start);
   bool timer_open(const Timer& t) const;
