@@ -121,12 +121,17 @@ named by register, or by port where the path starts or ends at one.
 
 .. This block is written by make synth-table from the synthesis summaries.
 
-Every row was measured on commit ``943c20e96c2c``.
+The rows of ``pl_top`` and ``pl_lane`` were measured on commit ``8eda088e0a35``. The
+rows of ``pl_arb_sorter``, ``pl_arb_merger``, ``pl_arb_grant``, ``pl_arbiter``,
+``pl_framer``, ``pl_lane_decision``, ``pl_exposure``, ``pl_order_table``,
+``pl_symbol_table``, ``pl_ack_wheel``, ``pl_egress``, ``pl_response``, ``pl_echo``,
+``pl_kill``, ``pl_regfile``, ``pl_watchdog`` and ``pl_stats`` were measured on commit
+``943c20e96c2c``.
 
 ================  =====  ==========  =====  ============================================================================================================================  =======  =========
 Unit              Slack  Unrepaired  Depth  Worst path                                                                                                                    Cells    Registers
 ================  =====  ==========  =====  ============================================================================================================================  =======  =========
-pl_top            42.1   -258.0      36     u_regfile.u_config.port_rate_q[102] to u_lane.u_rate_limiter.g_bucket[6].level_q[28]                                          572,668  130,163
+pl_top            13.4   -320.4      31     u_lane.u_order_match.qty_before_s3_q[0] to u_lane.u_exposure.dq_s4_q[31]                                                      574,334  130,171
 pl_arb_sorter     0.4    -189.6      32     g_stage[3].u_stage.stage_words_q[70] to g_stage[4].u_stage.stage_words_q[99]                                                  14,443   2,640
 pl_arb_merger     17.9   -232.3      24     merge_words_in[69] to g_stage[0].u_stage.stage_words_q[625]                                                                   7,469    1,885
 pl_arb_grant      14.2   57.8        19     merge_grant_words[37] to grant_bucket_refund[11]                                                                              3,736    120
@@ -136,7 +141,7 @@ pl_lane_decision  1.4    11.0        21     lane_op_s6[193] to decide_consume_s6
 pl_exposure       42.1   -376.4      41     after_product_s5_q[0] to account_alone_s6_q[63]                                                                               45,073   8,112
 pl_order_table    27.3   -214.4      13     u_entry_ram.g_macros.u_banked.read_bank_q[6] to ord_lane_entry_s1[74]                                                         21,330   1,160
 pl_symbol_table   158.8  82.9        8      u_price_ram.g_macros.u_banked.read_pending_q to sym_lane_price_s2[5]                                                          17,143   4,455
-pl_lane           54.4   -364.1      47     u_static_check.carry_s4_q[3] to u_static_check.over_notional_s5_q                                                             127,131  22,357
+pl_lane           37.9   -334.1      29     u_order_match.qty_after_s3_q[1] to u_exposure.after_partial_s4_q[95]                                                          132,203  22,365
 pl_ack_wheel      16.0   -532.7      24     u_engine.walk_tick_q[0] to u_engine.u_prev_ram.g_bank[2].u_ram.g_macros.u_banked.g_bank[2].g_column[0].g_deep.u_macro/ren_in  31,012   3,739
 pl_egress         1.6    -153.8      15     g_session[3].u_session.read_index_q[1] to g_session[3].u_session.u_killed_queue.storage_q[1][27]                              51,634   13,101
 pl_response       46.5   -100.6      17     egr_rsp[112] to g_port[2].u_port.u_queue.storage_q[7][73]                                                                     61,754   15,664
@@ -147,12 +152,13 @@ pl_watchdog       304.9  188.3       32     g_timer[21].count_q[0] to g_timer[21
 pl_stats          323.3  271.9       25     counter_q[2240] to counter_q[2271]                                                                                            10,021   2,868
 ================  =====  ==========  =====  ============================================================================================================================  =======  =========
 
-The ``pl_top`` run has 130,163 registers and 567,542 um2 of cells and macros.
+The ``pl_top`` run has 130,171 registers and 567,588 um2 of cells and macros.
 
 .. end generated synthesis table
 
-On commit ``943c20e96c2c`` no run has a negative slack by the layout estimate, and the
-full design meets the clock with 42.1 ps. Four units are met by less than 5 ps:
+No run has a negative slack by the layout estimate. The full design meets the clock
+with 13.4 ps on commit ``8eda088e0a35`` (42.1 ps on ``943c20e96c2c``, whose RTL differs
+only in the lane sequencer). Four units are met by less than 5 ps:
 
 ================  ===========  ==============================================  ==========================================================  =====
 Unit              Slack (ps)   Start                                           End                                                         Depth
@@ -170,10 +176,13 @@ stage. The arbiter's runs from a landed grant through the finish-tag add into th
 port's request word. The decision unit has no registers, so its path runs from input
 to output and carries the unit budget of 375 ps at both ends.
 
-The worst path of the full design by the layout estimate runs from a port's rate
-register in the register file to that port's rate bucket level in the lane. Its worst
-unrepaired path (-258.0 ps) is the wheel's, from a start queue's read pointer to the
-forward register of the bucket head RAM, as in the wheel's own run (-532.7 ps). The
+The worst path of the full design by the layout estimate runs from the order
+quantity of the match stage into the exposure unit's quantity register. On commit
+``943c20e96c2c`` it ran from a port's rate register to that port's rate bucket level,
+so the last few picoseconds move between unrelated paths from one run to the next. The
+worst unrepaired path (-320.4 ps) is pessimistic on the wide fan-out nets that the
+layout buffers. The wheel's own run has its worst unrepaired path (-532.7 ps) from a
+start queue's read pointer to the forward register of the bucket head RAM. The
 full design holds 1,736 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros. The
 read address of the order-entry macros, which fans out to 512 of them, is the path to
 watch in a layout at full size.
