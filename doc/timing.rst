@@ -180,8 +180,9 @@ The worst path of the full design by the layout estimate runs from the order
 quantity of the match stage into the exposure unit's quantity register. On commit
 ``943c20e96c2c`` it ran from a port's rate register to that port's rate bucket level,
 so the last few picoseconds move between unrelated paths from one run to the next. The
-worst unrepaired path (-320.4 ps) is pessimistic on the wide fan-out nets that the
-layout buffers. The wheel's own run has its worst unrepaired path (-532.7 ps) from a
+worst unrepaired path (-320.4 ps) is a compare of the arbiter's sort stage, whose result
+drives the exchange select of 64 bits through one unbuffered net, which the layout
+buffers. The wheel's own run has its worst unrepaired path (-532.7 ps) from a
 start queue's read pointer to the forward register of the bucket head RAM. The
 full design holds 1,736 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros. The
 read address of the order-entry macros, which fans out to 512 of them, is the path to
