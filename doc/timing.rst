@@ -251,36 +251,33 @@ pin of a ``fakeregfile_64x64`` macro in the slot table met hold at global routin
 missed it by 6.44 ps at BC once routed.
 
 The layout of the full design at these sizes was run with ``make pnr NUM_CORES=4`` on
-commit ``ae9a1fc`` of a shared machine, in 49.5 minutes (42.5 minutes of layout after
-synthesis), with a peak of 7.8 GB in detailed routing. It passes the check:
+commit ``8eda088e0a35`` of a shared machine, in 35 minutes (4 minutes of synthesis and
+29 of layout), with a peak of 7.7 GB in detailed routing. It passes the check:
 
 ========================================  ===========================================
 Figure                                    Value
 ========================================  ===========================================
 Router DRC violations                     0
-Signal nets / unrouted nets               618,314 / 0
-Standard cells (without fill) / macros    633,517 / 24 (20 ``fakeregfile``,
-                                          4 ``fakeram7``)
-Core area (um2)                           228,259
-Clock tree insertion delay (ps)           461 to 481, 19.8 skew
-Hold buffers in the routed netlist        4,247
-Setup worst slack, WC / BC (ps)           151.7 / 827.6
-Hold worst slack, WC / BC (ps)            30.1 / 11.3
+Signal nets / unrouted nets               617,834 / 0
+Cells in the routed netlist / macros      611,424 / 24 (20 ``fakeregfile``,
+                                          4 ``fakeram7``), without fill and taps
+Core area (um2)                           227,744
+Clock buffers                             4,482
+Hold buffers inserted                     1,281 after the clock tree, 1,785 after
+                                          global routing
+Setup worst slack, WC / BC (ps)           125.4 / 793.8
+Hold worst slack, WC / BC (ps)            19.6 / 3.3
+Shortest clock period at WC (ps)          1,750.6 (571 MHz)
 ========================================  ===========================================
 
-The clock tree and hold figures are from the flow's clock tree step and the routed
-netlist. After the clock tree 1,142 endpoints fell short of the 15 ps margin, by at most
-7.8 ps, and repair inserted 1,031 hold buffers there and 3,216 after global routing. The
-earlier run, with the port delays taken from the ideal clock edge, found 29,329
-endpoints that missed hold by up to 423 ps after the clock tree and inserted 57,833 hold
-buffers there. That padding also made it miss setup by 0.36 ps at WC from
-``egress_tready[1]`` to the in-flight count of echo session 1, a path that is no longer
-among the worst.
-
-The commit that was laid out also computed the echo session's decision and in-flight
-count for both values of the egress handshake, so that the handshake only selected
-between them. Synthesis shared the count adder between the two outcomes, which left the
-handshake in front of the adder, so the change was taken back.
+The slacks are from the report that ``syn/signoff_report.tcl`` writes at the end of the
+flow, the buffer counts from the flow's logs, and the cell count from the routed
+netlist. An earlier run on commit ``ae9a1fc`` passed with setup 151.7 ps and hold 11.3
+ps. Before the port delays were counted from the clock at a register, a run with the
+port delays taken from the ideal clock edge found 29,329 endpoints that missed hold by
+up to 423 ps after the clock tree and inserted 57,833 hold buffers there. That padding
+also made it miss setup by 0.36 ps at WC from ``egress_tready[1]`` to the in-flight
+count of echo session 1, a path that is no longer among the worst.
 
 Equivalence
 -----------
