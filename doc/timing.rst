@@ -267,7 +267,7 @@ Hold buffers inserted                     1,281 after the clock tree, 1,785 afte
                                           global routing
 Setup worst slack, WC / BC (ps)           125.4 / 793.8
 Hold worst slack, WC / BC (ps)            19.6 / 3.3
-Shortest clock period at WC (ps)          1,750.6 (571 MHz)
+Shortest clock period (ps), final report  1,750.6 (571 MHz)
 ========================================  ===========================================
 
 The slacks are from the report that ``syn/signoff_report.tcl`` writes at the end of the
