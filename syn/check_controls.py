@@ -238,6 +238,11 @@ def main():
 
     instances_by_name = {name: pins for _, name, pins in instances}
 
+    # Let a unit without the synchronizer take its clears from the reset input
+    synchronized = any(name.startswith(args.synchronizer) for _, name, _ in instances)
+    if not synchronized:
+        print(f"check_controls: no {args.synchronizer} instance, so clears come from {args.reset}")
+
     # Trace every clock pin back to the clock input
     clock_pins = 0
     control_pins = 0
@@ -266,10 +271,11 @@ def main():
             if found[0] == "constant":
                 tied += 1
                 continue
-            own = name.startswith(args.synchronizer)
-            if found[0] == "input" and port_base(found[1]) == args.reset and own:
+            takes_input = name.startswith(args.synchronizer) or not synchronized
+            if found[0] == "input" and port_base(found[1]) == args.reset and takes_input:
                 continue
-            if found[0] == "register" and found[1].startswith(args.synchronizer) and not own:
+            if found[0] == "register" and found[1].startswith(args.synchronizer) and synchronized \
+                    and not name.startswith(args.synchronizer):
                 continue
             problems.append(f"control pin {name}/{pin} comes from {found}")
 
@@ -281,7 +287,7 @@ def main():
           f"{control_pins - tied} clear and preset pins from the reset synchronizer or {args.reset}, "
           f"{tied} tied")
     if problems:
-        fail(f"{len(problems)} clock or control pins pass through logic")
+        fail(f"{len(problems)} clock, clear or preset pins have another driver")
     print("check_controls: every clock and control pin is driven through buffers and inverters alone")
 
 
