@@ -6,17 +6,26 @@ EQUIV_THREADS ?= 2
 EQUIV_BUILD = $(PNR_BUILD)/equiv
 EQUIV_SIZES = $(or $(PNR_SIZES),$(SYN_PARAMS))
 EQUIV_NETLISTS = synth:$(PNR_BUILD)/syn/$(PNR_TOP).v routed:$(PNR_RESULTS)/6_final.v
+EQUIV_LIBS = $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)
 
-# Write the job of one netlist. Arguments: job file, netlist name.
+# Kinds of reference finding under which an x of the RTL may take any value in the
+# netlist, as the synthesis does with it
+EQUIV_X_FINDINGS = x undriven full_case parallel_case
+
+# Write the job of one netlist. Arguments: job file, netlist name, x setting.
+# Registers are free, and the checker then finds no partner of its own for the
+# reset synchronizer that drives every clear, so its rule against pulses on clocks
+# and clears is off. syn/check_controls.py covers those nets instead.
 define EQUIV_JOB
 { echo "input_paths:"; \
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
   echo "  - ['in/$(2).v', 'in/ref.v.boxes']"; \
   echo "verilog_design1_top: '$(PNR_TOP)'"; \
   echo "verilog_design2_top: '$(PNR_TOP)'"; \
-  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)))]"; \
+  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(EQUIV_LIBS)))]"; \
   echo "mode: replace"; \
-  echo "golden_x: free"; \
+  echo "golden_x: $(3)"; \
+  echo "control_rule: off"; \
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
   echo "hints: ['in/stages']"; \
@@ -39,22 +48,35 @@ equiv:
 	@mkdir -p $(EQUIV_BUILD)
 	@echo "equiv: writing the reference of $(PNR_TOP) with sizes '$(EQUIV_SIZES)'"
 	@gatesyn ref --top $(PNR_TOP) -D PL_RAM_MACROS $(addprefix -G ,$(EQUIV_SIZES)) \
-	  $(addprefix --lib ,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  $(addprefix --lib ,$(EQUIV_LIBS)) \
 	  --findings $(EQUIV_BUILD)/findings.txt -o $(EQUIV_BUILD)/ref.v \
 	  -f $(PNR_BUILD)/syn/files.f >$(EQUIV_BUILD)/ref.log 2>&1 \
 	  || { tail -n 20 $(EQUIV_BUILD)/ref.log; exit 1; }
+	@test -f $(EQUIV_BUILD)/findings.txt || { echo "equiv: the reference wrote no findings" >&2; exit 1; }
 	@status=0; \
+	x_places=$$(grep -cE '^($(subst $(space),|,$(EQUIV_X_FINDINGS))) ' $(EQUIV_BUILD)/findings.txt); \
+	if [ "$$x_places" -gt 0 ]; then golden_x=dont_care; else golden_x=free; fi; \
+	echo "equiv: the reference holds $$x_places places of x, so golden_x is $$golden_x"; \
 	for entry in $(EQUIV_NETLISTS); do \
 	  name=$${entry%%:*}; netlist=$${entry#*:}; work=$(EQUIV_BUILD)/$$name; \
 	  if [ ! -f $$netlist ]; then echo "equiv: $$netlist is missing" >&2; status=1; continue; fi; \
 	  rm -rf $$work; mkdir -p $$work/in; \
+	  echo "equiv: checking the clock and clear nets of the $$name netlist"; \
+	  python3 syn/check_controls.py --netlist $$netlist --top $(PNR_TOP) \
+	    $(addprefix --lib ,$(EQUIV_LIBS)) --clock clk --reset rst_n \
+	    --synchronizer u_reset_sync. >$$work/controls.log 2>&1; result=$$?; \
+	  tail -n 2 $$work/controls.log; \
+	  if [ $$result -ne 0 ]; then echo "equiv: $$name netlist FAILED the control check" >&2; status=1; fi; \
 	  cp $(EQUIV_BUILD)/ref.v $(EQUIV_BUILD)/ref.v.boxes $$work/in/; \
 	  cp $$netlist $$work/in/$$name.v; \
 	  cp -r $(PNR_BUILD)/syn/stages $$work/in/stages; \
-	  $(call EQUIV_JOB,$$work/job.yaml,$$name); \
-	  echo "equiv: proving the $$name netlist, log in $$work/eqcheck.log"; \
+	  $(call EQUIV_JOB,$$work/job.yaml,$$name,$$golden_x); \
+	  echo "equiv: proving the $$name netlist with $(EQUIV_THREADS) threads, log in $$work/eqcheck.log"; \
+	  start=$$(date +%s); \
 	  ( cd $$work && $(EQCHECK) --config job.yaml >run.out 2>&1 ); result=$$?; \
-	  tail -n 5 $$work/run.out; \
+	  echo "equiv: $$name proof took $$(( $$(date +%s) - start )) s"; \
+	  grep -o '"hints":"[^"]*"' $$work/report.json || echo "equiv: report.json names no hints"; \
+	  grep -h 'Verdict' $$work/eqcheck.log | tail -n 1 | sed 's/^.*Verdict/Verdict/'; \
 	  if [ $$result -eq 0 ]; then echo "equiv: $$name netlist equivalent"; \
 	  else echo "equiv: $$name netlist FAILED (exit $$result)" >&2; status=1; fi; \
 	done; \
