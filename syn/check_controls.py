@@ -220,21 +220,22 @@ def main():
                 fail(f"net {net} has no driver")
             cell, name, pin = drivers[net]
             function = cells[cell]["pins"][pin]["function"]
-            ins = [p for p, info in cells[cell]["pins"].items() if info["direction"] == "input"]
-            if function in ("1", "0") and not ins:
+            input_pins = [p for p, info in cells[cell]["pins"].items() if info["direction"] == "input"]
+            if function in ("1", "0") and not input_pins:
                 return ("constant", int(function) ^ inverted)
             if cells[cell]["sequential"]:
                 return ("register", name, inverted)
-            plain = None
-            if len(ins) == 1 and function is not None:
-                if re.fullmatch(rf"\(?\s*{ins[0]}\s*\)?", function):
-                    plain = False
-                elif re.fullmatch(rf"\(?\s*(!\s*{ins[0]}|{ins[0]}\s*')\s*\)?", function):
-                    plain = True
-            if plain is None:
+            inverts = None
+            if len(input_pins) == 1 and function is not None:
+                pin_name = input_pins[0]
+                if re.fullmatch(rf"\(?\s*{pin_name}\s*\)?", function):
+                    inverts = False
+                elif re.fullmatch(rf"\(?\s*(!\s*{pin_name}|{pin_name}\s*')\s*\)?", function):
+                    inverts = True
+            if inverts is None:
                 return ("logic", name, cell)
-            inverted ^= plain
-            net = instances_by_name[name].get(ins[0], "")
+            inverted ^= inverts
+            net = instances_by_name[name].get(input_pins[0], "")
 
     instances_by_name = {name: pins for _, name, pins in instances}
 
