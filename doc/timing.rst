@@ -245,17 +245,55 @@ Equivalence
 -----------
 
 ``make equiv`` runs after ``make pnr``. It writes a reference of the RTL at the same
-table sizes and proves both the synthesized netlist and the routed netlist equal to it,
-with registers matched freely and macros compared at their pins. The inner stages that
-the synthesis writes guide the proof. Only a proof passes, and a run that ends without
-an answer fails. On the 512-word wrapper of ``fakeregfile_128x64`` both netlists were
-proved equal, and a copy of the routed netlist with one OR gate changed to an AND gate
-was found different.
+table sizes and proves both the synthesized netlist and the routed netlist equal to it.
+Registers are matched freely, macros are compared at their pins, and tap, fill and
+decap cells are ignored. The checker climbs the inner stages that the synthesis writes,
+from the reference through each stage to the netlist, so that every step is a small
+proof. Only a proof passes, and a run that ends without an answer fails. The settings
+are listed in ``tools/README.rst``.
 
-On the full design at the layout sizes (525,144 cells after synthesis) the proof of the
-synthesized netlist ran out of its 90-minute budget without an answer on a loaded
-machine, so ``make equiv`` fails. The routed netlist was not checked. A design of this
-size may have to be proved unit by unit, or with a larger ``EQUIV_BUDGET``.
+The proof is one-way: every power-up state of the netlist must behave as some power-up
+state of the RTL, and from then on the outputs and the macro pins must agree on every
+cycle. Three things are not proved by it:
+
+* Where the RTL simulates to x, the netlist may hold any value. The reference lists
+  these places in its findings, and the target relaxes the proof only when there are
+  any. At the commit below there were five. They come from indexed reads that can pass
+  the end of an array, of which the synthesis warned of seven, in the register
+  read-back, the kill reset and the RAM wrappers.
+* The checker does not look for pulses on clocks and clears, because with registers
+  matched freely it gives the reset synchronizer no partner and stops. Instead,
+  ``syn/check_controls.py`` checks each netlist first: every clock pin must be driven
+  from ``clk``, and every clear and preset pin from the synchronizer (from ``rst_n``
+  for the synchronizer itself) or a tie cell, through buffers and inverters alone. A
+  latch or an unconnected pin also fails.
+* Macros are compared at their pins, so their contents are taken from their Liberty
+  models.
+
+The table gives the run on the layout of commit ``91a4d28`` at ``SLOT_DEPTH=64
+SYMBOL_DEPTH=256 HANDLE_DEPTH=64``, with two threads for each proof on a shared
+eight-core machine. The whole ``make equiv`` took 29 minutes.
+
+===========  =========  ==================  ==========  ===========
+Netlist      Cells      Registers           Proof time  Result
+===========  =========  ==================  ==========  ===========
+Synthesized  525,144    128,640             946 s       Equivalent
+Routed       646,394    128,636             689 s       Equivalent
+===========  =========  ==================  ==========  ===========
+
+The reference holds 132,959 register bits, and the synthesis removed or merged the
+rest as constant, unread or equal. The layout removed four more unread registers. The
+control check took about a minute for each netlist.
+
+With the pulse rule on, the climb ends at the reset synchronizer and the checker falls
+back to a search that gave no answer on the synthesized netlist in 90 minutes.
+
+A faulty netlist does not pass, but the checker may end without an answer rather than
+with a difference. A copy of the synthesized ``pl_echo`` netlist with one AND gate
+changed to an OR gate ran for 888 s and stopped without an answer, naming 65 register
+inputs that differ, so ``make equiv`` fails on it. The control check failed on three
+copies of a small netlist, with a clock pin and a clear pin fed through an AND gate and
+a clear pin fed from a data register.
 
 Gate-level simulation
 ---------------------
@@ -287,8 +325,8 @@ Known issues
   BC (see Layout), so ``make pnr`` fails.
 * Input ports get some 58,000 hold buffers because their minimum delays are not
   referenced to the clock tree's insertion delay (see Layout).
-* The equivalence of the full netlists at the layout sizes is not proved (see
-  Equivalence).
+* The equivalence proof treats the RTL's x values as free and leaves pulses on clocks
+  and clears to a structural check (see Equivalence).
 * Narrow two-port tables (the free list) use a quarter of each macro word.
 * The ``fakeregfile`` macros route clean only with the M5 blockage at their pin edge.
   A routable macro view would make the hook unnecessary.
