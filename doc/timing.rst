@@ -291,7 +291,10 @@ back to a search that gave no answer on the synthesized netlist in 90 minutes.
 A faulty netlist does not pass, but the checker may end without an answer rather than
 with a difference. A copy of the synthesized ``pl_echo`` netlist with one AND gate
 changed to an OR gate ran for 888 s and stopped without an answer, naming 65 register
-inputs that differ, so ``make equiv`` fails on it. The control check failed on three
+inputs that differ, so ``make equiv`` fails on it. A copy of the routed ``pl_top``
+netlist with the NAND gate before one egress data register changed to a NOR gate
+stopped without an answer at its 3,600 s budget, which fails as well. The control check
+failed on three
 copies of a small netlist, with a clock pin and a clear pin fed through an AND gate and
 a clear pin fed from a data register.
 
