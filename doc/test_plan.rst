@@ -270,6 +270,9 @@ Idle latency target                             test-top-idle-latency
 Isolation target                                test-top-isolation
 Fairness target                                 test-top-fairness, test-arbiter-fairness
 Kill bound                                      test-top-kill-bound
+Kill bound with messages queued at egress       test-top-kill-queued-account,
+                                                test-top-kill-queued-port,
+                                                test-top-kill-queued-session
 Hardware inhibit outputs                        test-top-kill-session, test-top-kill-walk,
                                                 test-control-kill-seed1
 Event ring records and RING_COUNT               test-top-kill, test-top-same-cycle

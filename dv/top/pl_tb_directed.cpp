@@ -1511,6 +1511,203 @@ void scenario_fill_during_replace(Env& env) {
   finish_with_ring(env);
 }
 
+// Kill bound with messages of the tripped scope waiting in a held egress FIFO
+
+struct QueuedMessage {
+  int id = -1;
+  int port = 0;
+  int account = 0;
+  bool cancel = false;
+  bool closed = false;
+};
+
+// Measures the cycles from posting a write to its acceptance, with a HEARTBEAT write
+int trip_write_latency(Env& env, int port) {
+  uint64_t posted = env.cycle;
+  auto probe = env.post_write(port, reg::HEARTBEAT, 1);
+  env.run_until([&] { return probe->done; }, 1000, "latency probe write");
+  env.run(4);
+  return int(probe->accept_cycle - posted);
+}
+
+// Fills the held session with eight messages, trips the scope and releases the session at the offset
+void queued_round(Env& env, int scope, int session, int other_session, int offset, int latency, int trip_port,
+                  std::vector<int>* achieved) {
+  bool by_port = scope < kScopeAccountBase;
+  bool by_account = scope >= kScopeAccountBase && scope < kScopeSessionBase;
+  int victim_port = by_port ? scope : 3;
+  int victim_slot = by_account ? scope - kScopeAccountBase : 10;
+  int other_port = by_port ? (scope + 1) % kPorts : 4;
+  int other_slot = by_account ? (victim_slot + 1) % kAccounts : 12;
+  auto in_scope = [&](int port, int account) {
+    if (by_port) return port == scope;
+    if (by_account) return scope_of_account(account) == scope;
+    return true;
+  };
+
+  // Place the order that the queued cancel names
+  Msg target = new_order(victim_slot, 0, 5, session);
+  uint64_t target_token = place(env, victim_port, target, "order for the queued cancel");
+
+  // Fill the held FIFO, spaced so that the lane writes them in this order
+  env.sessions[session].egress.hold = true;
+  struct Plan {
+    int port;
+    int slot;
+    bool cancel;
+  } plan[] = {
+      {victim_port, victim_slot, false}, {victim_port, victim_slot + 32, false}, {other_port, other_slot, false},
+      {victim_port, victim_slot, false}, {victim_port, victim_slot, true},       {victim_port, victim_slot + 32, false},
+      {other_port, other_slot + 32, false}, {victim_port, victim_slot, false},
+  };
+  std::vector<QueuedMessage> queued;
+  for (const auto& p : plan) {
+    QueuedMessage q;
+    q.port = p.port;
+    q.cancel = p.cancel;
+    q.account = p.cancel ? target.account : slot_account(p.slot);
+    q.closed = in_scope(q.port, q.account);
+    q.id = env.send(p.port, p.cancel ? cancel_of(target_token, session) : new_order(p.slot, 1, 3, session));
+    queued.push_back(q);
+    env.run(40);
+  }
+  env.run(200);
+
+  // Only the head has started, so only its ack has come back
+  for (size_t n = 0; n < queued.size(); n++) {
+    const Sent& s = env.model->sent[queued[n].id];
+    bool want = n == 0;
+    if (s.responded != want || (want && s.rsp.kind != RSP_ACK))
+      report.fail(env.cycle, "entry %zu (port %d seq %u) %s before the trip, so the FIFO was not filled as planned",
+                  n, s.port, s.intent.seq, s.responded ? "has a response" : "has no ack");
+  }
+
+  // Post the TRIP and lower the hold so that they land the offset apart
+  uint64_t planned = env.cycle + std::max(latency, -offset) + 2;
+  uint64_t post_at = planned - latency;
+  uint64_t release_at = planned + offset;
+  std::shared_ptr<AxilMaster::Op> trip;
+  while (!env.hung && (!trip || env.cycle <= release_at)) {
+    if (env.cycle == post_at) trip = env.post_write(trip_port, reg::TRIP, scope);
+    if (env.cycle == release_at) env.sessions[session].egress.hold = false;
+    env.tick();
+  }
+  env.run_until([&] { return trip->done; }, 1000, "TRIP write");
+  uint64_t cause = trip->accept_cycle;
+  int actual = int(int64_t(release_at) - int64_t(cause));
+  achieved->push_back(actual);
+  report.info("[%8llu] %s tripped in cycle %llu, session %d released in cycle %llu (offset %+d)",
+              (unsigned long long)env.cycle, scope_name(scope).c_str(), (unsigned long long)cause, session,
+              (unsigned long long)release_at, actual);
+
+  // Traffic of open scopes after the trip
+  int fresh_session = by_port || by_account ? session : other_session;
+  int fresh = env.send(other_port, new_order(other_slot, 0, 2, fresh_session));
+  env.wait_quiet(20000);
+  env.run(64);
+
+  // Each queued message either started before the block or was marked dead with KILLED
+  int started = 0, killed = 0, open = 0;
+  for (size_t n = 0; n < queued.size(); n++) {
+    const QueuedMessage& q = queued[n];
+    const Sent& s = env.model->sent[q.id];
+    const char* kind = q.cancel ? "cancel" : "order";
+    if (!s.responded) {
+      report.fail(env.cycle, "entry %zu: %s from port %d seq %u got no response (Response order)", n, kind, s.port,
+                  s.intent.seq);
+      continue;
+    }
+    if (!q.closed) {
+      if (!s.egressed || s.rsp.kind != RSP_ACK)
+        report.fail(env.cycle, "entry %zu: %s of open %s from port %d seq %u %s, expected an ack and a start", n,
+                    kind, scope_name(scope_of_account(q.account)).c_str(), s.port, s.intent.seq,
+                    s.egressed ? "started without an ack" : "did not start");
+      open++;
+      continue;
+    }
+    if (s.egressed) {
+      uint64_t start = s.egress_start;
+      if (start > cause + kKillBound)
+        report.fail(start, "entry %zu: %s of %s started %llu cycles after the cause (Kill bound)", n, kind,
+                    scope_name(scope).c_str(), (unsigned long long)(start - cause));
+      else if (start >= cause + 4)
+        report.fail(start, "entry %zu: %s of %s started in cycle c+%llu, after the egress block at c+4 (Kill bound)",
+                    n, kind, scope_name(scope).c_str(), (unsigned long long)(start - cause));
+      if (s.rsp.kind != RSP_ACK)
+        report.fail(env.cycle, "entry %zu: %s started in cycle c%+lld but got %s, expected an ack", n, kind,
+                    (long long)(int64_t(start) - int64_t(cause)), reason_name(s.rsp.reason));
+      started++;
+      continue;
+    }
+    uint64_t want_token = q.cancel ? target_token : 0;
+    int64_t marked = int64_t(s.decision_cycle) - int64_t(cause);
+    if (s.rsp.kind != RSP_REJECT || s.rsp.reason != RSN_KILLED)
+      report.fail(env.cycle, "entry %zu: unsent %s of %s got %s, expected KILLED (Killed messages)", n, kind,
+                  scope_name(scope).c_str(), s.rsp.kind == RSP_ACK ? "an ack" : reason_name(s.rsp.reason));
+    else if (marked < 3 || marked > 4)
+      report.fail(env.cycle, "entry %zu: KILLED for the %s is stamped c%+lld, expected the marking cycle, c+3 or "
+                  "c+4 (Kill bound)", n, kind, (long long)marked);
+    else if (s.rsp.token != want_token)
+      report.fail(env.cycle, "entry %zu: KILLED for the %s carries token 0x%llx, expected 0x%llx", n, kind,
+                  (unsigned long long)s.rsp.token, (unsigned long long)want_token);
+    killed++;
+  }
+  const Sent& after = env.model->sent[fresh];
+  if (!after.responded || after.rsp.kind != RSP_ACK || !after.egressed)
+    report.fail(env.cycle, "order of an open scope on session %d after the trip was not acked and sent",
+                fresh_session);
+  report.info("[%8llu] offset %+d: %d of the scope started before the block, %d KILLED, %d of open scopes sent",
+              (unsigned long long)env.cycle, actual, started, killed, open);
+  if (started + killed + open != int(queued.size()))
+    report.fail(env.cycle, "only %d of %zu queued messages were accounted for", started + killed + open,
+                queued.size());
+
+  // Check the bound and reopen the scope
+  env.model->check_kill_bound(env.cycle);
+  expect_scope(env, scope, SCOPE_TRIPPED, "after the queued round");
+  two_key_reset(env, scope);
+  arm(env, scope);
+  expect_scope(env, scope, SCOPE_ARMED, "after reset and ARM");
+}
+
+void scenario_kill_queued(Env& env) {
+  int scope = kScopeGlobal;
+  if (!parse_scope(env.opt.scope, &scope) || scope == kScopeGlobal) {
+    report.fail(0, "kill-queued needs --scope=port:P, account:A or session:S, not %s", env.opt.scope.c_str());
+    return;
+  }
+  int session = 1;
+  if (scope >= kScopeSessionBase) session = scope - kScopeSessionBase;
+  else if (env.opt.stall_session >= 0) session = env.opt.stall_session;
+  int other_session = (session + 1) % kSessions;
+  int trip_port = scope < kScopeAccountBase ? SAFETY : DESK;
+
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  int latency = trip_write_latency(env, trip_port);
+  report.info("[%8llu] %s, held session %d, a write is accepted %d cycles after it is posted",
+              (unsigned long long)env.cycle, scope_name(scope).c_str(), session, latency);
+
+  // Release from 8 cycles before the cause to 12 after it
+  std::vector<int> achieved;
+  for (int offset = -8; offset <= 12 && !env.hung; offset++) {
+    queued_round(env, scope, session, other_session, offset, latency, trip_port, &achieved);
+
+    // Stop at the first failing round, because a late start leaves the FIFO in no known state
+    if (report.errors) {
+      report.info("[%8llu] stopping after the failing round at offset %+d", (unsigned long long)env.cycle,
+                  achieved.back());
+      break;
+    }
+  }
+  std::string list;
+  for (int a : achieved) list += (list.empty() ? "" : " ") + std::to_string(a);
+  report.info("release offsets from the cause: %s", list.c_str());
+  finish_with_ring(env);
+}
+
 }  // namespace
 
 void directed_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1522,6 +1719,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"rate-edge", scenario_rate_edge});
   list.push_back({"echo", scenario_echo});
   list.push_back({"kill-bound", scenario_kill_bound});
+  list.push_back({"kill-queued", scenario_kill_queued});
   list.push_back({"same-cycle", scenario_same_cycle});
   list.push_back({"session-modes", scenario_session_modes});
   list.push_back({"backpressure", scenario_backpressure});

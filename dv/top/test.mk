@@ -66,6 +66,9 @@ TOP_TESTS := \
   echo-extra@--scenario=echo~--fault=extra~--seed=34 \
   echo-aged@--scenario=echo~--fault=delayed~--seed=35 \
   kill-bound@--scenario=kill-bound~--seed=41 \
+  kill-queued-account@--scenario=kill-queued~--scope=account:7~--seed=42 \
+  kill-queued-port@--scenario=kill-queued~--scope=port:5~--seed=43 \
+  kill-queued-session@--scenario=kill-queued~--scope=session:2~--seed=44 \
   same-cycle@--scenario=same-cycle \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
