@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <set>
 
 #include "pl_tb_scenarios.h"
 #include "pl_tb_steps.h"
@@ -1608,6 +1609,7 @@ void queued_round(Env& env, int scope, int session, int other_session, int offse
 
   // Each queued message either started before the block or was marked dead with KILLED
   int started = 0, killed = 0, open = 0;
+  std::set<int64_t> stamps;
   for (size_t n = 0; n < queued.size(); n++) {
     const QueuedMessage& q = queued[n];
     const Sent& s = env.model->sent[q.id];
@@ -1650,14 +1652,17 @@ void queued_round(Env& env, int scope, int session, int other_session, int offse
     else if (s.rsp.token != want_token)
       report.fail(env.cycle, "entry %zu: KILLED for the %s carries token 0x%llx, expected 0x%llx", n, kind,
                   (unsigned long long)s.rsp.token, (unsigned long long)want_token);
+    stamps.insert(marked);
     killed++;
   }
   const Sent& after = env.model->sent[fresh];
   if (!after.responded || after.rsp.kind != RSP_ACK || !after.egressed)
     report.fail(env.cycle, "order of an open scope on session %d after the trip was not acked and sent",
                 fresh_session);
-  report.info("[%8llu] offset %+d: %d of the scope started before the block, %d KILLED, %d of open scopes sent",
-              (unsigned long long)env.cycle, actual, started, killed, open);
+  std::string marks;
+  for (int64_t m : stamps) marks += " c" + std::string(m >= 0 ? "+" : "") + std::to_string(m);
+  report.info("[%8llu] offset %+d: %d of the scope started before the block, %d KILLED stamped%s, %d of open "
+              "scopes sent", (unsigned long long)env.cycle, actual, started, killed, marks.c_str(), open);
   if (started + killed + open != int(queued.size()))
     report.fail(env.cycle, "only %d of %zu queued messages were accounted for", started + killed + open,
                 queued.size());
