@@ -1633,8 +1633,8 @@ void queued_round(Env& env, int scope, int session, int other_session, int offse
         report.fail(start, "entry %zu: %s of %s started %llu cycles after the cause (Kill bound)", n, kind,
                     scope_name(scope).c_str(), (unsigned long long)(start - cause));
       else if (start >= cause + 4)
-        report.fail(start, "entry %zu: %s of %s started in cycle c+%llu, but egress blocks its starts from c+4 (Kill bound)",
-                    n, kind, scope_name(scope).c_str(), (unsigned long long)(start - cause));
+        report.fail(start, "entry %zu: %s of %s started in cycle c+%llu, but egress blocks its starts from c+4 "
+                    "(Kill bound)", n, kind, scope_name(scope).c_str(), (unsigned long long)(start - cause));
       if (s.rsp.kind != RSP_ACK)
         report.fail(env.cycle, "entry %zu: %s started in cycle c%+lld but got %s, expected an ack", n, kind,
                     (long long)(int64_t(start) - int64_t(cause)), reason_name(s.rsp.reason));
