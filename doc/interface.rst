@@ -1323,8 +1323,9 @@ c+1    The unit's trip request register (for a manual trip, decoded from the
 c+2    The kill controller's cause register
 c+3    The scope state registers, which are the kill state seen by the lane
        and the egress mux, and drive ``session_inhibit``
-c+4    Egress: entries of the scope marked dead, and the start of every
-       unstarted message of the scope blocked
+c+4    Egress: the dead marks of the scope's queued entries, set in the
+       marking cycle c+3 that their KILLED rejects carry as stamp, and the
+       start of every unstarted message of the scope blocked
 ====== =======================================================================
 
 A trip request presented to the kill controller therefore changes the kill
