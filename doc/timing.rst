@@ -308,20 +308,23 @@ cycle. Three things are not proved by it:
 * Macros are compared at their pins, so their contents are taken from their Liberty
   models.
 
-The table gives the run on the layout of commit ``91a4d28`` at ``SLOT_DEPTH=64
-SYMBOL_DEPTH=256 HANDLE_DEPTH=64``, with two threads for each proof on a shared
-eight-core machine. The whole ``make equiv`` took 29 minutes.
+The table gives the run on the layout of commit ``8eda088e0a35`` at ``SLOT_DEPTH=64
+SYMBOL_DEPTH=256 HANDLE_DEPTH=64``, with ``EQUIV_THREADS=4`` on a shared eight-core
+machine. The whole ``make equiv`` took 18 minutes, and the report of each proof says
+that the stage hints served.
 
 ===========  =========  ==================  ==========  ===========
 Netlist      Cells      Registers           Proof time  Result
 ===========  =========  ==================  ==========  ===========
-Synthesized  525,144    128,640             946 s       Equivalent
-Routed       646,394    128,636             689 s       Equivalent
+Synthesized  544,020    133,685             468 s       Equivalent
+Routed       611,424    133,683             507 s       Equivalent
 ===========  =========  ==================  ==========  ===========
 
-The reference holds 132,959 register bits, and the synthesis removed or merged the
-rest as constant, unread or equal. The layout removed four more unread registers. The
-control check took about a minute for each netlist.
+The reference holds 137,959 register bits, and the synthesis removed or merged the
+rest as constant, unread or equal. The layout removed two more unread registers. The
+reference has two places of x, so the proof ran with x as don't care. The control check
+took about a minute for each netlist. An earlier run on the layout of commit
+``91a4d28``, with two threads, proved both netlists in 946 s and 689 s.
 
 With the pulse rule on, the climb ends at the reset synchronizer and the checker falls
 back to a search that gave no answer on the synthesized netlist in 90 minutes.
@@ -353,19 +356,18 @@ out) with the platform's RVT cell models and the macro models of ``dv/macros``:
   output is unknown on any of the 2,000 cycles after release, or if the ingress ports
   never become ready.
 
-The runs below were made on commit ``943c20e96c2c``, with the netlist of
-``make pnr-netlist`` at the sizes of ``PNR_PARAMS`` (544,447 cells and 133,677
-registers). They ran on a shared machine with other jobs, so take the times as a guide.
-The synthesis ran on four threads, and the time of ``make gls-top`` is mostly the build
-of the harness, which each call repeats (the scenario itself ran in 13 to 16 s).
+The runs below were made on commit ``8eda088e0a35``, with the netlist that ``make pnr``
+synthesized at the sizes of ``PNR_PARAMS`` (544,020 cells and 133,685 registers), the
+one that was laid out. They ran on a shared machine with other jobs, so take the times
+as a guide. The time of ``make gls-top`` is mostly the build of the harness, which each
+call repeats. A run on commit ``943c20e96c2c`` gave the same results.
 
 =================================================  ======  ========
 Make target                                        Result  Time (s)
 =================================================  ======  ========
-``make pnr-netlist``                               Done    227
-``make gls-top``                                   Pass    116
-``make gls-top GLS_SCENARIO=--scenario=one-port``  Pass    86
-``make gls-reset``                                 Pass    10
+``make gls-top``                                   Pass    101
+``make gls-top GLS_SCENARIO=--scenario=one-port``  Pass    107
+``make gls-reset``                                 Pass    9
 =================================================  ======  ========
 
 ``idle-latency`` took 26 cycles from the first ingress beat to the first egress beat
