@@ -376,7 +376,7 @@ the same as the RTL harness. ``one-port`` sent an order, a replace and a cancel 
 their acknowledgements, read back the slots and account notionals after each, and had
 the cancel of a freed order rejected. After reset the ingress ports were ready 260
 cycles after release. A copy of the reset testbench that never asserts reset failed on
-the same netlist, with control outputs unknown on all 2,000 cycles and the ingress ports
+the netlist of commit ``943c20e96c2c``, with control outputs unknown on all 2,000 cycles and the ingress ports
 never ready.
 
 At these sizes the slot and handle tables have 64 entries, so their two-port wrappers
