@@ -145,23 +145,20 @@ Results
 =======
 
 The figures below were measured on a fresh clone of this tree, on a machine of 8
-cores, by ``.ci/run``. ``make test`` ran 102 tests: 100 passed and the 2 listed in
-``dv/known_failures.txt`` failed as listed. ``make coverage`` counted the runs of
-every test that runs in Verilator, the known failures' runs included, and found all
-136 cover points hit. In that run ``make coverage`` first stopped on a checker line
-that its parser took for an unlabelled cover property. The parser was corrected and
-``make coverage`` was run again on the same data, which took 7 seconds.
+cores, by ``.ci/run``. ``make test`` ran 109 tests, and all passed. ``make coverage``
+counted the runs of every test that runs in Verilator and found all 136 cover points
+hit.
 
 ============= ================= ============ ================= ============
 Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
 common        98 of 98          100.0%       55 of 55          100.0%
 ingress       296 of 296        100.0%       160 of 161        99.4%
-lane          1246 of 1260      98.9%        544 of 555        98.0%
+lane          1257 of 1270      99.0%        545 of 555        98.2%
 output        371 of 371        100.0%       155 of 155        100.0%
 control       701 of 702        99.9%        361 of 364        99.2%
 top level     10 of 10          100.0%       none
-**Total**     **2722 of 2737**  **99.5%**    **1275 of 1290**  **98.8%**
+**Total**     **2733 of 2747**  **99.5%**    **1276 of 1290**  **98.9%**
 ============= ================= ============ ================= ============
 
 The top level is ``rtl/pl_top.sv``. The files that hold only declarations,
@@ -190,7 +187,7 @@ File                                Lines    Branches
 ``lane/pl_dropcopy_ingest.sv``      100.0%   93.8%
 ``control/pl_kill_walk.sv``         99.0%    97.1%
 ``control/pl_kill_ring.sv``         100.0%   97.2%
-``lane/pl_order_match.sv``          99.6%    97.1%
+``lane/pl_order_match.sv``          100.0%   98.0%
 ``lane/pl_lane.sv``                 99.1%    98.3%
 ``ingress/pl_framer.sv``            100.0%   98.8%
 =================================== ======== =========
