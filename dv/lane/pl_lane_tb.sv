@@ -1390,7 +1390,7 @@ module pl_lane_tb;
                  open_history[cycle-2][2*a],
                  open_history[cycle-2][2*a+1]
                  ));
-            foreach (last_ops[i]) $display("    %s", last_ops[i]);
+            if (errors < 20) foreach (last_ops[i]) $display("    %s", last_ops[i]);
           end
         end
         open_history.delete(cycle - 2);

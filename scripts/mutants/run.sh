@@ -25,6 +25,11 @@ done
 jobs=${JOBS:-$(nproc)}
 export MUTANT_BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1800}
 export MUTANT_RUN_TIMEOUT=${MUTANT_RUN_TIMEOUT:-300}
+# Each copy is removed after its row unless MUTANT_KEEP_COPIES=1, and each log keeps its
+# last MUTANT_LOG_BYTES, so that a failing test that prints on every cycle cannot fill
+# the disk while the other copies build
+export MUTANT_KEEP_COPIES=${MUTANT_KEEP_COPIES:-0}
+export MUTANT_LOG_BYTES=${MUTANT_LOG_BYTES:-1000000}
 
 # Build the copies without coverage counters, which only slow them, and keep the harness
 # compile to two jobs because several copies build at once
@@ -52,12 +57,12 @@ run_row() {
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$ROOT" --exclude=./build --exclude=./obj_dir --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  echo "mutant $id: $file:$line: $new" >"$log"
   (
     cd "$copy" || exit 3
     if ! python3 scripts/mutants/mutate.py apply "$file" "$line" "$old" "$new"; then
       exit 3
     fi
-    echo "mutant $id: $file:$line: $new"
     # shellcheck disable=SC2086
     timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory $MUTANT_MAKE_VARS "build-$test" || exit 4
     # shellcheck disable=SC2086
@@ -66,8 +71,9 @@ run_row() {
     [ $rc -eq 124 ] && exit 5
     [ $rc -ne 0 ] && exit 1
     exit 0
-  ) >"$log" 2>&1
-  rc=$?
+  ) 2>&1 | tail -c "$MUTANT_LOG_BYTES" >>"$log"
+  rc=${PIPESTATUS[0]}
+  [ "$MUTANT_KEEP_COPIES" = 1 ] || rm -rf "$copy"
   case $rc in
     0) status=survived ;;
     1) status=killed ;;
