@@ -1551,13 +1551,16 @@ The following cases follow from these rules.
 Buckets and reports
 -------------------
 
-The wheel has 1,024 buckets of 256 cycles. When a bucket falls due, the wheel
-walks its list. A timer that is not yet due, because its timeout is longer
-than the wheel span or the wheel has fallen behind, is linked again into the
-bucket of its own due time. A timer linked after the walk has passed its due
-time's bucket goes into the next bucket the walk reaches. A timer that is due
-is unlinked and reported to the lane as a missed deadline, with its handle and
-kind. The lane discards the report if an earlier lane operation has already
+The wheel has 1,024 buckets of 256 cycles. A start links its timer into the
+bucket of its due time, or into the next bucket the walk reaches when the
+walk has already passed that bucket. When a bucket falls due, the wheel walks
+its list. A timer that is not yet due, because its timeout is longer than the
+wheel span, is left in place, and the walk meets it again one span later. A
+timer found not yet due in another bucket than its own is linked again into
+its own. Because due times are compared modulo 2^26 ticks, that happens only
+when the walk has fallen about 2^32 cycles behind the clock, which the lane's
+report slots rule out. A timer that is due is unlinked and reported to the
+lane as a missed deadline, with its handle and kind. The lane discards the report if an earlier lane operation has already
 cleared the request. Otherwise it sets the expired bit and raises
 DC_ACK_DEADLINE for the order's account.
 
