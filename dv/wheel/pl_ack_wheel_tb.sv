@@ -599,6 +599,136 @@ module pl_ack_wheel_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Starts due at or before the walk position
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned DUE_W = TIMEOUT_W - TICK_W + 2;
+
+  // Where each start stood against the walk when it was issued: its due tick after the
+  // walk tick, in the bucket being walked, or in a bucket the walk has not loaded yet
+  localparam int AHEAD = 0;
+  localparam int IN_WALKED = 1;
+  localparam int IN_UNLOADED = 2;
+
+  bit behind_watch = 1'b0;
+  int behind_place [TIMERS];
+  int behind_places [3];
+
+  function automatic bit due_after(logic [DUE_W-1:0] a, logic [DUE_W-1:0] b);
+    logic [DUE_W-1:0] difference;
+    difference = a - b;
+    return difference != '0 && !difference[DUE_W-1];
+  endfunction
+
+  // Note the walk position at each start's issue
+  always @(negedge clk) begin
+    if (behind_watch && rst_n && dut.u_engine.issue && dut.u_engine.issue_start) begin
+      int timer;
+      int place;
+      timer = int'(dut.u_engine.issue_timer);
+      if (due_after(dut.u_engine.issue_due, dut.u_engine.walk_tick_q)) begin
+        place = AHEAD;
+      end else if (dut.u_engine.walk_loaded_q) begin
+        place = IN_WALKED;
+      end else begin
+        place = IN_UNLOADED;
+      end
+      behind_place[timer] = place;
+      behind_places[place]++;
+    end
+  end
+
+  // Check one report against its due cycle and window
+  function automatic void check_behind_report(string name, int timer, longint unsigned due_at,
+                                              longint unsigned window);
+    if (report_count[timer] != 1) begin
+      fail($sformatf("behind: %s timer %0d due at %0d reported %0d times", name, timer, due_at,
+                     report_count[timer]));
+    end else if (report_cycle[timer] < due_at) begin
+      fail($sformatf("behind: %s timer %0d reported at %0d before its due cycle %0d", name, timer,
+                     report_cycle[timer], due_at));
+    end else if (report_cycle[timer] - due_at > window) begin
+      fail($sformatf("behind: %s timer %0d due at %0d reported %0d cycles late, window %0d", name,
+                     timer, due_at, report_cycle[timer] - due_at, window));
+    end
+  endfunction
+
+  // A start captured in the first cycles of its own due tick finds the walk already at that
+  // tick. With a timer due in the same bucket the walk has loaded the bucket, and the start
+  // must go to the next bucket, because the cursor has passed the head. With an empty bucket
+  // the walk has skipped it, and the start goes to the bucket it waits at. Either way the
+  // report comes within a tick, plus 3 cycles for the other timer and 3 for its bucket.
+  task automatic case_link_behind_walk();
+    int              trial;
+    longint unsigned tick;
+    directed_begin("starts due at or before the walk position", TIMEOUT_W'(TICK));
+    behind_watch = 1'b1;
+    for (int place = 0; place < 3; place++) behind_places[place] = 0;
+    trial = 0;
+    for (int shared = 0; shared < 2; shared++) begin
+      for (int offset = 0; offset < 3; offset++) begin
+        for (int timeout = 1; offset + timeout <= 3; timeout++) begin
+          int              first;
+          int              second;
+          longint unsigned first_due;
+          longint unsigned second_due;
+          longint unsigned limit;
+          string           what;
+          first = trial;
+          second = HANDLE_DEPTH + trial;
+          behind_place[first] = -1;
+          behind_place[second] = -1;
+
+          // Start the first timer due in the middle of the tick before the bucket's tick
+          while (longint'(dut.now_q) % TICK != TICK / 2) directed_cycle();
+          tick = longint'(dut.now_q) / TICK + 2;
+          if (shared == 1) begin
+            ack_timeout = TIMEOUT_W'(tick * TICK - TICK / 2 - longint'(dut.now_q));
+            directed_start(trial % NUM_SESSIONS, first);
+            first_due = cycle + longint'(ack_timeout);
+          end
+          directed_cycle();
+
+          // Start the second a few cycles into the bucket's tick, due in that tick
+          while (longint'(dut.now_q) != tick * TICK + longint'(offset)) directed_cycle();
+          ack_timeout = TIMEOUT_W'(timeout);
+          directed_start((trial + 1) % NUM_SESSIONS, second);
+          second_due = cycle + longint'(timeout);
+          directed_cycle();
+
+          limit = cycle + 2 * SPAN;
+          while (!report_seen[second] && cycle < limit) directed_cycle();
+          repeat (4) directed_cycle();
+          what = "alone";
+          if (shared == 1) what = "after a due timer";
+          $display("[%0d] behind: offset %0d, timeout %0d, %s: start placed %0d, reported %0d cycles after its due cycle",
+                   cycle, offset, timeout, what, behind_place[second], report_cycle[second] - second_due);
+          if (shared == 1) begin
+            check_behind_report("first", first, first_due, TICK + 1 + 4);
+            check_behind_report("second", second, second_due, TICK + 3 + 3 + 1 + 4);
+            if (behind_place[first] != AHEAD) begin
+              fail($sformatf("behind: first timer %0d placed %0d", first, behind_place[first]));
+            end
+          end else begin
+            check_behind_report("lone", second, second_due, TICK + 1 + 4);
+          end
+          trial++;
+        end
+      end
+    end
+    behind_watch = 1'b0;
+    $display("[%0d] behind: %0d starts ahead of the walk, %0d in the bucket walked, %0d in a bucket not yet loaded",
+             cycle, behind_places[AHEAD], behind_places[IN_WALKED], behind_places[IN_UNLOADED]);
+    if (behind_places[IN_WALKED] == 0 || behind_places[IN_UNLOADED] == 0) begin
+      fail("behind: no start in the bucket walked, or none in a bucket not yet loaded");
+    end
+    if (directed_reports != trial + trial / 2) begin
+      fail($sformatf("behind: %0d reports, expected %0d", directed_reports, trial + trial / 2));
+    end
+    directed_end();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Timeouts longer than the span
   // ---------------------------------------------------------------------------
 
@@ -882,9 +1012,11 @@ module pl_ack_wheel_tb;
     if (init_done) fail("initialization done at reset");
     check_sweep("reset");
 
-    // Run only the long timeouts when asked
+    // Run only the long timeouts, or only the starts behind the walk, when asked
     if ($test$plusargs("long")) begin
       case_long_timeouts();
+    end else if ($test$plusargs("behind")) begin
+      case_link_behind_walk();
     end else begin
       $display("[%0d] random starts, answers and timeouts", cycle);
       run(phase);

@@ -21,14 +21,16 @@ endef
 $(eval $(call wheel_build,small,-GHANDLE_DEPTH=64 -GBUCKET_W=4 -GTICK_W=7))
 $(eval $(call wheel_build,full,-GHANDLE_DEPTH=256 -GBUCKET_W=10 -GTICK_W=8))
 
-TESTS += test-wheel-small test-wheel-full test-wheel-long
+TESTS += test-wheel-small test-wheel-full test-wheel-long test-wheel-behind
 TEST_BUILDS += $(WHEEL_BUILD)/small/Vtb $(WHEEL_BUILD)/full/Vtb
-.PHONY: test-wheel-small test-wheel-full test-wheel-long
+.PHONY: test-wheel-small test-wheel-full test-wheel-long test-wheel-behind
 .PHONY: build-test-wheel-small build-test-wheel-full build-test-wheel-long
+.PHONY: build-test-wheel-behind
 
 build-test-wheel-small: $(WHEEL_BUILD)/small/Vtb
 build-test-wheel-full: $(WHEEL_BUILD)/full/Vtb
 build-test-wheel-long: $(WHEEL_BUILD)/full/Vtb
+build-test-wheel-behind: $(WHEEL_BUILD)/small/Vtb $(WHEEL_BUILD)/full/Vtb
 
 # Two seeds on the small wheel, one long run on the full one
 test-wheel-small: build-test-wheel-small
@@ -41,3 +43,8 @@ test-wheel-full: build-test-wheel-full
 # Timeouts of 300,000 and 600,000 cycles on the full wheel, passed over once or twice
 test-wheel-long: build-test-wheel-long
 	$(WHEEL_BUILD)/full/Vtb +long +seed=4 +verilator+rand+reset+2 +verilator+seed+4
+
+# Starts due at or before the walk position, on both wheels
+test-wheel-behind: build-test-wheel-behind
+	$(WHEEL_BUILD)/small/Vtb +behind +seed=5 +verilator+rand+reset+2 +verilator+seed+5
+	$(WHEEL_BUILD)/full/Vtb +behind +seed=6 +verilator+rand+reset+2 +verilator+seed+6
