@@ -193,14 +193,55 @@ File                                Lines    Branches
 =================================== ======== =========
 
 Paths are relative to ``rtl/``. The wheel's engine misses 12 lines and 6
-branches. test-wheel-long, which runs timers longer than the wheel's span of
-262,144 cycles that the walk passes once or twice before they fall due, hits
-none of them. Its counts merged with those of test-wheel-small and
-test-wheel-full give the same 142 of 154 lines and 52 of 58 branches as the
-other two alone, and test-wheel-full already reports timers due more than a
-span after their start. The missed lines are therefore not on the path of a
-timer that the walk passes before its due time, and which case reaches them
-is still open.
+branches, in two groups, and neither group is a case that the wheel tests
+miss.
+
+=============================== =================== ==============================
+Missed lines                    Missed branches at  Cause
+=============================== =================== ==============================
+86, 87, 89                      86, 88              Arms of ``bucket_of`` that end
+                                                    in ``return``, which Verilator
+                                                    does not count
+293 to 297, 464, 470, 493, 494  293, 463, 469, 492  Move of a timer that the walk
+                                                    finds not yet due, which the
+                                                    lane's slot rate rules out
+=============================== =================== ==============================
+
+Verilator 5.052 never counts an ``if`` arm of a function that ends in
+``return``, although the arm runs. A small function of the same shape, run
+alone, showed the same pattern, with its last arm counted and its two
+``return`` arms at zero. All three arms of ``bucket_of`` do run. ``test-wheel-behind`` starts
+timers in the first cycles of their own due tick, once with another timer due
+in that bucket, so that the walk has loaded it, and once with the bucket empty,
+so that the walk has skipped it. The test fails unless starts are issued in
+both positions and every timer is reported once, never before its due cycle
+and within a tick plus the work that the specification counts. It was run on
+copies of the tree with one line of ``bucket_of`` changed. With line 89
+returning the bucket being walked, the checker stopped the small wheel with
+``timer 70 reported 2050 cycles after its due cycle 2561``, a full turn late.
+With line 87 returning the bucket after the due tick's, it stopped with
+``timer 6 reported 197 cycles after its due cycle 2496``. With the checker's
+assertions turned off, the test's own checks failed on both faults.
+
+A link puts a timer whose due tick is after the walk position into the bucket
+of its due tick, where the walk passes over it until it is due. A timer due at
+or before the walk position goes into the bucket walked next, and it is due
+when the walk reaches it. The move therefore needs the modular compare of due
+ticks to wrap, which happens only when the walk lags the time by 2^32 cycles
+or more. Apart from a cycle or two for each start and unlink, the walk waits
+only for a lane slot for its reports, and the Check lane section of the
+interface specification gives the wheel a slot at least once every 16 cycles,
+so the lag stays far below that. A run on a copy of the
+tree confirmed the cause. The lane took no report while the walk waited on a
+loaded bucket, and the cycle counter was set about 2^32 + 2^31 cycles ahead. A start
+with a timeout of 2^31 cycles was then moved once, and the run reached every
+line and branch of this group. In the same run, a timer started with a
+timeout of 2^32 - 1 cycles was reported 6 cycles after its start, so the
+wheel's due times rely on that slot rate.
+
+Rerun with coverage, the four wheel tests (``test-wheel-small``,
+``test-wheel-full``, ``test-wheel-long`` and ``test-wheel-behind``) give the
+same 142 of 154 lines and 52 of 58 branches for the engine as before.
 
 Exclusions
 ==========
