@@ -11,6 +11,16 @@ TOP_HARNESS_JOBS ?= $(shell nproc)
 SLANG ?= slang
 TEST_TIMEOUT ?= 900
 
+# Compile the C++ of every Verilator model through ccache where it is installed. The cache
+# lies in build/ because CI runs with an empty home, and paths are hashed relative to the
+# tree, so that mutant copies elsewhere share the cache of the tree they came from.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := true
+endif
+
 include tools/tools.mk
 include formal/formal.mk
 
