@@ -21,6 +21,14 @@ export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR := true
 endif
 
+# Build mutant copies one C++ file per Verilator output file and without the data-flow
+# optimization, whose temporaries are numbered across the whole model. A one-line change
+# then alters one or two files of the model, and ccache serves the rest.
+MUTANT_COPY ?= 0
+ifeq ($(MUTANT_COPY),1)
+VERILATOR += --output-groups 0 -fno-dfg
+endif
+
 include tools/tools.mk
 include formal/formal.mk
 

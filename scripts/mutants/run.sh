@@ -33,10 +33,13 @@ export MUTANT_LOG_BYTES=${MUTANT_LOG_BYTES:-1000000}
 
 # Build the copies without coverage counters, which only slow them, and keep the harness
 # compile to two jobs because several copies build at once
-export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-COVERAGE=0 TOP_HARNESS_JOBS=2}
+export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-COVERAGE=0 TOP_HARNESS_JOBS=2 MUTANT_COPY=1}
 out=$root/build/mutants
 mkdir -p "$out"
 unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# Every copy compiles through the cache of this tree
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 # Select rows by id or by unit
 select_rows() {
@@ -102,6 +105,28 @@ if [ "$total" -eq 0 ]; then
   exit 1
 fi
 rm -f "$out"/*.status
+
+# Build each test's model once from the unchanged tree, so that the copies find every
+# file but the mutated one in the compiler cache. A failure here decides nothing, because
+# each row still builds its own copy in full.
+if command -v ccache >/dev/null; then
+  builds=$(cut -f7 "$out/selected.tsv" | awk '!seen[$0]++ { printf " build-%s", $0 }')
+  echo "mutants: building the unchanged models to fill the compiler cache:$builds"
+  start=$(date +%s)
+  rm -rf "$out/reference"
+  mkdir -p "$out/reference"
+  tar -C "$root" --exclude=./build --exclude=./obj_dir --exclude=./.git -cf - . |
+    tar -C "$out/reference" -xf -
+  # shellcheck disable=SC2086
+  if (cd "$out/reference" && timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory -j "$jobs" \
+      $MUTANT_MAKE_VARS $builds) >"$out/reference.log" 2>&1; then
+    echo "mutants: built the unchanged models in $(($(date +%s) - start)) s"
+  else
+    echo "mutants: an unchanged model did not build, see build/mutants/reference.log"
+  fi
+  [ "$MUTANT_KEEP_COPIES" = 1 ] || rm -rf "$out/reference"
+fi
+
 cut -f1,3-7 "$out/selected.tsv" |
   tr '\t\n' '\0\0' |
   xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _
