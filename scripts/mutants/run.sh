@@ -91,7 +91,9 @@ run_row() {
 export -f run_row
 export OUT=$out ROOT=$root
 
-select_rows >"$out/rows.tsv"
+# Start the rows of the top-level harness first, because they build and run longest
+select_rows | awk -F'\t' '{ print ($7 ~ /^test-top-/ ? 0 : 1) "\t" NR "\t" $0 }' |
+  sort -t$'\t' -k1,1n -k2,2n | cut -f3- >"$out/rows.tsv"
 awk -F'\t' '$8 ~ /^equivalent:/' "$out/rows.tsv" >"$out/equivalent.tsv"
 awk -F'\t' '$8 !~ /^equivalent:/' "$out/rows.tsv" >"$out/selected.tsv"
 total=$(wc -l <"$out/selected.tsv")
