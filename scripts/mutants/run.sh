@@ -110,7 +110,8 @@ rm -f "$out"/*.status
 
 # Build each test's model once from the unchanged tree, so that the copies find every
 # file but the mutated one in the compiler cache. A failure here decides nothing, because
-# each row still builds its own copy in full.
+# each row still builds its own copy in full. The harness compile may use every job here,
+# since it is the longest and the unit models finish early.
 if command -v ccache >/dev/null; then
   builds=$(cut -f7 "$out/selected.tsv" | awk '!seen[$0]++ { printf " build-%s", $0 }')
   echo "mutants: building the unchanged models to fill the compiler cache:$builds"
@@ -121,7 +122,7 @@ if command -v ccache >/dev/null; then
     tar -C "$out/reference" -xf -
   # shellcheck disable=SC2086
   if (cd "$out/reference" && timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory -j "$jobs" \
-      $MUTANT_MAKE_VARS $builds) >"$out/reference.log" 2>&1; then
+      $MUTANT_MAKE_VARS TOP_HARNESS_JOBS="$jobs" $builds) >"$out/reference.log" 2>&1; then
     echo "mutants: built the unchanged models in $(($(date +%s) - start)) s"
   else
     echo "mutants: an unchanged model did not build, see build/mutants/reference.log"
