@@ -56,7 +56,8 @@ select_rows() {
 # Apply one row to a fresh copy, build, then run its test
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local copy=$OUT/$id log=$OUT/$id.log status rc
+  local copy=$OUT/$id log=$OUT/$id.log status rc start
+  start=$(date +%s)
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$ROOT" --exclude=./build --exclude=./obj_dir --exclude=./.git -cf - . | tar -C "$copy" -xf -
@@ -86,7 +87,8 @@ run_row() {
     *) status=error ;;
   esac
   printf '%s\t%s\n' "$id" "$status" >"$OUT/$id.status"
-  printf '  %-5s %-32s %-5s %-12s %s\n' "$id" "$file" "$line" "$status" "$test"
+  printf '  %-5s %-32s %-5s %-12s %4ds  %s\n' "$id" "$file" "$line" "$status" \
+    $(($(date +%s) - start)) "$test"
 }
 export -f run_row
 export OUT=$out ROOT=$root
