@@ -21,12 +21,17 @@ export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR := true
 endif
 
-# Build mutant copies one C++ file per Verilator output file and without the data-flow
-# optimization, whose temporaries are numbered across the whole model. A one-line change
-# then alters one or two files of the model, and ccache serves the rest.
+# Compile each C++ file of a Verilator model on its own, whatever the number of jobs.
+# Verilator otherwise joins them into one file per job, and the compiler spends far longer
+# on the joined files of the top-level harness than on its files one by one.
+VERILATOR += --output-groups 0
+
+# Build mutant copies without the data-flow optimization, whose temporaries are numbered
+# across the whole model. A one-line change then alters one or two files of the model,
+# and ccache serves the rest.
 MUTANT_COPY ?= 0
 ifeq ($(MUTANT_COPY),1)
-VERILATOR += --output-groups 0 -fno-dfg
+VERILATOR += -fno-dfg
 endif
 
 include tools/tools.mk
