@@ -31,7 +31,7 @@ VERILATOR += --output-groups 0
 # and ccache serves the rest.
 MUTANT_COPY ?= 0
 ifeq ($(MUTANT_COPY),1)
-VERILATOR += -fno-dfg
+VERILATOR := scripts/mutants/verilator.sh $(VERILATOR)
 endif
 
 include tools/tools.mk
