@@ -59,6 +59,21 @@ construction, in initial blocks and in final blocks is compiled without
 optimization (``OPT_SLOW=-O0``), because
 the coverage counters make those functions very large and slow to optimize.
 
+Every Verilator model compiles its C++ files one by one (``--output-groups 0``).
+Verilator would otherwise join them into one file per compile job, and the compiler
+takes far longer over the joined files of the harness. With two jobs, on a machine
+that other builds shared, the harness built in 30 minutes joined and in 15 minutes
+file by file. Where ccache is installed, every model compiles through it, and its
+cache is kept in ``build/ccache``.
+
+``make mutants`` first builds the model of each listed test once from an unchanged
+copy of the tree, to fill the cache. Each mutant copy is then built without
+Verilator's data-flow optimization (``scripts/mutants/verilator.sh``), whose
+temporaries are numbered across the whole model, so a one-line change alters only a
+few C++ files and the cache supplies the rest. The copy is still built and run in
+full, so a build error or a time-out is reported as before. The rows of the
+top-level harness start first, because they take longest.
+
 The four-state runs (the ``-4state`` tests) and the formal proof of the reset
 machine run in other tools and add no counts. They are left out of the list of
 counted tests by the patterns in ``COVERAGE_SKIP`` in ``coverage.mk``. A test
