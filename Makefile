@@ -11,6 +11,29 @@ TOP_HARNESS_JOBS ?= $(shell nproc)
 SLANG ?= slang
 TEST_TIMEOUT ?= 900
 
+# Compile the C++ of every Verilator model through ccache where it is installed. The cache
+# lies in build/ because CI runs with an empty home, and paths are hashed relative to the
+# tree, so that mutant copies elsewhere share the cache of the tree they came from.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := true
+endif
+
+# Compile each C++ file of a Verilator model on its own, whatever the number of jobs.
+# Verilator otherwise joins them into one file per job, and the compiler spends far longer
+# on the joined files of the top-level harness than on its files one by one.
+VERILATOR += --output-groups 0
+
+# Build mutant copies without the data-flow optimization, whose temporaries are numbered
+# across the whole model. A one-line change then alters one or two files of the model,
+# and ccache serves the rest.
+MUTANT_COPY ?= 0
+ifeq ($(MUTANT_COPY),1)
+VERILATOR := scripts/mutants/verilator.sh $(VERILATOR)
+endif
+
 include tools/tools.mk
 include formal/formal.mk
 

@@ -33,10 +33,13 @@ export MUTANT_LOG_BYTES=${MUTANT_LOG_BYTES:-1000000}
 
 # Build the copies without coverage counters, which only slow them, and keep the harness
 # compile to two jobs because several copies build at once
-export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-COVERAGE=0 TOP_HARNESS_JOBS=2}
+export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-COVERAGE=0 TOP_HARNESS_JOBS=2 MUTANT_COPY=1}
 out=$root/build/mutants
 mkdir -p "$out"
 unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# Every copy compiles through the cache of this tree
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 # Select rows by id or by unit
 select_rows() {
@@ -53,7 +56,8 @@ select_rows() {
 # Apply one row to a fresh copy, build, then run its test
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local copy=$OUT/$id log=$OUT/$id.log status rc
+  local copy=$OUT/$id log=$OUT/$id.log status rc start
+  start=$(date +%s)
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$ROOT" --exclude=./build --exclude=./obj_dir --exclude=./.git -cf - . | tar -C "$copy" -xf -
@@ -83,12 +87,15 @@ run_row() {
     *) status=error ;;
   esac
   printf '%s\t%s\n' "$id" "$status" >"$OUT/$id.status"
-  printf '  %-5s %-32s %-5s %-12s %s\n' "$id" "$file" "$line" "$status" "$test"
+  printf '  %-5s %-32s %-5s %-12s %4ds  %s\n' "$id" "$file" "$line" "$status" \
+    $(($(date +%s) - start)) "$test"
 }
 export -f run_row
 export OUT=$out ROOT=$root
 
-select_rows >"$out/rows.tsv"
+# Start the rows of the top-level harness first, because they build and run longest
+select_rows | awk -F'\t' '{ print ($7 ~ /^test-top-/ ? 0 : 1) "\t" NR "\t" $0 }' |
+  sort -t$'\t' -k1,1n -k2,2n | cut -f3- >"$out/rows.tsv"
 awk -F'\t' '$8 ~ /^equivalent:/' "$out/rows.tsv" >"$out/equivalent.tsv"
 awk -F'\t' '$8 !~ /^equivalent:/' "$out/rows.tsv" >"$out/selected.tsv"
 total=$(wc -l <"$out/selected.tsv")
@@ -102,6 +109,29 @@ if [ "$total" -eq 0 ]; then
   exit 1
 fi
 rm -f "$out"/*.status
+
+# Build each test's model once from the unchanged tree, so that the copies find every
+# file but the mutated one in the compiler cache. A failure here decides nothing, because
+# each row still builds its own copy in full. The harness compile may use every job here,
+# since it is the longest and the unit models finish early.
+if command -v ccache >/dev/null; then
+  builds=$(cut -f7 "$out/selected.tsv" | awk '!seen[$0]++ { printf " build-%s", $0 }')
+  echo "mutants: building the unchanged models to fill the compiler cache:$builds"
+  start=$(date +%s)
+  rm -rf "$out/reference"
+  mkdir -p "$out/reference"
+  tar -C "$root" --exclude=./build --exclude=./obj_dir --exclude=./.git -cf - . |
+    tar -C "$out/reference" -xf -
+  # shellcheck disable=SC2086
+  if (cd "$out/reference" && timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory -j "$jobs" \
+      $MUTANT_MAKE_VARS TOP_HARNESS_JOBS="$jobs" $builds) >"$out/reference.log" 2>&1; then
+    echo "mutants: built the unchanged models in $(($(date +%s) - start)) s"
+  else
+    echo "mutants: an unchanged model did not build, see build/mutants/reference.log"
+  fi
+  [ "$MUTANT_KEEP_COPIES" = 1 ] || rm -rf "$out/reference"
+fi
+
 cut -f1,3-7 "$out/selected.tsv" |
   tr '\t\n' '\0\0' |
   xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _
