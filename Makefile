@@ -5,6 +5,7 @@ SHELL := bash
 
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
+VERILATOR_TOOL := $(firstword $(VERILATOR))
 VERILATOR_COVERAGE_TOOL ?= verilator_coverage
 VERILATOR_JOBS ?= 2
 TOP_HARNESS_JOBS ?= $(shell nproc)
@@ -95,7 +96,7 @@ mutants:
 
 check-tools:
 	@missing=0; \
-	for tool in $(VERILATOR) $(VERILATOR_COVERAGE_TOOL) $(SLANG) $(TOOLS_REQUIRED) $(FORMAL_TOOLS); do \
+	for tool in $(VERILATOR_TOOL) $(VERILATOR_COVERAGE_TOOL) $(SLANG) $(TOOLS_REQUIRED) $(FORMAL_TOOLS); do \
 	  if command -v $$tool >/dev/null; then echo "found $$tool"; \
 	  else echo "missing tool: $$tool" >&2; missing=1; fi; \
 	done; \
