@@ -1522,6 +1522,32 @@ struct QueuedMessage {
   bool closed = false;
 };
 
+// Cause of a queued round's trip
+enum QueuedCause { QUEUED_WRITE, QUEUED_MISMATCH, QUEUED_OVERFILL, QUEUED_DEADLINE };
+
+struct QueuedTrip {
+  int kind = QUEUED_WRITE;
+  int trip_port = DESK;
+  int latency = 0;
+  int silent_session = 3;
+  uint32_t ack_timeout = 0;
+
+  // A missed deadline comes when the wheel's walk reaches the timer's bucket, so its cycle is learned from a
+  // first round, and later orders are sent in the same phase of the 256-cycle buckets
+  bool calibrated = false;
+  uint64_t first_send = 0;
+  uint64_t report_delay = 0;
+  std::map<int, int64_t> correction;
+
+  bool lane() const { return kind != QUEUED_WRITE; }
+  int cause() const {
+    if (kind == QUEUED_MISMATCH) return CAUSE_DC_FIELD_MISMATCH;
+    if (kind == QUEUED_OVERFILL) return CAUSE_DC_OVERFILL;
+    if (kind == QUEUED_DEADLINE) return CAUSE_DC_ACK_DEADLINE;
+    return trip_port == DESK ? CAUSE_MANUAL_DESK : CAUSE_MANUAL_SAFETY;
+  }
+};
+
 // Measures the cycles from posting a write to its acceptance, with a HEARTBEAT write
 int trip_write_latency(Env& env, int port) {
   uint64_t posted = env.cycle;
@@ -1531,9 +1557,21 @@ int trip_write_latency(Env& env, int port) {
   return int(probe->accept_cycle - posted);
 }
 
-// Fills the held session with eight messages, trips the scope and releases the session at the offset
-void queued_round(Env& env, int scope, int session, int other_session, int offset, int latency, int trip_port,
-                  std::vector<int>* achieved) {
+// Measures the cycles from posting a drop-copy record to its lane decision, with a HEARTBEAT record
+int dropcopy_latency(Env& env) {
+  uint64_t posted = env.cycle;
+  uint64_t before = env.last_dropcopy_cycle;
+  DcRecord probe;
+  probe.type = DC_HEARTBEAT;
+  env.send_dropcopy(probe);
+  env.run_until([&] { return env.last_dropcopy_cycle != before; }, 1000, "drop-copy latency probe");
+  env.run(4);
+  return int(env.last_dropcopy_cycle + env.model->dc_latency - posted);
+}
+
+// Fills the held session with eight messages, trips the scope and releases the session at the offset from the
+// cause. Returns the offset reached, or INT32_MIN when the round could not be measured.
+int queued_round(Env& env, int scope, int session, int other_session, int offset, QueuedTrip& how) {
   bool by_port = scope < kScopeAccountBase;
   bool by_account = scope >= kScopeAccountBase && scope < kScopeSessionBase;
   int victim_port = by_port ? scope : 3;
@@ -1545,10 +1583,32 @@ void queued_round(Env& env, int scope, int session, int other_session, int offse
     if (by_account) return scope_of_account(account) == scope;
     return true;
   };
+  env.model->settle(env.cycle);
+  size_t trips_before = env.model->predicted_trips.size();
 
   // Place the order that the queued cancel names
   Msg target = new_order(victim_slot, 0, 5, session);
   uint64_t target_token = place(env, victim_port, target, "order for the queued cancel");
+
+  // Start the order whose deadline will be missed, in the bucket phase of the first round
+  uint64_t deadline_start = 0;
+  if (how.kind == QUEUED_DEADLINE) {
+    if (how.calibrated) env.run((256 - (env.cycle - how.first_send) % 256) % 256);
+    uint64_t sent_at = env.cycle;
+    const Sent& lost = transact(env, victim_port, new_order(victim_slot + 32, 1, 1, how.silent_session));
+    expect_reason(env, lost, RSN_NONE, "order the exchange never answers");
+    env.run_until([&] { return lost.egressed; }, 1000, "start of the unanswered order");
+    if (!lost.egressed) return INT32_MIN;
+    deadline_start = lost.egress_start;
+    if (!how.calibrated) how.first_send = sent_at;
+    report.info("[%8llu] unanswered order of %s sent in cycle %llu, started in cycle %llu, due in cycle %llu",
+                (unsigned long long)env.cycle, scope_name(scope).c_str(), (unsigned long long)sent_at,
+                (unsigned long long)deadline_start, (unsigned long long)(deadline_start + how.ack_timeout));
+
+    // Fill the FIFO just before the due time, so that the held head's own deadline falls well after the round
+    uint64_t fill_at = deadline_start + how.ack_timeout - 600;
+    if (env.cycle < fill_at) env.run(fill_at - env.cycle);
+  }
 
   // Fill the held FIFO, spaced so that the lane writes them in this order
   env.sessions[session].egress.hold = true;
@@ -1583,29 +1643,98 @@ void queued_round(Env& env, int scope, int session, int other_session, int offse
                   n, s.port, s.intent.seq, s.responded ? "has a response" : "has no ack");
   }
 
-  // Post the TRIP and lower the hold so that they land the offset apart
-  uint64_t planned = env.cycle + std::max(latency, -offset) + 2;
-  uint64_t post_at = planned - latency;
-  uint64_t release_at = planned + offset;
+  // A drop-copy record naming the queued cancel's order, which fails its checks
+  DcRecord record;
+  record.type = DC_FILL;
+  record.session = target.session;
+  record.side = target.side;
+  record.symbol = target.symbol;
+  record.token = target_token;
+  record.price = target.price;
+  record.qty = 1;
+  record.cum = 1;
+  if (how.kind == QUEUED_MISMATCH) record.symbol = target.symbol + 1;
+  if (how.kind == QUEUED_OVERFILL) record.qty = record.cum = target.qty + 1;
+
+  // Post the cause and lower the hold so that they land the offset apart
+  uint64_t planned = 0;
+  uint64_t release_at = 0;
   std::shared_ptr<AxilMaster::Op> trip;
-  while (!env.hung && (!trip || env.cycle <= release_at)) {
-    if (env.cycle == post_at) trip = env.post_write(trip_port, reg::TRIP, scope);
-    if (env.cycle == release_at) env.sessions[session].egress.hold = false;
-    env.tick();
+  if (how.kind == QUEUED_DEADLINE) {
+    if (how.calibrated) planned = deadline_start + how.report_delay + how.correction[offset];
+    release_at = how.calibrated ? planned + offset : deadline_start + how.ack_timeout + 600;
+    if (release_at <= env.cycle) release_at = env.cycle + 1;
+    while (!env.hung && env.cycle <= release_at) {
+      if (env.cycle == release_at) env.sessions[session].egress.hold = false;
+      env.tick();
+    }
+  } else {
+    planned = env.cycle + std::max(how.latency, -offset) + 2;
+    uint64_t post_at = planned - how.latency;
+    release_at = planned + offset;
+    bool posted = false;
+    while (!env.hung && (!posted || env.cycle <= release_at)) {
+      if (env.cycle == post_at) {
+        if (how.kind == QUEUED_WRITE) trip = env.post_write(how.trip_port, reg::TRIP, scope);
+        else env.send_dropcopy(record);
+        posted = true;
+      }
+      if (env.cycle == release_at) env.sessions[session].egress.hold = false;
+      env.tick();
+    }
+    if (trip) env.run_until([&] { return trip->done; }, 1000, "TRIP write");
   }
-  env.run_until([&] { return trip->done; }, 1000, "TRIP write");
-  uint64_t cause = trip->accept_cycle;
-  int actual = int(int64_t(release_at) - int64_t(cause));
-  achieved->push_back(actual);
-  report.info("[%8llu] %s tripped in cycle %llu, session %d released in cycle %llu (offset %+d)",
-              (unsigned long long)env.cycle, scope_name(scope).c_str(), (unsigned long long)cause, session,
-              (unsigned long long)release_at, actual);
 
   // Traffic of open scopes after the trip
   int fresh_session = by_port || by_account ? session : other_session;
   int fresh = env.send(other_port, new_order(other_slot, 0, 2, fresh_session));
   env.wait_quiet(20000);
   env.run(64);
+
+  // Take the cause cycle from the write handshake, or from the model's trip for a lane cause
+  uint64_t cause = 0;
+  if (trip) {
+    cause = trip->accept_cycle;
+  } else {
+    env.model->settle(env.cycle);
+    int found = 0;
+    for (size_t i = trips_before; i < env.model->predicted_trips.size(); i++) {
+      const Trip& t = env.model->predicted_trips[i];
+      if (t.scope == scope && t.cause == how.cause() && !found++) {
+        cause = t.cycle;
+        continue;
+      }
+      report.fail(t.cycle, "unexpected trip of %s with cause %s in the queued round", scope_name(t.scope).c_str(),
+                  cause_name(t.cause));
+    }
+    if (!found) {
+      report.fail(env.cycle, "no %s trip of %s in the queued round", cause_name(how.cause()),
+                  scope_name(scope).c_str());
+      return INT32_MIN;
+    }
+  }
+  int actual = int(int64_t(release_at) - int64_t(cause));
+  std::string plan_text = planned ? "planned " + std::to_string(planned) : "not predicted";
+  report.info("[%8llu] %s tripped by %s in cycle %llu (%s), session %d released in cycle %llu (offset %+d)",
+              (unsigned long long)env.cycle, scope_name(scope).c_str(), cause_name(how.cause()),
+              (unsigned long long)cause, plan_text.c_str(), session, (unsigned long long)release_at, actual);
+
+  // Learn where the report falls, and by how much a release ahead of it moves it
+  if (how.kind == QUEUED_DEADLINE) {
+    if (!how.calibrated) {
+      how.report_delay = cause - deadline_start;
+      how.calibrated = true;
+      report.info("[%8llu] the missed deadline was reported %llu cycles after its order started",
+                  (unsigned long long)env.cycle, (unsigned long long)how.report_delay);
+    } else {
+      how.correction[offset] += int64_t(cause) - int64_t(planned);
+    }
+  }
+
+  // A lane cause reaches the kill controller one cycle earlier, so every later step moves up with it
+  int lead = how.lane() ? 1 : 0;
+  int64_t blocked = 4 - lead;
+  int64_t marking = 3 - lead;
 
   // Each queued message either started before the block or was marked dead with KILLED
   int started = 0, killed = 0, open = 0;
@@ -1632,9 +1761,10 @@ void queued_round(Env& env, int scope, int session, int other_session, int offse
       if (start > cause + kKillBound)
         report.fail(start, "entry %zu: %s of %s started %llu cycles after the cause (Kill bound)", n, kind,
                     scope_name(scope).c_str(), (unsigned long long)(start - cause));
-      else if (start >= cause + 4)
-        report.fail(start, "entry %zu: %s of %s started in cycle c+%llu, but egress blocks its starts from c+4 "
-                    "(Kill bound)", n, kind, scope_name(scope).c_str(), (unsigned long long)(start - cause));
+      else if (int64_t(start) >= int64_t(cause) + blocked)
+        report.fail(start, "entry %zu: %s of %s started in cycle c+%llu, but egress blocks its starts from c+%lld "
+                    "(Kill bound)", n, kind, scope_name(scope).c_str(), (unsigned long long)(start - cause),
+                    (long long)blocked);
       if (s.rsp.kind != RSP_ACK)
         report.fail(env.cycle, "entry %zu: %s started in cycle c%+lld but got %s, expected an ack", n, kind,
                     (long long)(int64_t(start) - int64_t(cause)), reason_name(s.rsp.reason));
@@ -1643,12 +1773,16 @@ void queued_round(Env& env, int scope, int session, int other_session, int offse
     }
     uint64_t want_token = q.cancel ? target_token : 0;
     int64_t marked = int64_t(s.decision_cycle) - int64_t(cause);
+
+    // A register trip's stamp may also be the cycle after its marking
+    bool stamp_ok = how.lane() ? marked == marking : marked >= marking && marked <= marking + 1;
     if (s.rsp.kind != RSP_REJECT || s.rsp.reason != RSN_KILLED)
       report.fail(env.cycle, "entry %zu: unsent %s of %s got %s, expected KILLED (Killed messages)", n, kind,
                   scope_name(scope).c_str(), s.rsp.kind == RSP_ACK ? "an ack" : reason_name(s.rsp.reason));
-    else if (marked < 3 || marked > 4)
-      report.fail(env.cycle, "entry %zu: KILLED for the %s is stamped c%+lld, expected the marking cycle, c+3 or "
-                  "c+4 (Kill bound)", n, kind, (long long)marked);
+    else if (!stamp_ok)
+      report.fail(env.cycle, "entry %zu: KILLED for the %s is stamped c%+lld, expected the marking cycle, c+%lld%s "
+                  "(Kill bound)", n, kind, (long long)marked, (long long)marking,
+                  how.lane() ? "" : (" or c+" + std::to_string(marking + 1)).c_str());
     else if (s.rsp.token != want_token)
       report.fail(env.cycle, "entry %zu: KILLED for the %s carries token 0x%llx, expected 0x%llx", n, kind,
                   (unsigned long long)s.rsp.token, (unsigned long long)want_token);
@@ -1673,6 +1807,7 @@ void queued_round(Env& env, int scope, int session, int other_session, int offse
   two_key_reset(env, scope);
   arm(env, scope);
   expect_scope(env, scope, SCOPE_ARMED, "after reset and ARM");
+  return actual;
 }
 
 void scenario_kill_queued(Env& env) {
@@ -1681,35 +1816,107 @@ void scenario_kill_queued(Env& env) {
     report.fail(0, "kill-queued needs --scope=port:P, account:A or session:S, not %s", env.opt.scope.c_str());
     return;
   }
+  QueuedTrip how;
+  const std::string& fault = env.opt.fault;
+  if (fault == "mismatch") how.kind = QUEUED_MISMATCH;
+  else if (fault == "overfill") how.kind = QUEUED_OVERFILL;
+  else if (fault == "deadline") how.kind = QUEUED_DEADLINE;
+  else if (!fault.empty()) {
+    report.fail(0, "unknown --fault=%s for kill-queued, expected mismatch, overfill or deadline", fault.c_str());
+    return;
+  }
+  bool by_account = scope >= kScopeAccountBase && scope < kScopeSessionBase;
+  if (how.lane() && !by_account) {
+    report.fail(0, "kill-queued with --fault=%s trips an account, not %s", fault.c_str(), env.opt.scope.c_str());
+    return;
+  }
   int session = 1;
   if (scope >= kScopeSessionBase) session = scope - kScopeSessionBase;
   else if (env.opt.stall_session >= 0) session = env.opt.stall_session;
   int other_session = (session + 1) % kSessions;
-  int trip_port = scope < kScopeAccountBase ? SAFETY : DESK;
+  how.trip_port = scope < kScopeAccountBase ? SAFETY : DESK;
+  how.silent_session = (session + 2) % kSessions;
 
   env.reset(8);
   Setup s;
   if (!bring_up(env, s)) return;
-  disable_exchange(env);
-  int latency = trip_write_latency(env, trip_port);
-  report.info("[%8llu] %s, held session %d, a write is accepted %d cycles after it is posted",
-              (unsigned long long)env.cycle, scope_name(scope).c_str(), session, latency);
+
+  // Only the order whose deadline is missed goes unanswered, on a session of its own
+  if (how.kind == QUEUED_DEADLINE) {
+    quiet_exchange(env);
+    env.exchange.policy.silent_sessions = 1u << how.silent_session;
+    how.ack_timeout = env.opt.ack_timeout ? env.opt.ack_timeout : 1500;
+    if (how.ack_timeout < 1000) {
+      report.fail(0, "kill-queued with --fault=deadline needs an ack timeout of at least 1000 cycles, not %u",
+                  how.ack_timeout);
+      return;
+    }
+    if (!env.opt.ack_timeout) env.write(DESK, reg::ACK_TIMEOUT, how.ack_timeout);
+  } else {
+    disable_exchange(env);
+  }
+  if (how.kind == QUEUED_WRITE) {
+    how.latency = trip_write_latency(env, how.trip_port);
+    report.info("[%8llu] %s, held session %d, a write is accepted %d cycles after it is posted",
+                (unsigned long long)env.cycle, scope_name(scope).c_str(), session, how.latency);
+  } else if (how.kind == QUEUED_DEADLINE) {
+    report.info("[%8llu] %s, held session %d, ack_timeout %u, unanswered orders on session %d",
+                (unsigned long long)env.cycle, scope_name(scope).c_str(), session, how.ack_timeout,
+                how.silent_session);
+  } else {
+    how.latency = dropcopy_latency(env);
+    report.info("[%8llu] %s by %s, held session %d, a drop-copy record is decided %d cycles after it is posted",
+                (unsigned long long)env.cycle, scope_name(scope).c_str(), cause_name(how.cause()), session,
+                how.latency);
+  }
 
   // Release from 8 cycles before the cause to 12 after it
+  const int first = -8;
+  const int last = 12;
   std::vector<int> achieved;
-  for (int offset = -8; offset <= 12 && !env.hung; offset++) {
-    queued_round(env, scope, session, other_session, offset, latency, trip_port, &achieved);
+  std::set<int> missing;
+  for (int offset = first; offset <= last; offset++) missing.insert(offset);
+  auto round = [&](int offset) {
+    int actual = queued_round(env, scope, session, other_session, offset, how);
+    if (actual == INT32_MIN) return false;
+    achieved.push_back(actual);
+    missing.erase(actual);
 
     // Stop at the first failing round, because a late start leaves the FIFO in no known state
     if (report.errors) {
-      report.info("[%8llu] stopping after the failing round at offset %+d", (unsigned long long)env.cycle,
-                  achieved.back());
-      break;
+      report.info("[%8llu] stopping after the failing round at offset %+d", (unsigned long long)env.cycle, actual);
+      return false;
+    }
+    return true;
+  };
+  if (how.kind != QUEUED_DEADLINE) {
+    for (int offset = first; offset <= last && !env.hung; offset++)
+      if (!round(offset)) break;
+  } else {
+    // The first round releases the session after the report and learns its cycle. A report can move by a cycle
+    // or two when the release comes ahead of it, so each offset is tried up to three times.
+    report.info("[%8llu] first round releases the session after the report", (unsigned long long)env.cycle);
+    std::map<int, int> tries;
+    bool going = round(last + 1000);
+    while (going && !env.hung && !missing.empty()) {
+      int offset = INT32_MIN;
+      for (int wanted : missing)
+        if (tries[wanted] < 3) {
+          offset = wanted;
+          break;
+        }
+      if (offset == INT32_MIN) break;
+      tries[offset]++;
+      going = round(offset);
     }
   }
   std::string list;
   for (int a : achieved) list += (list.empty() ? "" : " ") + std::to_string(a);
   report.info("release offsets from the cause: %s", list.c_str());
+  if (!report.errors && !env.hung)
+    for (int offset : missing)
+      report.fail(env.cycle, "no round released the session at offset %+d from the cause, so that case went "
+                  "unchecked", offset);
   finish_with_ring(env);
 }
 

@@ -69,6 +69,9 @@ TOP_TESTS := \
   kill-queued-account@--scenario=kill-queued~--scope=account:7~--seed=42 \
   kill-queued-port@--scenario=kill-queued~--scope=port:5~--seed=43 \
   kill-queued-session@--scenario=kill-queued~--scope=session:2~--seed=44 \
+  kill-queued-account-mismatch@--scenario=kill-queued~--scope=account:7~--fault=mismatch~--seed=45 \
+  kill-queued-account-overfill@--scenario=kill-queued~--scope=account:7~--fault=overfill~--seed=46 \
+  kill-queued-account-deadline@--scenario=kill-queued~--scope=account:7~--fault=deadline~--seed=47 \
   same-cycle@--scenario=same-cycle \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
