@@ -36,7 +36,9 @@ Option                 Meaning
 ``--flood-port=P``     Flooding port of the flood scenario
 ``--scope=S``          ``port:N``, ``account:N``, ``session:N`` or ``global``
 ``--action=A``         ``inhibit`` or ``cancel-on-kill`` for the kill scenario
-``--fault=F``          Fault of the echo and drop-copy anomaly scenarios
+``--fault=F``          Fault of the echo and drop-copy anomaly scenarios. In
+                       the kill-queued scenario, the lane cause that trips the
+                       account: ``mismatch``, ``overfill`` or ``deadline``
 ``--expect-walk``      Kill and table-full scenarios: fail unless the mass-cancel
                        walk cancels every live order of the tripped scope
 ``--stall-session=N``  Kill scenario: hold session N's egress stream through the
@@ -115,6 +117,13 @@ rate-edge            Port and account buckets at their edges
 echo                 One echo fault (``--fault``: lost, corrupt, duplicate,
                      extra, delayed), then the reset and clean traffic
 kill-bound           Manual, echo, drop-copy and watchdog trips under traffic
+kill-queued          Holds one session's egress with messages of the scope and
+                     of other scopes queued, trips the scope and releases the
+                     session from 8 cycles before the cause to 12 after it.
+                     Every queued message of the scope must start before the
+                     egress block or get KILLED stamped at its marking cycle.
+                     The scope is tripped by a TRIP write unless ``--fault``
+                     names a lane cause
 same-cycle           Requests that meet in one cycle: two TRIPs, a reset key
                      and a trip, ARM and TRIP, one register from both ports,
                      two table commands. Also keys for a scope that is armed
@@ -163,6 +172,16 @@ drop-copy stream cannot carry an answer for every message at that load, so
 answers fall behind and many deadlines are missed. Two more run the
 deadline-burst scenario, at a load the drop-copy stream keeps up with and at
 full load.
+
+The kill-queued scenario with ``--fault=deadline`` cannot choose the cycle of
+the report, because the block may make it anywhere in its window. Its first
+round releases the session well after the report and learns how far the
+report falls from the start of the unanswered order. Each later round sends
+its unanswered order in the same phase of the 256-cycle buckets and releases
+the session at the wanted offset from the predicted report. The offset
+reached is measured from the report's cycle as the event ring gives it. Each
+offset from -8 to 12 is tried up to three times, and the run fails if one is
+never reached.
 
 What the model checks
 =====================

@@ -273,6 +273,10 @@ Kill bound                                      test-top-kill-bound
 Kill bound with messages queued at egress       test-top-kill-queued-account,
                                                 test-top-kill-queued-port,
                                                 test-top-kill-queued-session
+Kill bound with messages queued at egress,      test-top-kill-queued-account-mismatch,
+tripped by a drop-copy anomaly                  test-top-kill-queued-account-overfill
+Kill bound with messages queued at egress,      test-top-kill-queued-account-deadline
+tripped by a missed ack deadline
 Hardware inhibit outputs                        test-top-kill-session, test-top-kill-walk,
                                                 test-control-kill-seed1
 Event ring records and RING_COUNT               test-top-kill, test-top-same-cycle
