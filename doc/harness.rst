@@ -25,7 +25,8 @@ top-level test is one run of the harness with fixed seeds, listed in
 
 A run prints its progress and ends with a line that starts with ``PASS:`` or
 ``FAIL:``. The exit status is 0 only for a pass. Add ``+verilator+rand+reset+2``
-and ``+verilator+seed+N`` to start the design from random register values.
+to start the design from random register and memory values, drawn from the seed
+of ``--seed``. ``make test`` runs every top-level test so.
 
 ====================== ========================================================
 Option                 Meaning

@@ -202,7 +202,9 @@ void Exchange::clear() {
 // Environment
 
 Env::Env(const Options& options) : opt(options), rng(options.seed) {
+  // Take +verilator+rand+reset from the command line, which only the default context reads
   context = new VerilatedContext;
+  context->randReset(Verilated::defaultContextp()->randReset());
   context->randSeed(int(options.seed & 0x7FFFFFFF));
   dut = new Vpl_top_tb(context);
   model.reset(new Model(options));
@@ -216,13 +218,21 @@ Env::Env(const Options& options) : opt(options), rng(options.seed) {
   model->ring_sync = [this](uint64_t upto) { ring_sync(upto); };
   cycle_limit = options.watchdog ? options.watchdog : options.cycles * 20 + 200000;
   epoch_base = uint32_t((options.seed * 0x9E3779B97F4A7C15ULL) >> 40) & 0xFFFFFF;
-  // Start with reset released so that asserting it is an edge, as on a real power-up
+  // Power up in reset, with checks off for the first edge. A held reset clears the random
+  // power-up state at once in silicon, but the simulator clears it only at a clock edge when
+  // the synchronized reset powers up low and never falls.
+  context->assertOn(false);
   dut->clk = 0;
-  dut->rst_n = 1;
+  dut->rst_n = 0;
   dut->eval();
   dut->clk = 1;
   dut->eval();
   dut->clk = 0;
+  dut->eval();
+  context->assertOn(true);
+
+  // Release reset again so that the first reset of the test is an edge
+  dut->rst_n = 1;
   dut->eval();
 }
 
