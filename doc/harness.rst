@@ -209,7 +209,10 @@ and the ring record. Events are held back until the ring has been read past
 them, and a check that settles the model first waits for that read.
 
 The window is counted as in *Puelo-PTR Interface Specification*, section
-*Ack-deadline wheel*. The model does not know how the buckets are aligned,
+*Ack-deadline wheel*. It bounds the cycle in which the wheel makes the
+report, and the report can then wait up to 16 cycles for its lane slot and
+is decided 6 cycles after select, so the model adds 22 cycles to the end of
+the window. The model does not know how the buckets are aligned,
 so it counts as linked in the same bucket every other timer due within 255
 cycles that was still open at the due time. It counts the starts taken in
 the window plus up to 32 starts still queued at the due time, every request

@@ -29,6 +29,9 @@ constexpr uint64_t kBucketCycles = 256;
 constexpr uint64_t kBucketTimerCycles = 3;
 constexpr uint64_t kWaitingReportCycles = 16;
 constexpr uint64_t kQueuedStarts = 32;
+// The window bounds the cycle the wheel makes a report. The report can then wait up to 16 cycles for its lane
+// slot and is decided 6 cycles after select, and the ring time gives that decision cycle.
+constexpr uint64_t kReportLaneCycles = 16 + 6;
 // Cycles a report already made may take to reach the lane after the wheel is stopped
 constexpr uint64_t kStopGrace = 16;
 
@@ -1535,7 +1538,8 @@ void Model::timer_due(size_t index, uint64_t cycle) {
   uint64_t from = t.due > kBucketCycles ? t.due - kBucketCycles : 0;
   uint64_t queued = std::upper_bound(wheel_starts.begin(), wheel_starts.end(), t.due - 1) -
                     std::lower_bound(wheel_starts.begin(), wheel_starts.end(), from);
-  t.base = t.due + kBucketCycles + kBucketTimerCycles * others + std::min<uint64_t>(kQueuedStarts, queued);
+  t.base = t.due + kBucketCycles + kBucketTimerCycles * others + std::min<uint64_t>(kQueuedStarts, queued) +
+           kReportLaneCycles;
   report.debug("[%8llu] model: %s timer of handle %u due, started in cycle %llu", (unsigned long long)cycle,
                t.cancel ? "cancel" : "request", token_handle(t.token), (unsigned long long)t.start);
 }
