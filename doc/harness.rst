@@ -206,7 +206,10 @@ decision cycle, one cycle before its time field. The model checks that the
 cycle is no earlier than the due time and inside the window, then applies
 the report in that cycle: the expired bit, the account trip, the nonce step
 and the ring record. Events are held back until the ring has been read past
-them, and a check that settles the model first waits for that read.
+them, and a check that settles the model first waits for that read. An
+order table read is checked against the model settled at the command's go
+write and again once its data has been read, and each expired bit may match
+either, because a report can reach the lane between the two.
 
 The window is counted as in *Puelo-PTR Interface Specification*, section
 *Ack-deadline wheel*. It bounds the cycle in which the wheel makes the

@@ -1929,7 +1929,8 @@ void Model::apply_table(int table, uint32_t index, const uint32_t* data, uint64_
   }
 }
 
-void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle) {
+void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle,
+                             const Order* before) {
   if (error) {
     report.fail(cycle, "table %d read of entry %u ended with an error", table, index);
     return;
@@ -1985,8 +1986,10 @@ void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bo
     expect("state", field(216, 2), o.state);
     expect("request", field(218, 2), o.request);
     expect("cancel", field(220, 1), o.cancel_pending);
-    expect("request_expired", field(221, 1), o.request_expired);
-    expect("cancel_expired", field(222, 1), o.cancel_expired);
+    if (!before || field(221, 1) != before->request_expired)
+      expect("request_expired", field(221, 1), o.request_expired);
+    if (!before || field(222, 1) != before->cancel_expired)
+      expect("cancel_expired", field(222, 1), o.cancel_expired);
     expect("generation", field(224, 10), o.generation);
   }
 }

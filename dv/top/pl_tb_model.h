@@ -211,8 +211,11 @@ class Model {
   bool wheel_busy() const { return !unfinished.empty(); }
   void on_scope_state(int scope, int state, uint64_t cycle);
 
-  // Checks called by scenarios once the model has settled
-  void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
+  // Checks called by scenarios once the model has settled. An order read may also take its expired bits from
+  // the entry as it was before the command
+  void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle,
+                        const Order* before = nullptr);
+  Order order_entry(uint32_t handle) const { return orders[handle]; }
   void check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle);
   void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint32_t lost, uint32_t status,
                   bool allow_loss, uint64_t cycle);

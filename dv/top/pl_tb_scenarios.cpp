@@ -173,11 +173,7 @@ void scenario_random(Env& env) {
   // Every handle ever used, live or free, against the model's order table
   env.model->settle(env.cycle);
   int high = std::min(env.model->handles_high(), 2048);
-  for (int h = 0; h < high; h++) {
-    uint32_t data[8];
-    bool ok = env.table_read(DESK, TABLE_ORDER, h, data);
-    env.model->check_table_read(TABLE_ORDER, h, data, !ok, env.cycle);
-  }
+  for (int h = 0; h < high; h++) readback_order(env, h);
   report.info("[%8llu] read back %d order entries, %d in use", (unsigned long long)env.cycle, high,
               env.model->handles_in_use());
   check_ring(env);

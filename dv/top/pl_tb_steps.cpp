@@ -355,13 +355,19 @@ void readback_slots(Env& env, int count) {
   report.info("[%8llu] read back %d slots and %d account notionals", (unsigned long long)env.cycle, count, kAccounts);
 }
 
-void readback_orders(Env& env, const std::vector<uint64_t>& tokens) {
+// A missed-deadline report can reach the lane between the command's go and its decision, so each expired bit
+// may match the entry as the model had it before the read or after it
+void readback_order(Env& env, uint32_t handle) {
   env.model->settle(env.cycle);
-  for (uint64_t t : tokens) {
-    uint32_t data[8];
-    bool ok = env.table_read(DESK, TABLE_ORDER, token_handle(t), data);
-    env.model->check_table_read(TABLE_ORDER, token_handle(t), data, !ok, env.cycle);
-  }
+  Order before = env.model->order_entry(handle);
+  uint32_t data[8];
+  bool ok = env.table_read(DESK, TABLE_ORDER, handle, data);
+  env.model->settle(env.cycle);
+  env.model->check_table_read(TABLE_ORDER, handle, data, !ok, env.cycle, &before);
+}
+
+void readback_orders(Env& env, const std::vector<uint64_t>& tokens) {
+  for (uint64_t t : tokens) readback_order(env, token_handle(t));
 }
 
 }  // namespace pl

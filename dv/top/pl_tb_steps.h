@@ -71,6 +71,7 @@ void print_latency(Env& env);
 void start_traffic(Env& env, int port, double rate, std::vector<int> sessions = {0, 1, 2, 3});
 void stop_traffic(Env& env);
 void readback_slots(Env& env, int count);
+void readback_order(Env& env, uint32_t handle);
 void readback_orders(Env& env, const std::vector<uint64_t>& tokens);
 
 
