@@ -149,7 +149,9 @@ reset-during-walk    Trips a cancel-on-kill account while its session is held
                      complete. Both keys during the walk must be refused. With
                      ``--walk-timeout=0`` the reset succeeds once the session
                      is released and the walk has ended, otherwise once the
-                     timeout has ended the walk with the session still held
+                     timeout has ended the walk with the session still held.
+                     The refused keys are written 1,500 cycles after the trip,
+                     or at half a shorter timeout, which must be at least 400
 epoch                SESSION_MODE live and cancel-only refused before EPOCH,
                      EPOCH written once, then a reset whose release sees the
                      same ``tod[23:0]`` as the first. A fill naming the order

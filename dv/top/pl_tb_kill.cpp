@@ -235,7 +235,11 @@ void walk_phase(Env& env, int scope, int stalled, uint32_t walk_timeout) {
   uint64_t trip_cycle = trip->accept_cycle;
   report.info("[%8llu] %s tripped with cancel-on-kill in cycle %llu, session %d held", (unsigned long long)env.cycle,
               scope_name(scope).c_str(), (unsigned long long)trip_cycle, stalled);
-  env.run(1500);
+
+  // Make the keys well inside a short walk_timeout, which would otherwise end the walk first
+  if (walk_timeout && walk_timeout < 400)
+    report.fail(env.cycle, "--walk-timeout=%u leaves no time for keys during the walk, use 400 or more", walk_timeout);
+  env.run(walk_timeout ? std::min<uint32_t>(1500, walk_timeout / 2) : 1500);
 
   // Keys during the walk are refused and leave the nonce alone
   expect_read(env, DESK, reg::STATUS, reg::STATUS_WALK_ACTIVE, reg::STATUS_WALK_ACTIVE, "STATUS[2] during the walk");
@@ -250,6 +254,9 @@ void walk_phase(Env& env, int scope, int stalled, uint32_t walk_timeout) {
                 scope_name(scope).c_str());
   if (nonce_after != nonce)
     report.fail(env.cycle, "NONCE moved from 0x%06x to 0x%06x on a refused reset", nonce, nonce_after);
+  if (walk_timeout && env.cycle >= trip_cycle + 3 + walk_timeout)
+    report.fail(env.cycle, "the keys during the walk ended %llu cycles after the trip, past walk_timeout %u",
+                (unsigned long long)(env.cycle - trip_cycle), walk_timeout);
 
   if (walk_timeout) {
     // The timeout ends the walk while the session is still held, and the reset then succeeds
