@@ -297,7 +297,11 @@ A message dropped on egress by a kill has its KILLED reject stamped at the
 drop, so its earlier lane pass is not seen. The model treats it as never
 admitted and from then on accepts either outcome of a rate check on its port
 and account until the bucket is full again. It also stops checking the
-generation of handles issued after such a drop.
+generation of handles issued after such a drop. Until that reject, the
+unseen pass leaves its cancel or replace pending, so a later message of the
+same order, port and class can be rejected ORDER_STATE. The model accepts
+that reject only when an earlier such message is still undecided, and fails
+the run unless one of them is then rejected KILLED with a later stamp.
 
 Inside a span of lost ring records the model knows that a report was made
 but not always which timer of the account it named, so the ring check then

@@ -61,6 +61,9 @@ Model::Model(const Options& options) : opt(options) {
 void Model::reset(uint64_t cycle) {
   settle(cycle);
 
+  // Messages cut by the reset are never decided
+  hidden_passes.clear();
+
   // Timers die with the reset, so nothing waits for their reports
   timers.clear();
   handle_timers.clear();
@@ -1176,11 +1179,13 @@ void Model::decide(Sent& s, uint64_t cycle) {
     }
   }
   if (observed != RSN_KILLED && account >= 0) account_last_pass[account] = cycle;
-  report.debug("[%8llu] model: port %d %s seq %u decided %s, model %s, port bucket %llu, account bucket %llu",
-               (unsigned long long)cycle, s.port, type_name(m.type), m.seq,
+  report.debug("[%8llu] model: port %d %s seq %u session %d token 0x%012llx decided %s, model %s, port bucket %llu, "
+               "account bucket %llu, response in cycle %llu", (unsigned long long)cycle, s.port, type_name(m.type),
+               m.seq, m.session, (unsigned long long)(m.type == MSG_NEW ? s.rsp.token : m.token),
                observed ? reason_name(observed) : "ack", expected ? reason_name(expected) : "ack",
                (unsigned long long)port_bucket[s.port].level,
-               (unsigned long long)(m.type == MSG_CANCEL ? 0 : account_bucket[m.account].level));
+               (unsigned long long)(m.type == MSG_CANCEL ? 0 : account_bucket[m.account].level),
+               (unsigned long long)s.rsp_cycle);
   s.expected_reason = expected;
   bool ok = expected == observed;
   if (!ok && uk && (expected == RSN_KILLED || observed == RSN_KILLED)) ok = true;
@@ -1214,6 +1219,29 @@ void Model::decide(Sent& s, uint64_t cycle) {
       killed_at_egress++;
     }
   }
+
+  // An earlier cancel (or replace) of the same order from this port is decided before this one, because one
+  // port's messages of a class and session keep their order. If the model has not decided it yet, it passed
+  // the lane unseen and waits in an egress FIFO, where a kill will stamp its KILLED reject after this decision.
+  // Until then the order has that request pending.
+  if (!ok && observed == RSN_ORDER_STATE && expected == RSN_NONE && m.type != MSG_NEW) {
+    HiddenPass pass;
+    pass.id = s.id;
+    pass.cycle = cycle;
+    for (int i = s.id - 1; i >= 0; i--) {
+      const Sent& x = sent[i];
+      if (x.port == s.port && x.intent.type == m.type && x.intent.token == m.token && x.accepted &&
+          !x.framer_reject && !x.decided && !x.before_reset)
+        pass.earlier.push_back(i);
+    }
+    if (!pass.earlier.empty()) {
+      hidden_passes.push_back(pass);
+      ok = true;
+      report.debug("[%8llu] model: port %d %s seq %u may find an unseen %s of its order pending",
+                   (unsigned long long)cycle, s.port, type_name(m.type), m.seq, type_name(m.type));
+    }
+  }
+  resolve_hidden_pass(s, cycle);
   if (!ok) {
     mismatches++;
     report.fail(cycle, "lane decision: port %d %s seq %u (session %d account %d slot %d price %u qty %u) got %s, "
@@ -1227,6 +1255,14 @@ void Model::decide(Sent& s, uint64_t cycle) {
                   "notional buy %llu sell %llu", m.side, m.slot, sl.position, (long long)sl.open_buy,
                   (long long)sl.open_sell, sl.long_limit, sl.short_limit, m.account,
                   (unsigned long long)account_open_buy[m.account], (unsigned long long)account_open_sell[m.account]);
+    }
+    if (m.type != MSG_NEW) {
+      const Order& o = orders[token_handle(m.token)];
+      report.info("  token 0x%012llx; entry token 0x%012llx state %d request %d%s cancel %d%s, request started in "
+                  "cycle %llu, cancel in cycle %llu", (unsigned long long)m.token, (unsigned long long)o.token,
+                  o.state, o.request, o.request_expired ? " expired" : "", o.cancel_pending,
+                  o.cancel_expired ? " expired" : "", (unsigned long long)o.request_start,
+                  (unsigned long long)o.cancel_start);
     }
   }
 
@@ -1301,6 +1337,34 @@ void Model::decide(Sent& s, uint64_t cycle) {
       take_token(account_bucket[m.account], accounts[m.account].rate, accounts[m.account].depth, cycle);
       check_exposure(o, cycle);
     }
+  }
+}
+
+// An earlier message named by a pending ORDER_STATE check is decided. Only a KILLED reject stamped after the
+// later decision shows that it had passed the lane unseen.
+void Model::resolve_hidden_pass(const Sent& s, uint64_t cycle) {
+  for (size_t i = 0; i < hidden_passes.size();) {
+    HiddenPass& pass = hidden_passes[i];
+    auto it = std::find(pass.earlier.begin(), pass.earlier.end(), s.id);
+    if (it == pass.earlier.end()) {
+      i++;
+      continue;
+    }
+    bool killed = s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED && cycle > pass.cycle;
+    pass.earlier.erase(it);
+    if (!killed && pass.earlier.empty()) {
+      const Sent& later = sent[pass.id];
+      mismatches++;
+      report.fail(pass.cycle, "lane decision: port %d %s seq %u got ORDER_STATE, model expects ack, and the earlier "
+                  "%s seq %u was decided %s in cycle %llu, not killed on egress (Lane reject reasons)", later.port,
+                  type_name(later.intent.type), later.intent.seq, type_name(s.intent.type), s.intent.seq,
+                  s.rsp.kind == RSP_ACK ? "ack" : reason_name(s.rsp.reason), (unsigned long long)cycle);
+    }
+    if (killed || pass.earlier.empty()) {
+      hidden_passes.erase(hidden_passes.begin() + i);
+      continue;
+    }
+    i++;
   }
 }
 
@@ -2351,6 +2415,10 @@ void Model::check_kill_bound(uint64_t upto) {
 
 void Model::final_check(uint64_t now) {
   settle(now);
+  for (const auto& pass : hidden_passes)
+    report.fail(pass.cycle, "lane decision: port %d %s seq %u got ORDER_STATE, model expects ack, and no earlier "
+                "message of its order was killed on egress (Lane reject reasons)", sent[pass.id].port,
+                type_name(sent[pass.id].intent.type), sent[pass.id].intent.seq);
   for (int p = 0; p < kPorts; p++) {
     for (int id : framer_pending[p])
       if (sent[id].expects_response)

@@ -316,6 +316,14 @@ class Model {
   std::map<uint16_t, int> lane_pending[kPorts];
   std::multimap<std::pair<uint64_t, uint64_t>, int> awaiting_egress;
   uint64_t last_lane_reject[kPorts] = {};
+  // ORDER_STATE rejects that an earlier message of the same order and class explains only if egress kills it
+  struct HiddenPass {
+    int id = 0;
+    uint64_t cycle = 0;
+    std::vector<int> earlier;
+  };
+  std::vector<HiddenPass> hidden_passes;
+  void resolve_hidden_pass(const Sent& s, uint64_t cycle);
   void frame(Sent& s);
   uint64_t stamp_to_cycle(uint32_t stamp, uint64_t now) const;
 
