@@ -1540,6 +1540,15 @@ void Model::start_timer(uint64_t token, bool cancel, uint64_t start) {
   push_event(t.due, EV_DEADLINE, e, 0);
 }
 
+// A timer of this token is due and neither reported nor closed by the end of its window yet
+bool Model::timer_waiting(uint64_t token) const {
+  auto it = handle_timers.find(token_handle(token));
+  if (it == handle_timers.end()) return false;
+  for (size_t index : it->second)
+    if (timers[index].token == token && timers[index].waiting) return true;
+  return false;
+}
+
 bool Model::timer_open(const Timer& t) const {
   const Order& o = orders[token_handle(t.token)];
   if (!o.allocated || o.state == ORDER_FREE || o.token != t.token) return false;

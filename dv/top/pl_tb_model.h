@@ -209,6 +209,7 @@ class Model {
   std::function<void(uint64_t)> ring_sync;
   bool ring_needed(uint64_t now) const;
   bool wheel_busy() const { return !unfinished.empty(); }
+  bool timer_waiting(uint64_t token) const;
   void on_scope_state(int scope, int state, uint64_t cycle);
 
   // Checks called by scenarios once the model has settled. An order read may also take its expired bits from

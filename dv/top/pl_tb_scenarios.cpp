@@ -586,6 +586,19 @@ void scenario_deadline_burst(Env& env) {
   stop_traffic(env);
   env.wait_quiet(40000);
   env.run(400);
+
+  // Lost ring records widen the report windows, so wait until the model has placed every burst report
+  uint64_t limit = env.cycle + 100000;
+  while (!env.hung) {
+    env.model->settle(env.cycle);
+    bool open = std::any_of(tokens.begin(), tokens.end(), [&](uint64_t t) { return env.model->timer_waiting(t); });
+    if (!open) break;
+    if (env.cycle >= limit) {
+      report.fail(env.cycle, "burst timers still wait for their reports 100,000 cycles after the traffic");
+      break;
+    }
+    env.run(256);
+  }
   reconcile_scopes(env);
   int expired = 0;
   for (uint64_t t : tokens) {
