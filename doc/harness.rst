@@ -159,7 +159,9 @@ reset-during-walk    Trips a cancel-on-kill account while its session is held
                      complete. Both keys during the walk must be refused. With
                      ``--walk-timeout=0`` the reset succeeds once the session
                      is released and the walk has ended, otherwise once the
-                     timeout has ended the walk with the session still held
+                     timeout has ended the walk with the session still held.
+                     The refused keys are written 1,500 cycles after the trip,
+                     or at half a shorter timeout, which must be at least 400
 epoch                SESSION_MODE live and cancel-only refused before EPOCH,
                      EPOCH written once, then a reset whose release sees the
                      same ``tod[23:0]`` as the first. A fill naming the order
@@ -170,9 +172,13 @@ epoch                SESSION_MODE live and cancel-only refused before EPOCH,
 The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults
 and random scenarios with ack timeouts of 2,000 to 5,000 cycles. The
 drop-copy stream cannot carry an answer for every message at that load, so
-answers fall behind and many deadlines are missed. Two more run the
-deadline-burst scenario, at a load the drop-copy stream keeps up with and at
-full load.
+answers fall behind and many deadlines are missed. Three more run the
+deadline-burst scenario, at a load the drop-copy stream keeps up with, at
+full load, and at 0.03 with a timeout of 1,000 cycles.
+deadline-faults-long runs the faults scenario with a timeout of 100,000
+cycles. Its seed, and those of deadline-burst-1000 and faults-3, cover lane
+and egress branches that the other seeds of the random, faults, reset and
+deadline tests leave uncovered.
 
 The kill-queued scenario with ``--fault=deadline`` cannot choose the cycle of
 the report, because the block may make it anywhere in its window. Its first
@@ -226,10 +232,16 @@ decision cycle, one cycle before its time field. The model checks that the
 cycle is no earlier than the due time and inside the window, then applies
 the report in that cycle: the expired bit, the account trip, the nonce step
 and the ring record. Events are held back until the ring has been read past
-them, and a check that settles the model first waits for that read.
+them, and a check that settles the model first waits for that read. An
+order table read is checked against the model settled at the command's go
+write and again once its data has been read, and each expired bit may match
+either, because a report can reach the lane between the two.
 
 The window is counted as in *Puelo-PTR Interface Specification*, section
-*Ack-deadline wheel*. The model does not know how the buckets are aligned,
+*Ack-deadline wheel*. It bounds the cycle in which the wheel makes the
+report, and the report can then wait up to 16 cycles for its lane slot and
+is decided 6 cycles after select, so the model adds 22 cycles to the end of
+the window. The model does not know how the buckets are aligned,
 so it counts as linked in the same bucket every other timer due within 255
 cycles that was still open at the due time. It counts the starts taken in
 the window plus up to 32 starts still queued at the due time, every request
@@ -309,7 +321,11 @@ A message dropped on egress by a kill has its KILLED reject stamped at the
 drop, so its earlier lane pass is not seen. The model treats it as never
 admitted and from then on accepts either outcome of a rate check on its port
 and account until the bucket is full again. It also stops checking the
-generation of handles issued after such a drop.
+generation of handles issued after such a drop. Until that reject, the
+unseen pass leaves its cancel or replace pending, so a later message of the
+same order, port and class can be rejected ORDER_STATE. The model accepts
+that reject only when an earlier such message is still undecided, and fails
+the run unless one of them is then rejected KILLED with a later stamp.
 
 Inside a span of lost ring records the model knows that a report was made
 but not always which timer of the account it named, so the ring check then

@@ -29,6 +29,9 @@ constexpr uint64_t kBucketCycles = 256;
 constexpr uint64_t kBucketTimerCycles = 3;
 constexpr uint64_t kWaitingReportCycles = 16;
 constexpr uint64_t kQueuedStarts = 32;
+// The window bounds the cycle the wheel makes a report. The report can then wait up to 16 cycles for its lane
+// slot and is decided 6 cycles after select, and the ring time gives that decision cycle.
+constexpr uint64_t kReportLaneCycles = 16 + 6;
 // Cycles a report already made may take to reach the lane after the wheel is stopped
 constexpr uint64_t kStopGrace = 16;
 
@@ -57,6 +60,9 @@ Model::Model(const Options& options) : opt(options) {
 
 void Model::reset(uint64_t cycle) {
   settle(cycle);
+
+  // Messages cut by the reset are never decided
+  hidden_passes.clear();
 
   // Timers die with the reset, so nothing waits for their reports
   timers.clear();
@@ -1173,11 +1179,13 @@ void Model::decide(Sent& s, uint64_t cycle) {
     }
   }
   if (observed != RSN_KILLED && account >= 0) account_last_pass[account] = cycle;
-  report.debug("[%8llu] model: port %d %s seq %u decided %s, model %s, port bucket %llu, account bucket %llu",
-               (unsigned long long)cycle, s.port, type_name(m.type), m.seq,
+  report.debug("[%8llu] model: port %d %s seq %u session %d token 0x%012llx decided %s, model %s, port bucket %llu, "
+               "account bucket %llu, response in cycle %llu", (unsigned long long)cycle, s.port, type_name(m.type),
+               m.seq, m.session, (unsigned long long)(m.type == MSG_NEW ? s.rsp.token : m.token),
                observed ? reason_name(observed) : "ack", expected ? reason_name(expected) : "ack",
                (unsigned long long)port_bucket[s.port].level,
-               (unsigned long long)(m.type == MSG_CANCEL ? 0 : account_bucket[m.account].level));
+               (unsigned long long)(m.type == MSG_CANCEL ? 0 : account_bucket[m.account].level),
+               (unsigned long long)s.rsp_cycle);
   s.expected_reason = expected;
   bool ok = expected == observed;
   if (!ok && uk && (expected == RSN_KILLED || observed == RSN_KILLED)) ok = true;
@@ -1211,6 +1219,29 @@ void Model::decide(Sent& s, uint64_t cycle) {
       killed_at_egress++;
     }
   }
+
+  // An earlier cancel (or replace) of the same order from this port is decided before this one, because one
+  // port's messages of a class and session keep their order. If the model has not decided it yet, it passed
+  // the lane unseen and waits in an egress FIFO, where a kill will stamp its KILLED reject after this decision.
+  // Until then the order has that request pending.
+  if (!ok && observed == RSN_ORDER_STATE && expected == RSN_NONE && m.type != MSG_NEW) {
+    HiddenPass pass;
+    pass.id = s.id;
+    pass.cycle = cycle;
+    for (int i = s.id - 1; i >= 0; i--) {
+      const Sent& x = sent[i];
+      if (x.port == s.port && x.intent.type == m.type && x.intent.token == m.token && x.accepted &&
+          !x.framer_reject && !x.decided && !x.before_reset)
+        pass.earlier.push_back(i);
+    }
+    if (!pass.earlier.empty()) {
+      hidden_passes.push_back(pass);
+      ok = true;
+      report.debug("[%8llu] model: port %d %s seq %u may find an unseen %s of its order pending",
+                   (unsigned long long)cycle, s.port, type_name(m.type), m.seq, type_name(m.type));
+    }
+  }
+  resolve_hidden_pass(s, cycle);
   if (!ok) {
     mismatches++;
     report.fail(cycle, "lane decision: port %d %s seq %u (session %d account %d slot %d price %u qty %u) got %s, "
@@ -1224,6 +1255,14 @@ void Model::decide(Sent& s, uint64_t cycle) {
                   "notional buy %llu sell %llu", m.side, m.slot, sl.position, (long long)sl.open_buy,
                   (long long)sl.open_sell, sl.long_limit, sl.short_limit, m.account,
                   (unsigned long long)account_open_buy[m.account], (unsigned long long)account_open_sell[m.account]);
+    }
+    if (m.type != MSG_NEW) {
+      const Order& o = orders[token_handle(m.token)];
+      report.info("  token 0x%012llx; entry token 0x%012llx state %d request %d%s cancel %d%s, request started in "
+                  "cycle %llu, cancel in cycle %llu", (unsigned long long)m.token, (unsigned long long)o.token,
+                  o.state, o.request, o.request_expired ? " expired" : "", o.cancel_pending,
+                  o.cancel_expired ? " expired" : "", (unsigned long long)o.request_start,
+                  (unsigned long long)o.cancel_start);
     }
   }
 
@@ -1298,6 +1337,34 @@ void Model::decide(Sent& s, uint64_t cycle) {
       take_token(account_bucket[m.account], accounts[m.account].rate, accounts[m.account].depth, cycle);
       check_exposure(o, cycle);
     }
+  }
+}
+
+// An earlier message named by a pending ORDER_STATE check is decided. Only a KILLED reject stamped after the
+// later decision shows that it had passed the lane unseen.
+void Model::resolve_hidden_pass(const Sent& s, uint64_t cycle) {
+  for (size_t i = 0; i < hidden_passes.size();) {
+    HiddenPass& pass = hidden_passes[i];
+    auto it = std::find(pass.earlier.begin(), pass.earlier.end(), s.id);
+    if (it == pass.earlier.end()) {
+      i++;
+      continue;
+    }
+    bool killed = s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED && cycle > pass.cycle;
+    pass.earlier.erase(it);
+    if (!killed && pass.earlier.empty()) {
+      const Sent& later = sent[pass.id];
+      mismatches++;
+      report.fail(pass.cycle, "lane decision: port %d %s seq %u got ORDER_STATE, model expects ack, and the earlier "
+                  "%s seq %u was decided %s in cycle %llu, not killed on egress (Lane reject reasons)", later.port,
+                  type_name(later.intent.type), later.intent.seq, type_name(s.intent.type), s.intent.seq,
+                  s.rsp.kind == RSP_ACK ? "ack" : reason_name(s.rsp.reason), (unsigned long long)cycle);
+    }
+    if (killed || pass.earlier.empty()) {
+      hidden_passes.erase(hidden_passes.begin() + i);
+      continue;
+    }
+    i++;
   }
 }
 
@@ -1473,6 +1540,15 @@ void Model::start_timer(uint64_t token, bool cancel, uint64_t start) {
   push_event(t.due, EV_DEADLINE, e, 0);
 }
 
+// A timer of this token is due and neither reported nor closed by the end of its window yet
+bool Model::timer_waiting(uint64_t token) const {
+  auto it = handle_timers.find(token_handle(token));
+  if (it == handle_timers.end()) return false;
+  for (size_t index : it->second)
+    if (timers[index].token == token && timers[index].waiting) return true;
+  return false;
+}
+
 bool Model::timer_open(const Timer& t) const {
   const Order& o = orders[token_handle(t.token)];
   if (!o.allocated || o.state == ORDER_FREE || o.token != t.token) return false;
@@ -1535,7 +1611,8 @@ void Model::timer_due(size_t index, uint64_t cycle) {
   uint64_t from = t.due > kBucketCycles ? t.due - kBucketCycles : 0;
   uint64_t queued = std::upper_bound(wheel_starts.begin(), wheel_starts.end(), t.due - 1) -
                     std::lower_bound(wheel_starts.begin(), wheel_starts.end(), from);
-  t.base = t.due + kBucketCycles + kBucketTimerCycles * others + std::min<uint64_t>(kQueuedStarts, queued);
+  t.base = t.due + kBucketCycles + kBucketTimerCycles * others + std::min<uint64_t>(kQueuedStarts, queued) +
+           kReportLaneCycles;
   report.debug("[%8llu] model: %s timer of handle %u due, started in cycle %llu", (unsigned long long)cycle,
                t.cancel ? "cancel" : "request", token_handle(t.token), (unsigned long long)t.start);
 }
@@ -1925,7 +2002,8 @@ void Model::apply_table(int table, uint32_t index, const uint32_t* data, uint64_
   }
 }
 
-void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle) {
+void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle,
+                             const Order* before) {
   if (error) {
     report.fail(cycle, "table %d read of entry %u ended with an error", table, index);
     return;
@@ -1981,8 +2059,10 @@ void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bo
     expect("state", field(216, 2), o.state);
     expect("request", field(218, 2), o.request);
     expect("cancel", field(220, 1), o.cancel_pending);
-    expect("request_expired", field(221, 1), o.request_expired);
-    expect("cancel_expired", field(222, 1), o.cancel_expired);
+    if (!before || field(221, 1) != before->request_expired)
+      expect("request_expired", field(221, 1), o.request_expired);
+    if (!before || field(222, 1) != before->cancel_expired)
+      expect("cancel_expired", field(222, 1), o.cancel_expired);
     expect("generation", field(224, 10), o.generation);
   }
 }
@@ -2344,6 +2424,10 @@ void Model::check_kill_bound(uint64_t upto) {
 
 void Model::final_check(uint64_t now) {
   settle(now);
+  for (const auto& pass : hidden_passes)
+    report.fail(pass.cycle, "lane decision: port %d %s seq %u got ORDER_STATE, model expects ack, and no earlier "
+                "message of its order was killed on egress (Lane reject reasons)", sent[pass.id].port,
+                type_name(sent[pass.id].intent.type), sent[pass.id].intent.seq);
   for (int p = 0; p < kPorts; p++) {
     for (int id : framer_pending[p])
       if (sent[id].expects_response)

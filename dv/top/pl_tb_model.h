@@ -209,10 +209,14 @@ class Model {
   std::function<void(uint64_t)> ring_sync;
   bool ring_needed(uint64_t now) const;
   bool wheel_busy() const { return !unfinished.empty(); }
+  bool timer_waiting(uint64_t token) const;
   void on_scope_state(int scope, int state, uint64_t cycle);
 
-  // Checks called by scenarios once the model has settled
-  void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
+  // Checks called by scenarios once the model has settled. An order read may also take its expired bits from
+  // the entry as it was before the command
+  void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle,
+                        const Order* before = nullptr);
+  Order order_entry(uint32_t handle) const { return orders[handle]; }
   void check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle);
   void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint32_t lost, uint32_t status,
                   bool allow_loss, uint64_t cycle);
@@ -313,6 +317,14 @@ class Model {
   std::map<uint16_t, int> lane_pending[kPorts];
   std::multimap<std::pair<uint64_t, uint64_t>, int> awaiting_egress;
   uint64_t last_lane_reject[kPorts] = {};
+  // ORDER_STATE rejects that an earlier message of the same order and class explains only if egress kills it
+  struct HiddenPass {
+    int id = 0;
+    uint64_t cycle = 0;
+    std::vector<int> earlier;
+  };
+  std::vector<HiddenPass> hidden_passes;
+  void resolve_hidden_pass(const Sent& s, uint64_t cycle);
   void frame(Sent& s);
   uint64_t stamp_to_cycle(uint32_t stamp, uint64_t now) const;
 

@@ -173,11 +173,7 @@ void scenario_random(Env& env) {
   // Every handle ever used, live or free, against the model's order table
   env.model->settle(env.cycle);
   int high = std::min(env.model->handles_high(), 2048);
-  for (int h = 0; h < high; h++) {
-    uint32_t data[8];
-    bool ok = env.table_read(DESK, TABLE_ORDER, h, data);
-    env.model->check_table_read(TABLE_ORDER, h, data, !ok, env.cycle);
-  }
+  for (int h = 0; h < high; h++) readback_order(env, h);
   report.info("[%8llu] read back %d order entries, %d in use", (unsigned long long)env.cycle, high,
               env.model->handles_in_use());
   check_ring(env);
@@ -590,6 +586,19 @@ void scenario_deadline_burst(Env& env) {
   stop_traffic(env);
   env.wait_quiet(40000);
   env.run(400);
+
+  // Lost ring records widen the report windows, so wait until the model has placed every burst report
+  uint64_t limit = env.cycle + 100000;
+  while (!env.hung) {
+    env.model->settle(env.cycle);
+    bool open = std::any_of(tokens.begin(), tokens.end(), [&](uint64_t t) { return env.model->timer_waiting(t); });
+    if (!open) break;
+    if (env.cycle >= limit) {
+      report.fail(env.cycle, "burst timers still wait for their reports 100,000 cycles after the traffic");
+      break;
+    }
+    env.run(256);
+  }
   reconcile_scopes(env);
   int expired = 0;
   for (uint64_t t : tokens) {
