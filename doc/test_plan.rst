@@ -293,6 +293,7 @@ Reset in mid-traffic and the first cycle after  test-top-reset
 Exposure unit boundary and forwarding           test-exposure-directed, test-exposure-random
 Arbiter boundary and finish tag lead range      test-arbiter-directed, test-arbiter-random
 Ack-deadline timers longer than the wheel span  test-wheel-long
+Starts due at or before the walk position       test-wheel-behind
 =============================================== ==========================================
 
 Status
@@ -316,9 +317,9 @@ in flight. The test fails unless the event ring holds exactly one trip record
 for the session, with cause ECHO_EXTRA and the CRC of the extra echo as its
 detail. This check reads the ring itself and does not depend on the model.
 
-The relink of a timer that the walk finds not yet due has no cover point,
-because the wheel's ports do not show it. test-wheel-long checks its outcome
-instead. On the full wheel (1,024 buckets of 256 cycles) it starts timers of
+A timer that the walk finds not yet due is left in its bucket, and the
+wheel's ports do not show the walk passing over it, so it has no cover point.
+test-wheel-long checks its outcome instead. On the full wheel (1,024 buckets of 256 cycles) it starts timers of
 about 300,000 and 600,000 cycles, which the walk passes once or twice before
 they fall due, and several timers due in one bucket over three turns of the
 wheel together with short timers due in the first. Every unanswered timer
