@@ -160,7 +160,7 @@ Results
 =======
 
 The figures below were measured on a fresh clone of this tree, on a machine of 8
-cores, by ``.ci/run``. ``make test`` ran 109 tests, and all passed. ``make coverage``
+cores, by ``.ci/run``. ``make test`` ran 116 tests, and all passed. ``make coverage``
 counted the runs of every test that runs in Verilator and found all 136 cover points
 hit.
 
@@ -168,12 +168,12 @@ hit.
 Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
 common        98 of 98          100.0%       55 of 55          100.0%
-ingress       296 of 296        100.0%       160 of 161        99.4%
-lane          1257 of 1270      99.0%        545 of 555        98.2%
+ingress       296 of 296        100.0%       161 of 161        100.0%
+lane          1258 of 1270      99.1%        546 of 555        98.4%
 output        371 of 371        100.0%       155 of 155        100.0%
 control       701 of 702        99.9%        361 of 364        99.2%
 top level     10 of 10          100.0%       none
-**Total**     **2733 of 2747**  **99.5%**    **1276 of 1290**  **98.9%**
+**Total**     **2734 of 2747**  **99.5%**    **1278 of 1290**  **99.1%**
 ============= ================= ============ ================= ============
 
 The top level is ``rtl/pl_top.sv``. The files that hold only declarations,
@@ -185,14 +185,14 @@ continuous assignments or package functions have no points at all, among them
 =================================== ==========================================
 Step of the run                     Time
 =================================== ==========================================
-Lint, test and coverage             18 minutes
-Top-level harness build, alone      4 minutes of those 18
+Lint, test and coverage             17 minutes
+Top-level harness build, alone      3 minutes of those 17
 =================================== ==========================================
 
 Least covered files
 ===================
 
-Seven files miss something, and every other file with coverage points is
+Five files miss something, and every other file with coverage points is
 complete. ``build/coverage/uncovered.txt`` lists every missed line and branch.
 
 =================================== ======== =========
@@ -203,8 +203,6 @@ File                                Lines    Branches
 ``control/pl_kill_walk.sv``         99.0%    97.1%
 ``control/pl_kill_ring.sv``         100.0%   97.2%
 ``lane/pl_order_match.sv``          100.0%   98.0%
-``lane/pl_lane.sv``                 99.1%    98.3%
-``ingress/pl_framer.sv``            100.0%   98.8%
 =================================== ======== =========
 
 Paths are relative to ``rtl/``. The wheel's engine misses 12 lines and 6
