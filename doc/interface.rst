@@ -53,6 +53,7 @@ Parameter      Default   Meaning
 SLOT_DEPTH     8192      Position slots (slot field values 0 to SLOT_DEPTH-1)
 SYMBOL_DEPTH   4096      Symbols (symbol field values 0 to SYMBOL_DEPTH-1)
 HANDLE_DEPTH   16384     Order handles
+SMP_LEVELS     8         Self-match ladder levels per symbol and side, 1 to 8
 ============== ========= ======================================================
 
 The parameters exist so that the layout can be run at reduced sizes. The
@@ -670,7 +671,7 @@ Lane reject reasons
 The lane rejects a message for the first reason in this table that applies.
 Reasons 0x10 to 0x17 depend only on the message, configuration, scope state
 and tables that no lane operation writes in the same cycle. They are settled
-before the decision stage. Reasons 0x20 to 0x2A depend on shared state and
+before the decision stage. Reasons 0x20 to 0x2C depend on shared state and
 are all checked in the decision stage with the previous operation's results
 forwarded.
 
@@ -703,6 +704,11 @@ Code   Reason           Applies to   Rejected when
 0x28   ACCOUNT_RATE     N R          The account's rate bucket holds no token
 0x29   QUOTA            N            The port holds its quota of handles
 0x2A   TABLE_FULL       N            No handle is free
+0x2B   SELF_MATCH       N R          The price crosses a tracked order of a
+                                     participating account (see
+                                     `Self-match prevention`_)
+0x2C   SELF_MATCH_DEPTH N R          The price needs a ladder level and its
+                                     side has none free
 ====== ================ ============ =========================================
 
 In the table, N is a new order, R a replace and C a cancel. A check that does
@@ -837,27 +843,29 @@ Each order the gate has sent, or is about to send, has an entry in the order
 table, found by the handle in its token. The entry holds the fields below.
 You can read it through the order table (see `Table layouts`_).
 
-================ =============================================================
-Field            Meaning
-================ =============================================================
-state            0 free, 1 live, 2 finished
-port             Port the new order came from
-account          Account
-slot             Position slot
-symbol           Symbol
-session          Session
-side             0 buy, 1 sell
-price            Price in force (*p*)
-quantity         Quantity in force (*q*)
-filled           Filled quantity (*f*)
-new_price        Price of a pending replace (*p'*)
-new_qty          Quantity of a pending replace (*q'*)
-request          Outstanding request: 0 none, 1 new order, 2 replace
-request_expired  The outstanding request missed its ack deadline
-cancel           A cancel is outstanding
-cancel_expired   The outstanding cancel missed its ack deadline
-generation       Generation of the handle
-================ =============================================================
+================== =============================================================
+Field              Meaning
+================== =============================================================
+state              0 free, 1 live, 2 finished
+port               Port the new order came from
+account            Account
+slot               Position slot
+symbol             Symbol
+session            Session
+side               0 buy, 1 sell
+price              Price in force (*p*)
+quantity           Quantity in force (*q*)
+filled             Filled quantity (*f*)
+new_price          Price of a pending replace (*p'*)
+new_qty            Quantity of a pending replace (*q'*)
+request            Outstanding request: 0 none, 1 new order, 2 replace
+request_expired    The outstanding request missed its ack deadline
+cancel             A cancel is outstanding
+cancel_expired     The outstanding cancel missed its ack deadline
+price_tracked      *p* is tracked for self-match prevention
+new_price_tracked  *p'* is tracked for self-match prevention
+generation         Generation of the handle
+================== =============================================================
 
 A cancel is tracked apart from a new order or replace request, with its own
 pending bit and its own deadline timer, because both can be outstanding at
@@ -1069,6 +1077,148 @@ ends at its early ``tlast``, and a long one is consumed up to its late
 ``tlast``.
 
 ``dropcopy_tready`` is high whenever initialization is done.
+
+
+Self-match prevention
+=====================
+
+The firm's own accounts must not trade with each other. Each account has a
+participation bit in SMP_ACCOUNTS (see `Common registers`_). A new order or a
+replace of a participating account is rejected with SELF_MATCH when its price
+crosses a tracked order of any participating account, its own included, on
+the opposite side of the same symbol. The incoming message is rejected and
+the resting order stays, because the gate can only refuse what it has not
+sent. Cancels are never checked. With no account participating, no message is
+checked, no price is tracked and the gate behaves as it does without the
+feature.
+
+Tracked prices
+--------------
+
+Each order entry has two flags, ``price_tracked`` and
+``new_price_tracked``. The *tracked prices* of an entry are its price *p*
+while ``price_tracked`` is set and its new price *p'* while
+``new_price_tracked`` is set. The two are never equal while both are set.
+After every lane operation, the flags of an entry are as this table gives,
+where *P* is the participation bit of the message's account sampled in the
+operation's decision cycle:
+
+=========================== ================================= ====================
+Operation that commits      price_tracked                     new_price_tracked
+=========================== ================================= ====================
+New order admitted          *P*                               0
+Replace admitted            unchanged                         *P* and not
+                                                              (``price_tracked``
+                                                              and *p'* = *p*)
+REPLACED applied            ``new_price_tracked``, or         0
+                            ``price_tracked`` when *p'* = *p*
+REPLACE_REJECT applied      unchanged                         0
+Replace unwound             unchanged                         0
+=========================== ================================= ====================
+
+Every other operation leaves both flags unchanged, with one rule that
+overrides the table: when an operation leaves the entry finished or free,
+both flags are 0 afterwards. That covers EXCH_REJECT, a FILL that finishes
+the order, CANCELLED, a REPLACED or REPLACE_REJECT or replace unwind that
+leaves ``f >= q``, the unwind of a new order and the release command. A
+finished entry therefore never holds a tracked price.
+
+The ladders below change by exactly the difference between an entry's
+tracked prices before and after each operation. An admitted new order or
+replace adds at most one price. Any other operation removes at most two, the
+two prices of its own order, which lie on one side. A price stays tracked
+until the operation that clears its flag, so a replace's old price stays
+tracked until the exchange confirms the replace, and the replace's new price
+is removed by its REPLACE_REJECT, by the unwind of the replace, or by the
+operation that finishes the order. A replace at the price already tracked
+adds nothing. A replace admitted while its account does not participate
+leaves *p'* untracked, and once REPLACED is applied the order has no tracked
+price unless *p'* = *p*.
+
+Ladders
+-------
+
+For every symbol and side the gate keeps a ladder of the distinct tracked
+prices of the entries of that symbol and side, with a count for each price:
+the number of entries that track it. Up to ``SMP_LEVELS`` distinct prices fit
+on a side (8 by default). Levels are kept in price order with the most
+aggressive first, the highest price for buys and the lowest for sells, and
+the taken levels are always levels 0 upward. A count can reach HANDLE_DEPTH,
+so it is 15 bits wide.
+
+A new order or a replace of a participating account is checked in its
+decision cycle, against the ladders as every earlier lane operation left them:
+
+SELF_MATCH
+   A buy at price *x* when the sell ladder of its symbol holds a price at or
+   below *x*. A sell at price *x* when the buy ladder holds a price at or
+   above *x*. A replace is checked on its new price.
+
+SELF_MATCH_DEPTH
+   The message would add a price (see `Tracked prices`_), that price has no
+   level on the message's own side, and all ``SMP_LEVELS`` levels of that
+   side are taken. A replace to a new price therefore needs a free level while
+   its old price is still held.
+
+A message of an account that does not participate is not checked, whatever
+the ladders hold. A message that is rejected for any reason adds nothing.
+SELF_MATCH_DEPTH concerns only the message's own side, and a side that is
+full never causes a reject on the other side.
+
+Participation
+-------------
+
+SMP_ACCOUNTS is sampled once per operation, in its decision cycle, for both
+the check and the flags. A write is applied in the cycle after the later of
+its address and data handshakes (see `Access rules`_), and a decision in the
+cycle in which ``bvalid`` rises for that write, or later, uses the new value.
+A decision in an earlier cycle uses the old value. You can tell the two apart
+by the stamp of the message's response, which is ``tod[31:0]`` in its decision
+cycle.
+
+Changing a bit affects only messages decided afterwards. Prices that were
+tracked stay tracked when an account stops participating, until their orders
+remove them, and they are still crossed by other participating accounts.
+Orders admitted before an account joins are not tracked, and such an order's
+replace, if decided after the account joins, is checked and adds its new
+price.
+
+Reading the ladders
+-------------------
+
+The ladders are table 3 of the table access (see `Table access`_) and are
+read only. TABLE_INDEX selects one half of one side of one symbol:
+
+=========== ================================================================
+Index bits  Meaning
+=========== ================================================================
+[11:0]      Symbol
+[12]        Side, 0 buy, 1 sell
+[13]        0 prices, 1 counts
+=========== ================================================================
+
+Word *i* of TABLE_DATA (bits ``[32i+31:32i]``) holds level *i*, for *i* from 0
+to ``SMP_LEVELS`` - 1: its price when bit 13 is 0, and its count in bits
+``[32i+14:32i]`` when bit 13 is 1. A level that is not taken reads 0 in both
+halves, and so does every level at or above ``SMP_LEVELS``. A read returns the
+ladder as left by all earlier lane operations. A symbol at or above
+SYMBOL_DEPTH, or a write, ends with the error bit set.
+
+The two flags of an order entry are read in the order table (see `Table
+layouts`_).
+
+Counters
+--------
+
+Each port counts its SELF_MATCH and SELF_MATCH_DEPTH rejects (see
+`Statistics`_).
+
+Reset
+-----
+
+After reset every ladder is empty. The ladders are cleared during
+initialization, one symbol per cycle for SYMBOL_DEPTH cycles, in parallel
+with the other tables, so the end of initialization is unchanged.
 
 
 Reference prices
@@ -1696,7 +1846,7 @@ Common registers
 Offset Name           Type   Reset       Fields
 ====== ============== ====== =========== =====================================
 0x0000 ID             RO     0x504C5054  Block identifier
-0x0004 VERSION        RO     0x00010000  Version
+0x0004 VERSION        RO     0x00010001  Version
 0x0008 STATUS         RO     0           [0] initialization done,
                                          [1] some scope tripped,
                                          [2] mass-cancel walk active,
@@ -1715,6 +1865,8 @@ Offset Name           Type   Reset       Fields
 0x0034 ERROR_ADDR     RO P   0           [15:0] address of the last SLVERR
 0x0038 EPOCH          WD     0           [23:0] epoch of the tokens issued
                                          from now on
+0x003C SMP_ACCOUNTS   RW     0           Bit *a*: account *a* participates
+                                         in self-match prevention
 0x0040 SESSION_MODE   RW     2           [1:0] mode of session *s* at
        + 4 *s*                           0x0040 + 4 *s*: 0 live, 1
                                          cancel-only, 2 inhibited (3 reads
@@ -1809,13 +1961,14 @@ the window returns 0 with SLVERR. Every write to a window gets SLVERR.
 Table access
 ------------
 
-The slot, symbol and order tables are reached through table commands, which
-run in the lane. Each port has its own command registers.
+The slot, symbol and order tables and the self-match ladders are reached
+through table commands, which run in the lane. Each port has its own command registers.
 
 ====== ============ ===== ====== =============================================
 Offset Name         Type  Reset  Fields
 ====== ============ ===== ====== =============================================
-0x0100 TABLE_CMD    P     0      [1:0] table (0 slot, 1 symbol, 2 order),
+0x0100 TABLE_CMD    P     0      [1:0] table (0 slot, 1 symbol, 2 order,
+                                 3 self-match ladders),
                                  [4] write, [8] go on write and busy on read,
                                  [9] error (read only)
 0x0104 TABLE_INDEX  P     0      [13:0] entry index
@@ -1829,18 +1982,19 @@ To write, fill TABLE_DATA first and set write = 1. A TABLE_CMD write with go =
 0 only stores the table and write fields. Writing TABLE_CMD, TABLE_INDEX or
 TABLE_DATA while busy gets SLVERR. Busy reads 1 from the go write until the
 lane answers. A read command's result overwrites TABLE_DATA, and a write
-command leaves it unchanged. The error bit is cleared by the next go. A
-command for table 3, or any write from the safety port, ends at once with
-the error bit set and never reaches the lane. Once initialization is done a
+command leaves it unchanged. The error bit is cleared by the next go. Any
+write from the safety port ends at once with the error bit set and never
+reaches the lane. Once initialization is done a
 command finishes within 40 cycles, and a command issued before that waits for
 it. An order table command waits like a strategy message while drop-copy
 records on the same order are close (see `Check lane`_), so back-to-back
 records on one order can hold it longer. New orders are not held during that
 wait. A table write takes effect for every lane operation selected after it.
 
-A command ends with its error bit set, and without effect, when the table
-number is 3, the index is at or above the table's depth, the safety port
-writes, or an order table write is refused as under `Releasing a handle`_.
+A command ends with its error bit set, and without effect, when the index is
+at or above the table's depth (for table 3, when its symbol bits are at or
+above SYMBOL_DEPTH), the safety port writes, the command writes table 3, or an
+order table write is refused as under `Releasing a handle`_.
 When both ports start a command in the same cycle, the desk's enters the lane
 first.
 
@@ -1874,27 +2028,31 @@ Bits        Field           Type Meaning
 
 Order table (read only, apart from the release command):
 
-=========== =============== ==================================================
-Bits        Field           Meaning
-=========== =============== ==================================================
-[31:0]      price           *p*
-[63:32]     quantity        *q*
-[95:64]     filled          *f*
-[127:96]    new_price       *p'*
-[159:128]   new_qty         *q'*
+=========== ================== ===============================================
+Bits        Field              Meaning
+=========== ================== ===============================================
+[31:0]      price              *p*
+[63:32]     quantity           *q*
+[95:64]     filled             *f*
+[127:96]    new_price          *p'*
+[159:128]   new_qty            *q'*
 [172:160]   slot
 [187:176]   symbol
 [196:192]   account
 [203:200]   port
 [209:208]   session
 [212]       side
-[217:216]   state           0 free, 1 live, 2 finished
-[219:218]   request         0 none, 1 new order, 2 replace
-[220]       cancel          Cancel outstanding
+[213]       price_tracked
+[214]       new_price_tracked
+[217:216]   state              0 free, 1 live, 2 finished
+[219:218]   request            0 none, 1 new order, 2 replace
+[220]       cancel             Cancel outstanding
 [221]       request_expired
 [222]       cancel_expired
 [233:224]   generation
-=========== =============== ==================================================
+=========== ================== ===============================================
+
+The layout of table 3 is given under `Reading the ladders`_.
 
 A write sets only the RW fields. A read returns the entry as left by all
 earlier lane operations. After reset all slot and symbol entries read as
@@ -1913,6 +2071,8 @@ Address             Counter
 +0x04               Port *p*: acks sent
 +0x08               Port *p*: rejects sent, KILLED included
 +0x0C               Port *p*: KILLED rejects sent
++0x10               Port *p*: SELF_MATCH rejects sent
++0x14               Port *p*: SELF_MATCH_DEPTH rejects sent
 0x1200 + 0x20 *s*   Session *s*: messages sent, gate cancels included
 +0x04               Session *s*: echoes that matched the head
 +0x08               Session *s*: echo trips
@@ -2212,8 +2372,9 @@ N + 3                      Initialization done, where N is the largest of
 ========================== ===================================================
 
 During initialization the slot table is cleared one entry per cycle for
-SLOT_DEPTH cycles, and the symbol attributes and the reference prices one
-entry of each per cycle for SYMBOL_DEPTH cycles. In parallel the wheel clears
+SLOT_DEPTH cycles, and the symbol attributes, the reference prices and the
+buy and sell self-match ladders one entry of each per cycle for SYMBOL_DEPTH
+cycles. In parallel the wheel clears
 the state and previous words of every timer, one word of each of its 4 banks
 per cycle, for HANDLE_DEPTH/2 cycles. No input stream accepts a transfer
 before all three are done.
@@ -2222,7 +2383,8 @@ Reset leaves nothing from before it observable, whatever the RAMs still hold:
 
 * the order table is empty, handles come from the counter from 0, and tokens
   carry the epoch that the desk writes after the reset;
-* slot and symbol entries read as zero, and the price valid vector is clear;
+* slot and symbol entries read as zero, the price valid vector is clear,
+  and every self-match ladder is empty;
 * all queues and FIFOs are empty, and all response and session credits are
   free;
 * all scopes are armed, the nonce is 0 and no key is held;

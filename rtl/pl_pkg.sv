@@ -10,6 +10,7 @@ package pl_pkg;
   localparam int unsigned NUM_SLOTS = 8192;
   localparam int unsigned NUM_SYMBOLS = 4096;
   localparam int unsigned NUM_HANDLES = 16384;
+  localparam int unsigned NUM_SMP_LEVELS = 8;
   localparam int unsigned NUM_SCOPES = 53;
   localparam int unsigned NUM_WATCHDOGS = 24;
 
@@ -161,7 +162,9 @@ package pl_pkg;
     RSN_PORT_RATE      = 8'h27,
     RSN_ACCOUNT_RATE   = 8'h28,
     RSN_QUOTA          = 8'h29,
-    RSN_TABLE_FULL     = 8'h2A
+    RSN_TABLE_FULL     = 8'h2A,
+    RSN_SELF_MATCH     = 8'h2B,
+    RSN_SELF_MATCH_DEPTH = 8'h2C
   } pl_reason_e;
 
   // Response kinds, low nibble of response beat 0
@@ -330,7 +333,8 @@ package pl_pkg;
   typedef enum logic [1:0] {
     TABLE_SLOT   = 2'd0,
     TABLE_SYMBOL = 2'd1,
-    TABLE_ORDER  = 2'd2
+    TABLE_ORDER  = 2'd2,
+    TABLE_SMP    = 2'd3
   } pl_table_e;
 
   typedef struct packed {
@@ -370,6 +374,7 @@ package pl_pkg;
     logic [TIMEOUT_W-1:0]                    walk_timeout;
     logic [TIMEOUT_W-1:0]                    reset_window;
     logic [EPOCH_W-1:0]                      epoch;
+    logic [NUM_ACCOUNTS-1:0]                 smp_accounts;
   } pl_cfg_t;
 
   // Register map, byte offsets, identical on both control ports
@@ -387,6 +392,7 @@ package pl_pkg;
   localparam logic [15:0] REG_WALK_TIMEOUT = 16'h0030;
   localparam logic [15:0] REG_ERROR_ADDR = 16'h0034;
   localparam logic [15:0] REG_EPOCH = 16'h0038;
+  localparam logic [15:0] REG_SMP_ACCOUNTS = 16'h003C;
   localparam logic [15:0] REG_SESSION_MODE = 16'h0040;
   localparam logic [15:0] REG_KILL_ACTION = 16'h0060;
   localparam logic [15:0] REG_SCOPE_STATE = 16'h0070;
@@ -407,7 +413,7 @@ package pl_pkg;
   localparam logic [15:0] REG_TENANT_STRIDE = 16'h0800;
 
   localparam logic [31:0] BLOCK_ID = 32'h504C_5054;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0001;
 
   // Beat packing
   function automatic logic [SESSION_W-1:0] pl_session_of(logic [63:0] beat0);

@@ -13,6 +13,13 @@ package pl_lane_pkg;
   localparam int unsigned LEVEL_W = DEPTH_W + 16;
   localparam int unsigned QUOTA_W = HANDLE_W + 1;
 
+  // Self-match ladder level count, one per handle at most
+  localparam int unsigned SMP_COUNT_W = HANDLE_W + 1;
+
+  // Self-match ladder readback index: symbol, side, prices or counts
+  localparam int unsigned SMP_INDEX_SIDE_BIT = SYMBOL_W;
+  localparam int unsigned SMP_INDEX_COUNTS_BIT = SYMBOL_W + 1;
+
   // Effective slot limits keep the 32-bit position and open fields from overflowing
   localparam logic [31:0] LONG_CAP_MAX = 32'h7FFF_FFFF;
   localparam logic [31:0] SHORT_CAP_MAX = 32'h8000_0000;
@@ -76,6 +83,8 @@ package pl_lane_pkg;
     logic                 request_expired;
     logic                 cancel;
     logic                 cancel_expired;
+    logic                 price_tracked;
+    logic                 new_price_tracked;
     logic [GEN_W-1:0]     generation;
     logic [PORT_W-1:0]    port;
     logic [ACCOUNT_W-1:0] account;
@@ -89,6 +98,18 @@ package pl_lane_pkg;
     logic [PRICE_W-1:0]   new_price;
     logic [QTY_W-1:0]     new_qty;
   } pl_order_entry_t;
+
+  // Ladder change an operation makes if it commits: one insert, or removal of the
+  // entry's tracked price and new price, all on one side of the operation's symbol
+  typedef struct packed {
+    logic               insert;
+    logic               remove_price;
+    logic               remove_new_price;
+    logic               side;
+    logic [PRICE_W-1:0] insert_price;
+    logic [PRICE_W-1:0] price;
+    logic [PRICE_W-1:0] new_price;
+  } pl_smp_update_t;
 
   // Free list element: a handle and the generation it carries when next allocated
   typedef struct packed {
