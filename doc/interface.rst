@@ -704,9 +704,9 @@ Code   Reason           Applies to   Rejected when
 0x28   ACCOUNT_RATE     N R          The account's rate bucket holds no token
 0x29   QUOTA            N            The port holds its quota of handles
 0x2A   TABLE_FULL       N            No handle is free
-0x2B   SELF_MATCH       N R          The price crosses a tracked order of a
-                                     participating account (see
-                                     `Self-match prevention`_)
+0x2B   SELF_MATCH       N R          The price crosses a tracked price on the
+                                     opposite side (see `Self-match
+                                     prevention`_)
 0x2C   SELF_MATCH_DEPTH N R          The price needs a ladder level and its
                                      side has none free
 ====== ================ ============ =========================================
@@ -923,7 +923,7 @@ Order lifecycle
 ---------------
 
 The lane changes an entry only as listed here and under `Drop-copy records
-and their checks`_.
+and their checks`_, and its two tracked flags as `Tracked prices`_ gives.
 
 ========================= ====================================================
 Operation                 Effect on the entry
@@ -1085,12 +1085,13 @@ Self-match prevention
 The firm's own accounts must not trade with each other. Each account has a
 participation bit in SMP_ACCOUNTS (see `Common registers`_). A new order or a
 replace of a participating account is rejected with SELF_MATCH when its price
-crosses a tracked order of any participating account, its own included, on
-the opposite side of the same symbol. The incoming message is rejected and
+crosses a tracked price on the opposite side of the same symbol, whichever
+account's order tracks it, its own included. Only orders of participating
+accounts are tracked. The incoming message is rejected and
 the resting order stays, because the gate can only refuse what it has not
-sent. Cancels are never checked. With no account participating, no message is
-checked, no price is tracked and the gate behaves as it does without the
-feature.
+sent. Cancels are never checked. With no account participating since reset, no
+message is checked, no price is tracked and the gate behaves as it does
+without the feature.
 
 Tracked prices
 --------------
@@ -1110,16 +1111,20 @@ New order admitted          *P*                               0
 Replace admitted            unchanged                         *P* and not
                                                               (``price_tracked``
                                                               and *p'* = *p*)
-REPLACED applied            ``new_price_tracked``, or         0
-                            ``price_tracked`` when *p'* = *p*
+REPLACED applied            1 when ``new_price_tracked``, or  0
+                            when ``price_tracked`` and *p'* =
+                            *p*, otherwise 0
 REPLACE_REJECT applied      unchanged                         0
 Replace unwound             unchanged                         0
 =========================== ================================= ====================
 
-Every other operation leaves both flags unchanged, with one rule that
-overrides the table: when an operation leaves the entry finished or free,
-both flags are 0 afterwards. That covers EXCH_REJECT, a FILL that finishes
-the order, CANCELLED, a REPLACED or REPLACE_REJECT or replace unwind that
+Every other operation leaves both flags unchanged, with two rules that
+override the table. When an operation leaves the entry finished or free,
+both flags are 0 afterwards. A FILL that leaves ``f >= max(q, q')`` while a
+replace is pending also clears both flags, although the order stays live
+until the replace is answered, because nothing of it can rest at the
+exchange at either price. The first rule covers EXCH_REJECT, a FILL that
+finishes the order, CANCELLED, a REPLACED or REPLACE_REJECT or replace unwind that
 leaves ``f >= q``, the unwind of a new order and the release command. A
 finished entry therefore never holds a tracked price.
 
@@ -1174,7 +1179,17 @@ its address and data handshakes (see `Access rules`_), and a decision in the
 cycle in which ``bvalid`` rises for that write, or later, uses the new value.
 A decision in an earlier cycle uses the old value. You can tell the two apart
 by the stamp of the message's response, which is ``tod[31:0]`` in its decision
-cycle.
+cycle. A message answered KILLED by the egress mux carries the stamp of its
+marking instead, at least 2 cycles after its decision, so its decision cycle
+is not shown and the value it used is known only when no SMP_ACCOUNTS write
+raised ``bvalid`` in the cycles from its lane decision's earliest possible
+cycle to its stamp.
+
+One account can take every level of a symbol side, and its resting orders
+cause SELF_MATCH and SELF_MATCH_DEPTH rejects of other participating
+accounts, which is the purpose of the check. These two reasons are therefore
+outside the isolation target (see `Targets`_), which holds for a flooding
+port whose account does not participate or that trades symbols of its own.
 
 Changing a bit affects only messages decided afterwards. Prices that were
 tracked stay tracked when an account stops participating, until their orders
@@ -1201,8 +1216,11 @@ Word *i* of TABLE_DATA (bits ``[32i+31:32i]``) holds level *i*, for *i* from 0
 to ``SMP_LEVELS`` - 1: its price when bit 13 is 0, and its count in bits
 ``[32i+14:32i]`` when bit 13 is 1. A level that is not taken reads 0 in both
 halves, and so does every level at or above ``SMP_LEVELS``. A read returns the
-ladder as left by all earlier lane operations. A symbol at or above
-SYMBOL_DEPTH, or a write, ends with the error bit set.
+ladder as left by all earlier lane operations. Table commands carry no stamp,
+so to compare a read with a model, read while no operation on that symbol
+can be in the lane. The prices and the counts are two reads, and a removal
+between them closes levels up, so read both in the same quiet period. A symbol
+at or above SYMBOL_DEPTH, or a write, ends with the error bit set.
 
 The two flags of an order entry are read in the order table (see `Table
 layouts`_).
@@ -2318,6 +2336,8 @@ In-flight FIFO: an echo and the   The echo is compared as usual and the
 head's age reaching timeout       ageing raises no trip
 Configuration write and a lane    Free, until the write response is sent
 decision
+SMP_ACCOUNTS write and a lane     A decision in the cycle ``bvalid`` rises
+decision                          or later uses the new value
 Event ring: a register read and   The read takes the RAM first and the record
 a record write                    is written one cycle later
 Event ring: a cycle's records and The cycle's records are lost unless a queued
@@ -2445,7 +2465,8 @@ Idle latency            A passing new order's first egress beat, and a
 Isolation               While port 0 floods new orders and cancels at line
                         rate, every port within its contracted rate keeps a
                         99th-percentile latency of at most 96 cycles and sees
-                        no reject it would not get alone
+                        no reject it would not get alone (for self-match
+                        rejects, see `Participation`_)
 Fairness                With all ports backlogged on one session at weights 1
                         to 8, each port's share of every 4,096-message window
                         is within 2 percent of session capacity of its
