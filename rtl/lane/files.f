@@ -14,4 +14,7 @@ rtl/lane/pl_ack_wheel_ram.sv
 rtl/lane/pl_ack_wheel_start_queue.sv
 rtl/lane/pl_ack_wheel_engine.sv
 rtl/lane/pl_ack_wheel.sv
+rtl/lane/pl_smp_update.sv
+rtl/lane/pl_smp_check.sv
+rtl/lane/pl_smp.sv
 rtl/lane/pl_lane.sv

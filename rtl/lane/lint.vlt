@@ -53,3 +53,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_ack_wheel*.sv" -match "*Bits of 
 
 // The handle scoreboard in the order table checker holds one bit per handle.
 lint_off -rule WIDTHCONCAT -file "*rtl/lane/checkers/pl_order_table_checker.sv"
+
+// The self-match check takes the checked operation's whole update, of which it reads the
+// side, the insert flag and the price.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_smp_check.sv" -match "*'update'*"
