@@ -11,3 +11,7 @@ rtl/lane/checkers/pl_ack_wheel_binds.sv
 rtl/lane/checkers/pl_deadline_slot_binds.sv
 rtl/lane/checkers/pl_lane_cover.sv
 rtl/lane/checkers/pl_lane_cover_binds.sv
+rtl/lane/checkers/pl_smp_checker.sv
+rtl/lane/checkers/pl_smp_binds.sv
+rtl/lane/checkers/pl_smp_cover.sv
+rtl/lane/checkers/pl_smp_cover_binds.sv

@@ -23,71 +23,78 @@ module pl_smp_check
   // third never decide a cross
   localparam int unsigned CROSS_LEVELS = (SMP_LEVELS < 3) ? SMP_LEVELS : 3;
 
-  logic [SMP_LEVELS-1:0][PRICE_W-1:0] own_price;
-  logic [SMP_LEVELS-1:0][COUNT_W-1:0] own_count;
-  logic [CROSS_LEVELS-1:0][PRICE_W-1:0] opposite_price;
-  logic [CROSS_LEVELS-1:0][COUNT_W-1:0] opposite_count;
-  logic [SMP_LEVELS-1:0][PRICE_W-1:0] ahead_price;
-  logic [SMP_LEVELS-1:0][COUNT_W-1:0] ahead_count;
+  logic [SMP_LEVELS-1:0]   buy_taken;
+  logic [SMP_LEVELS-1:0]   sell_taken;
+  logic [SMP_LEVELS-1:0]   buy_equal;
+  logic [SMP_LEVELS-1:0]   sell_equal;
+  logic [SMP_LEVELS-1:0]   buy_found;
+  logic [SMP_LEVELS-1:0]   sell_found;
+  logic [SMP_LEVELS-1:0]   buy_closed;
+  logic [SMP_LEVELS-1:0]   sell_closed;
+  logic [CROSS_LEVELS-1:0] buy_crossing;
+  logic [CROSS_LEVELS-1:0] sell_crossing;
 
-  logic [SMP_LEVELS-1:0]              own_taken;
-  logic [SMP_LEVELS-1:0]              own_equal;
-  logic [CROSS_LEVELS-1:0]            crossing;
-  logic [SMP_LEVELS-1:0]              ahead_found;
-  logic [SMP_LEVELS-1:0]              ahead_closed;
-  logic                               insert_crossing;
-  logic                               insert_same;
+  logic [SMP_LEVELS-1:0]   own_taken;
+  logic [SMP_LEVELS-1:0]   own_equal;
+  logic [CROSS_LEVELS-1:0] crossing;
+  logic [SMP_LEVELS-1:0]   ahead_found;
+  logic [SMP_LEVELS-1:0]   ahead_closed;
+  logic                    insert_crossing;
+  logic                    insert_same;
 
-  logic                               ahead_own;
-  logic                               ahead_opposite;
-  logic                               ahead_removes;
-  logic                               cross_unchanged;
-  logic                               cross_after_insert;
-  logic                               cross_after_removal;
-  logic                               own_full;
-  logic                               own_full_after_insert;
-  logic                               has_level;
-  logic                               has_level_after_removal;
-  logic                               depth_unchanged;
-  logic                               depth_after_insert;
-  logic                               depth_after_removal;
+  logic                    ahead_own;
+  logic                    ahead_opposite;
+  logic                    ahead_removes;
+  logic                    cross_unchanged;
+  logic                    cross_after_insert;
+  logic                    cross_after_removal;
+  logic                    own_full;
+  logic                    own_full_after_insert;
+  logic                    has_level;
+  logic                    has_level_after_removal;
+  logic                    depth_unchanged;
+  logic                    depth_after_insert;
+  logic                    depth_after_removal;
 
-  // Pick the ladders by side before any compare
-  assign own_price = update.side ? sell_price : buy_price;
-  assign own_count = update.side ? sell_count : buy_count;
-  assign opposite_price = update.side ? buy_price[CROSS_LEVELS-1:0] :
-      sell_price[CROSS_LEVELS-1:0];
-  assign opposite_count = update.side ? buy_count[CROSS_LEVELS-1:0] :
-      sell_count[CROSS_LEVELS-1:0];
-  assign ahead_price = ahead_update.side ? sell_price : buy_price;
-  assign ahead_count = ahead_update.side ? sell_count : buy_count;
-
-  // Compare the checked price and the ahead prices with every level in parallel
+  // Compare every level of both sides in parallel. The side selects come after the
+  // compares, on a few bits each, to keep them off the wide ladder buses.
   for (genvar i = 0; i < SMP_LEVELS; i++) begin : g_level
-    logic ahead_taken;
-    logic ahead_removed;
+    logic buy_removed;
+    logic sell_removed;
 
-    assign own_taken[i] = own_count[i] != '0;
-    assign own_equal[i] = own_taken[i] && own_price[i] == update.insert_price;
+    assign buy_taken[i] = buy_count[i] != '0;
+    assign sell_taken[i] = sell_count[i] != '0;
 
-    assign ahead_taken = ahead_count[i] != '0;
-    assign ahead_found[i] = ahead_taken && ahead_price[i] == ahead_update.insert_price;
-    assign ahead_removed = (ahead_update.remove_price && ahead_price[i] == ahead_update.price) ||
-        (ahead_update.remove_new_price && ahead_price[i] == ahead_update.new_price);
-    assign ahead_closed[i] = ahead_taken && ahead_removed && ahead_count[i] == COUNT_W'(1);
+    assign buy_equal[i] = buy_taken[i] && buy_price[i] == update.insert_price;
+    assign sell_equal[i] = sell_taken[i] && sell_price[i] == update.insert_price;
+
+    assign buy_found[i] = buy_taken[i] && buy_price[i] == ahead_update.insert_price;
+    assign sell_found[i] = sell_taken[i] && sell_price[i] == ahead_update.insert_price;
+
+    assign buy_removed = (ahead_update.remove_price && buy_price[i] == ahead_update.price) ||
+        (ahead_update.remove_new_price && buy_price[i] == ahead_update.new_price);
+    assign sell_removed = (ahead_update.remove_price && sell_price[i] == ahead_update.price) ||
+        (ahead_update.remove_new_price && sell_price[i] == ahead_update.new_price);
+    assign buy_closed[i] = buy_removed && buy_count[i] == COUNT_W'(1);
+    assign sell_closed[i] = sell_removed && sell_count[i] == COUNT_W'(1);
   end
 
+  // A sell crosses buys at or above its price, a buy crosses sells at or below
   for (genvar i = 0; i < CROSS_LEVELS; i++) begin : g_cross
-    logic opposite_taken;
-
-    assign opposite_taken = opposite_count[i] != '0;
-    assign crossing[i] = opposite_taken && (update.side ?
-        opposite_price[i] >= update.insert_price : opposite_price[i] <= update.insert_price);
+    assign buy_crossing[i] = buy_taken[i] && buy_price[i] >= update.insert_price;
+    assign sell_crossing[i] = sell_taken[i] && sell_price[i] <= update.insert_price;
   end
 
   assign insert_crossing = update.side ? ahead_update.insert_price >= update.insert_price :
       ahead_update.insert_price <= update.insert_price;
   assign insert_same = ahead_update.insert_price == update.insert_price;
+
+  // Pick the results of each side
+  assign own_taken = update.side ? sell_taken : buy_taken;
+  assign own_equal = update.side ? sell_equal : buy_equal;
+  assign crossing = update.side ? buy_crossing : sell_crossing;
+  assign ahead_found = ahead_update.side ? sell_found : buy_found;
+  assign ahead_closed = ahead_update.side ? sell_closed : buy_closed;
 
   // Select the case the operation ahead leaves
   assign ahead_own = ahead_apply && ahead_update.side == update.side;
