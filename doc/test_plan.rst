@@ -34,6 +34,9 @@ Module                    Bound into            Observes
 ``pl_output_cover``       ``pl_echo_session``   Echo comparator outcomes
 ``pl_control_cover``      ``pl_kill``           Scope latches and the two-key
                                                 reset machine
+``pl_smp_cover``          ``pl_smp``            Self-match ladder changes,
+                                                their forwarding, the check
+                                                answers and the readback
 ========================= ===================== ==============================
 
 A Verilator build made with ``--coverage-user`` writes every labelled point
@@ -227,6 +230,45 @@ operation that commits a change to the slot or the account side and a later
 operation on the same slot or account side. The account points count only
 operations on different slots, so they show the account path on its own. At
 5 operations or more the later operation reads the table after the write.
+
+Self-match prevention
+=====================
+
+=============================================== ============================= ==========================================
+Feature                                         Test                          Cover point
+=============================================== ============================= ==========================================
+Ladder change reaching an operation 1 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_1
+Ladder change reaching an operation 2 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_2
+Ladder change reaching an operation 3 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_3
+Ladder change reaching an operation 4 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_4
+Ladder change reaching an operation 5 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_5
+Ladder change reaching an operation 6 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_6
+Check with an insert committed one ahead        test-smp-unit                 pl_smp_cover.cover_ahead_insert
+Check with a removal committed one ahead        test-smp-unit                 pl_smp_cover.cover_ahead_removal
+A side with every level taken                   test-top-smp-depth            pl_smp_cover.cover_side_full
+Insert taking a new level                       test-top-smp-directed         pl_smp_cover.cover_insert_new_level
+Insert onto an existing level                   test-top-smp-directed         pl_smp_cover.cover_insert_existing_level
+Removal closing one level                       test-top-smp-directed         pl_smp_cover.cover_removal_closes_one
+Removal of both prices of an order, closing     test-top-smp-finish           pl_smp_cover.cover_removal_closes_two
+two levels
+SELF_MATCH answer                               test-top-smp-directed         pl_smp_cover.cover_self_match
+SELF_MATCH_DEPTH answer                         test-top-smp-depth            pl_smp_cover.cover_self_match_depth
+Table 3 readback of the counts                  test-top-smp-directed         pl_smp_cover.cover_readback_counts
+=============================================== ============================= ==========================================
+
+The distance counts lane operations from one that commits a ladder change to
+a later operation on the same symbol. At 1 the check of the later operation
+selects the case that the change leaves, at 2 the change is forwarded into
+the decision stage and at 3 it is taken from the last ladder written. From 4
+on, the later operation reads the change from the RAM. A removal closes two
+levels only with two or more levels, so the point is unreachable at
+``SMP_LEVELS`` = 1.
+
+The unit cannot tell a table read from other operations. The readback point
+therefore counts an operation in the commit stage that changes no ladder and
+views the counts of a side that holds a level. It is hit by a table 3 read of
+a symbol with a tracked price. Another operation that changes nothing can
+also hit it if the lane drives the view inputs from its payload.
 
 Error cases
 ===========
