@@ -7,19 +7,19 @@ module pl_smp
     parameter int unsigned SYMBOL_DEPTH = NUM_SYMBOLS,
     parameter int unsigned SMP_LEVELS   = NUM_SMP_LEVELS
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    output logic                        smp_lane_init_done,
-    input  logic                        lane_smp_read_s1,
-    input  logic        [ SYMBOL_W-1:0] lane_smp_symbol_s1,
-    input  logic                        lane_smp_check_s6,
-    input  pl_smp_update_t              lane_smp_update_s6,
-    output logic                        smp_lane_cross_s6,
-    output logic                        smp_lane_depth_s6,
-    input  logic                        lane_smp_commit_s7,
-    input  logic                        lane_smp_view_side_s7,
-    input  logic                        lane_smp_view_counts_s7,
-    output logic        [TABLE_DATA_W-1:0] smp_lane_view_s7
+    input  logic                              clk,
+    input  logic                              rst_n,
+    output logic                              smp_lane_init_done,
+    input  logic                              lane_smp_read_s1,
+    input  logic           [    SYMBOL_W-1:0] lane_smp_symbol_s1,
+    input  logic                              lane_smp_check_s6,
+    input  pl_smp_update_t                    lane_smp_update_s6,
+    output logic                              smp_lane_cross_s6,
+    output logic                              smp_lane_depth_s6,
+    input  logic                              lane_smp_commit_s7,
+    input  logic                              lane_smp_view_side_s7,
+    input  logic                              lane_smp_view_counts_s7,
+    output logic           [TABLE_DATA_W-1:0] smp_lane_view_s7
 );
 
   localparam int unsigned SYMBOL_ADDR_W = (SYMBOL_DEPTH > 1) ? $clog2(SYMBOL_DEPTH) : 1;
@@ -58,7 +58,7 @@ module pl_smp
   // ---------------------------------------------------------------------------
 
   logic           [         7:2] valid_q;
-  logic           [SYMBOL_W-1:0] symbol_q      [2:7];
+  logic           [SYMBOL_W-1:0] symbol_q    [2:7];
   pl_smp_update_t                update_s7_q;
   logic                          change_s7_q;
   logic                          write_s7;
@@ -189,9 +189,8 @@ module pl_smp
   end
 
   // Take the side written last cycle in place of the RAM data
-  assign buy_s5 = (same_s8_s5_q && written_side_s8_q == SIDE_BUY) ? written_s8_q : buy_read_s5;
-  assign sell_s5 = (same_s8_s5_q && written_side_s8_q == SIDE_SELL) ? written_s8_q :
-      sell_read_s5;
+  assign buy_s5  = (same_s8_s5_q && written_side_s8_q == SIDE_BUY) ? written_s8_q : buy_read_s5;
+  assign sell_s5 = (same_s8_s5_q && written_side_s8_q == SIDE_SELL) ? written_s8_q : sell_read_s5;
 
   // ---------------------------------------------------------------------------
   // S6: check against the operation ahead

@@ -23,22 +23,22 @@ module pl_smp_check
   // third never decide a cross
   localparam int unsigned CROSS_LEVELS = (SMP_LEVELS < 3) ? SMP_LEVELS : 3;
 
-  logic [SMP_LEVELS-1:0]   buy_taken;
-  logic [SMP_LEVELS-1:0]   sell_taken;
-  logic [SMP_LEVELS-1:0]   buy_equal;
-  logic [SMP_LEVELS-1:0]   sell_equal;
-  logic [SMP_LEVELS-1:0]   buy_found;
-  logic [SMP_LEVELS-1:0]   sell_found;
-  logic [SMP_LEVELS-1:0]   buy_closed;
-  logic [SMP_LEVELS-1:0]   sell_closed;
+  logic [  SMP_LEVELS-1:0] buy_taken;
+  logic [  SMP_LEVELS-1:0] sell_taken;
+  logic [  SMP_LEVELS-1:0] buy_equal;
+  logic [  SMP_LEVELS-1:0] sell_equal;
+  logic [  SMP_LEVELS-1:0] buy_found;
+  logic [  SMP_LEVELS-1:0] sell_found;
+  logic [  SMP_LEVELS-1:0] buy_closed;
+  logic [  SMP_LEVELS-1:0] sell_closed;
   logic [CROSS_LEVELS-1:0] buy_crossing;
   logic [CROSS_LEVELS-1:0] sell_crossing;
 
-  logic [SMP_LEVELS-1:0]   own_taken;
-  logic [SMP_LEVELS-1:0]   own_equal;
+  logic [  SMP_LEVELS-1:0] own_taken;
+  logic [  SMP_LEVELS-1:0] own_equal;
   logic [CROSS_LEVELS-1:0] crossing;
-  logic [SMP_LEVELS-1:0]   ahead_found;
-  logic [SMP_LEVELS-1:0]   ahead_closed;
+  logic [  SMP_LEVELS-1:0] ahead_found;
+  logic [  SMP_LEVELS-1:0] ahead_closed;
   logic                    insert_crossing;
   logic                    insert_same;
 
@@ -81,7 +81,7 @@ module pl_smp_check
 
   // A sell crosses buys at or above its price, a buy crosses sells at or below
   for (genvar i = 0; i < CROSS_LEVELS; i++) begin : g_cross
-    assign buy_crossing[i] = buy_taken[i] && buy_price[i] >= update.insert_price;
+    assign buy_crossing[i]  = buy_taken[i] && buy_price[i] >= update.insert_price;
     assign sell_crossing[i] = sell_taken[i] && sell_price[i] <= update.insert_price;
   end
 

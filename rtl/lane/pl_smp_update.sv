@@ -14,21 +14,21 @@ module pl_smp_update
     output logic           [SMP_LEVELS-1:0][COUNT_W-1:0] updated_count
 );
 
-  logic [  SMP_LEVELS-1:0]              taken;
-  logic [  SMP_LEVELS-1:0]              insert_equal;
-  logic [  SMP_LEVELS-1:0]              insert_behind;
-  logic [  SMP_LEVELS-1:0]              removed;
-  logic [  SMP_LEVELS-1:0]              closed;
-  logic                                 insert_found;
+  logic [SMP_LEVELS-1:0]              taken;
+  logic [SMP_LEVELS-1:0]              insert_equal;
+  logic [SMP_LEVELS-1:0]              insert_behind;
+  logic [SMP_LEVELS-1:0]              removed;
+  logic [SMP_LEVELS-1:0]              closed;
+  logic                               insert_found;
 
   // Levels left by the removal, two zero levels past the end for the close-up
-  logic [SMP_LEVELS+1:0][  PRICE_W-1:0] kept_price;
-  logic [SMP_LEVELS+1:0][  COUNT_W-1:0] kept_count;
+  logic [SMP_LEVELS+1:0][PRICE_W-1:0] kept_price;
+  logic [SMP_LEVELS+1:0][COUNT_W-1:0] kept_count;
 
-  logic [SMP_LEVELS-1:0][  PRICE_W-1:0] insert_price;
-  logic [SMP_LEVELS-1:0][  COUNT_W-1:0] insert_count;
-  logic [SMP_LEVELS-1:0][  PRICE_W-1:0] removal_price;
-  logic [SMP_LEVELS-1:0][  COUNT_W-1:0] removal_count;
+  logic [SMP_LEVELS-1:0][PRICE_W-1:0] insert_price;
+  logic [SMP_LEVELS-1:0][COUNT_W-1:0] insert_count;
+  logic [SMP_LEVELS-1:0][PRICE_W-1:0] removal_price;
+  logic [SMP_LEVELS-1:0][COUNT_W-1:0] removal_count;
 
   // Compare every level with the update prices in parallel
   for (genvar i = 0; i < SMP_LEVELS; i++) begin : g_compare

@@ -81,10 +81,34 @@ module pl_smp_checker
   logic [SMP_LEVELS-1:0] price_level;
   logic [SMP_LEVELS-1:0] new_price_level;
   logic                  insert_at_max;
+  logic                  read_contiguous_s6;
+  logic                  buy_ordered_s6;
+  logic                  sell_ordered_s6;
+  logic                  read_ordered_s6;
+  logic                  buy_clear_s6;
+  logic                  sell_clear_s6;
+  logic                  read_clear_s6;
+  logic                  written_contiguous_s7;
+  logic                  written_ordered_s7;
+  logic                  written_clear_s7;
+  logic                  removal_s7;
+
+  assign read_contiguous_s6 = contiguous(buy_count_s6) && contiguous(sell_count_s6);
+  assign buy_ordered_s6 = ordered(buy_price_s6, buy_count_s6, SIDE_BUY);
+  assign sell_ordered_s6 = ordered(sell_price_s6, sell_count_s6, SIDE_SELL);
+  assign read_ordered_s6 = buy_ordered_s6 && sell_ordered_s6;
+  assign buy_clear_s6 = free_clear(buy_price_s6, buy_count_s6);
+  assign sell_clear_s6 = free_clear(sell_price_s6, sell_count_s6);
+  assign read_clear_s6 = buy_clear_s6 && sell_clear_s6;
+
+  assign written_contiguous_s7 = contiguous(result_count_s7);
+  assign written_ordered_s7 = ordered(result_price_s7, result_count_s7, update_s7.side);
+  assign written_clear_s7 = free_clear(result_price_s7, result_count_s7);
 
   assign insert_level = level_of(own_price_s7, own_count_s7, update_s7.insert_price);
   assign price_level = level_of(own_price_s7, own_count_s7, update_s7.price);
   assign new_price_level = level_of(own_price_s7, own_count_s7, update_s7.new_price);
+  assign removal_s7 = update_s7.remove_price || update_s7.remove_new_price;
 
   always_comb begin
     insert_at_max = 1'b0;
@@ -100,31 +124,28 @@ module pl_smp_checker
   else $error("pl_smp_checker: ladder read during initialization");
 
   // Ladders as read, with every earlier commit applied
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |->
-      contiguous(buy_count_s6) && contiguous(sell_count_s6))
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |-> read_contiguous_s6)
   else $error("pl_smp_checker: taken levels not contiguous from level 0");
 
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |->
-      ordered(buy_price_s6, buy_count_s6, SIDE_BUY) &&
-      ordered(sell_price_s6, sell_count_s6, SIDE_SELL))
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |-> read_ordered_s6)
   else $error("pl_smp_checker: levels out of price order");
 
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |->
-      free_clear(buy_price_s6, buy_count_s6) && free_clear(sell_price_s6, sell_count_s6))
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |-> read_clear_s6)
   else $error("pl_smp_checker: free level with a price");
 
   // Ladders as written
-  assert property (@(posedge clk) disable iff (!rst_n) write_s7 |->
-      contiguous(result_count_s7) && free_clear(result_price_s7, result_count_s7))
-  else $error("pl_smp_checker: written ladder has a gap or a free level with a price");
+  assert property (@(posedge clk) disable iff (!rst_n) write_s7 |-> written_contiguous_s7)
+  else $error("pl_smp_checker: written ladder with a gap");
 
-  assert property (@(posedge clk) disable iff (!rst_n) write_s7 |->
-      ordered(result_price_s7, result_count_s7, update_s7.side))
+  assert property (@(posedge clk) disable iff (!rst_n) write_s7 |-> written_ordered_s7)
   else $error("pl_smp_checker: written ladder out of price order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_s7 |-> written_clear_s7)
+  else $error("pl_smp_checker: written ladder with a priced free level");
 
   // Updates that the ladder can take
   assert property (@(posedge clk) disable iff (!rst_n) write_s7 |->
-      !(update_s7.insert && (update_s7.remove_price || update_s7.remove_new_price)))
+      !(update_s7.insert && removal_s7))
   else $error("pl_smp_checker: insert and removal in one update");
 
   assert property (@(posedge clk) disable iff (!rst_n) write_s7 && update_s7.insert |->
