@@ -4,8 +4,8 @@ Test Plan
 
 Puelo-PTR is verified mainly at ``pl_top``, by the top-level harness and its
 transaction-level model (see *Top-Level Harness*). The arbiter, the exposure
-unit, the lane, the ack-deadline wheel, the control and output units and the
-common blocks also have testbenches of their own. This plan lists the
+unit, the self-match unit, the lane, the ack-deadline wheel, the control and
+output units and the common blocks also have testbenches of their own. This plan lists the
 features, corner cases and error cases of the *Puelo-PTR Interface
 Specification*, the test that exercises each one and the cover point that
 shows it happened. Features that the model checks in every run, and that need
@@ -294,7 +294,50 @@ Exposure unit boundary and forwarding           test-exposure-directed, test-exp
 Arbiter boundary and finish tag lead range      test-arbiter-directed, test-arbiter-random
 Ack-deadline timers longer than the wheel span  test-wheel-long
 Starts due at or before the walk position       test-wheel-behind
+Self-match ladders empty after reset, under     test-smp-directed, test-smp-full-size,
+traffic too, and the length of the sweep        test-smp-random, test-smp-random-4state
+A self-match side filled to SMP_LEVELS levels,  test-smp-directed,
+and a further price rejected on that side only  test-smp-directed-levels3,
+                                                test-smp-directed-levels2
+Quotes moved away by replace leave no level     test-smp-directed,
+behind                                          test-smp-directed-levels3,
+                                                test-smp-directed-levels2
+Self-match levels closing up after the removal  test-smp-directed,
+of one level, or of both prices of one order    test-smp-directed-levels3,
+                                                test-smp-directed-levels2
+Self-match inserts at the most and least        test-smp-directed,
+aggressive ends and at every place between      test-smp-directed-levels3,
+                                                test-smp-directed-levels2
+Self-match check, depth and readback with a     test-smp-directed, test-smp-random,
+same-symbol change 1 to 8 lane slots ahead      test-smp-random-levels3,
+                                                test-smp-random-levels2
+Self-match prices 0 and 2^32 - 1, and their     test-smp-directed
+order across bit 31
+Self-match operations of accounts that do not   test-smp-directed
+participate, and replaces at the tracked price
+Self-match ladder counts up to HANDLE_DEPTH     test-smp-counts
+Self-match ladder readback of prices and counts test-smp-directed, test-smp-random
 =============================================== ==========================================
+
+The self-match unit testbench drives the unit as the lane does, with one
+operation or a bubble a cycle, and its model applies every operation in
+order to a multiset of tracked prices per symbol and side. It predicts the
+SELF_MATCH and SELF_MATCH_DEPTH outputs of every operation in the decision
+stage and the table 3 words of every operation in the commit stage. A checked
+operation that the model rejects never commits, and the others commit at
+random, as if a different reason rejected them. Removals come from the
+tracked prices of the testbench's own orders, following the flag table of the
+specification.
+
+The self-match forwarding distance counts lane slots between an operation that
+commits a ladder change and a later operation on the same symbol.
+test-smp-random and its reduced variants print, for each distance from 1 to
+8, how many changes lay ahead of an operation, how many of those decided a
+check and how many showed in the operation's readback. The model finds this
+by taking the change back for a moment. A test fails unless each distance
+from 1 to 6 has a check and a readback that depended on the change.
+test-smp-directed builds the same cases one by one at each distance, with
+bubbles, reads or other symbols between.
 
 Status
 ======
