@@ -237,14 +237,14 @@ Self-match prevention
 =============================================== ============================= ==========================================
 Feature                                         Test                          Cover point
 =============================================== ============================= ==========================================
-Ladder change reaching an operation 1 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_1
-Ladder change reaching an operation 2 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_2
-Ladder change reaching an operation 3 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_3
-Ladder change reaching an operation 4 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_4
-Ladder change reaching an operation 5 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_5
-Ladder change reaching an operation 6 apart     test-smp-unit                 pl_smp_cover.cover_forward_distance_6
-Check with an insert committed one ahead        test-smp-unit                 pl_smp_cover.cover_ahead_insert
-Check with a removal committed one ahead        test-smp-unit                 pl_smp_cover.cover_ahead_removal
+Ladder change reaching an operation 1 apart     test-smp-random               pl_smp_cover.cover_forward_distance_1
+Ladder change reaching an operation 2 apart     test-smp-random               pl_smp_cover.cover_forward_distance_2
+Ladder change reaching an operation 3 apart     test-smp-random               pl_smp_cover.cover_forward_distance_3
+Ladder change reaching an operation 4 apart     test-smp-random               pl_smp_cover.cover_forward_distance_4
+Ladder change reaching an operation 5 apart     test-smp-random               pl_smp_cover.cover_forward_distance_5
+Ladder change reaching an operation 6 apart     test-smp-random               pl_smp_cover.cover_forward_distance_6
+Check with an insert committed one ahead        test-smp-directed             pl_smp_cover.cover_ahead_insert
+Check with a removal committed one ahead        test-smp-directed             pl_smp_cover.cover_ahead_removal
 A side with every level taken                   test-top-smp-depth            pl_smp_cover.cover_side_full
 Insert taking a new level                       test-top-smp-directed         pl_smp_cover.cover_insert_new_level
 Insert onto an existing level                   test-top-smp-directed         pl_smp_cover.cover_insert_existing_level
@@ -386,7 +386,10 @@ Status
 
 The test and cover point of each row were read from the coverage data of
 every top-level test in ``dv/top/test.mk``, run on a build of the harness with
-``--coverage-user``, and of test-output-echo built the same way. The row of
+``--coverage-user``, and of test-output-echo built the same way. The
+self-match rows that name a test-smp test were read from the coverage data of
+the self-match unit tests, whose testbench binds the unit's checker and cover
+modules as the lane does. The row of
 ``cover_deadline_report_discarded`` was read from test-lane-deadline-discard,
 in which the lane testbench stands in for the wheel. It reports the timer of
 every request or cancel that a drop-copy record has just answered, from the
