@@ -352,7 +352,8 @@ aggressive ends and at every place between      test-smp-directed-levels3,
                                                 test-smp-directed-levels2
 Self-match check, depth and readback with a     test-smp-directed, test-smp-random,
 same-symbol change 1 to 8 lane slots ahead      test-smp-random-levels3,
-                                                test-smp-random-levels2
+                                                test-smp-random-levels2,
+                                                test-smp-random-levels1
 Self-match prices 0 and 2^32 - 1, and their     test-smp-directed
 order across bit 31
 Self-match operations of accounts that do not   test-smp-directed

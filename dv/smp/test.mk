@@ -17,22 +17,25 @@ $(SMP_BUILD)/$(1)/Vtb: $(SMP_SOURCES) rtl/common/lint.vlt rtl/lane/lint.vlt $(CO
 	  -Mdir $$(@D) -o Vtb >$$(@D)/build.out 2>&1 || { tail -n 20 $$(@D)/build.out; exit 1; }
 endef
 
-# Eight levels on 64 symbols, three on 24, two on 16, and the full size
+# Eight levels on 64 symbols, three on 24, two on 16, one on 8, and the full size
 $(eval $(call smp_build,levels8,-GSYMBOL_DEPTH=64 -GSMP_LEVELS=8))
 $(eval $(call smp_build,levels3,-GSYMBOL_DEPTH=24 -GSMP_LEVELS=3))
 $(eval $(call smp_build,levels2,-GSYMBOL_DEPTH=16 -GSMP_LEVELS=2))
+$(eval $(call smp_build,levels1,-GSYMBOL_DEPTH=8 -GSMP_LEVELS=1))
 $(eval $(call smp_build,full,-GSYMBOL_DEPTH=4096 -GSMP_LEVELS=8))
 
 SMP_TESTS := test-smp-directed test-smp-directed-levels3 test-smp-directed-levels2 \
-  test-smp-random test-smp-random-levels3 test-smp-random-levels2 test-smp-counts \
+  test-smp-random test-smp-random-levels3 test-smp-random-levels2 test-smp-random-levels1 \
+  test-smp-counts \
   test-smp-full-size
 TESTS += $(SMP_TESTS)
-TEST_BUILDS += $(foreach b,levels8 levels3 levels2 full,$(SMP_BUILD)/$(b)/Vtb)
+TEST_BUILDS += $(foreach b,levels8 levels3 levels2 levels1 full,$(SMP_BUILD)/$(b)/Vtb)
 .PHONY: $(SMP_TESTS) $(addprefix build-,$(SMP_TESTS))
 
 build-test-smp-directed build-test-smp-random build-test-smp-counts: $(SMP_BUILD)/levels8/Vtb
 build-test-smp-directed-levels3 build-test-smp-random-levels3: $(SMP_BUILD)/levels3/Vtb
 build-test-smp-directed-levels2 build-test-smp-random-levels2: $(SMP_BUILD)/levels2/Vtb
+build-test-smp-random-levels1: $(SMP_BUILD)/levels1/Vtb
 build-test-smp-full-size: $(SMP_BUILD)/full/Vtb
 
 SMP_RUN := +verilator+rand+reset+2
@@ -57,6 +60,10 @@ test-smp-random-levels3: build-test-smp-random-levels3
 
 test-smp-random-levels2: build-test-smp-random-levels2
 	$(SMP_BUILD)/levels2/Vtb +test=random +seed=7 +operations=100000 +resets=2 $(SMP_RUN) +verilator+seed+7
+
+# One level a side, the smallest size the specification allows
+test-smp-random-levels1: build-test-smp-random-levels1
+	$(SMP_BUILD)/levels1/Vtb +test=random +seed=11 +operations=100000 +resets=2 $(SMP_RUN) +verilator+seed+11
 
 # Every handle at one price with a same-price replace pending, so one count reaches 16,384
 test-smp-counts: build-test-smp-counts
