@@ -2,7 +2,7 @@
 # as concurrent assertions in a simulation of the same harness
 
 FORMAL_BUILD := build/formal
-FORMAL_PROOFS := kill arb_grant arb_network arbiter
+FORMAL_PROOFS := kill arb_grant arb_network arbiter smp
 FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SIM_SEED ?= 1
 
@@ -24,6 +24,12 @@ FORMAL_arbiter_SOURCES := formal/arbiter/pl_pkg_reduced.sv rtl/ingress/pl_ingres
   rtl/ingress/pl_arb_tags.sv rtl/ingress/pl_arb_admission.sv rtl/ingress/pl_arbiter.sv \
   formal/arbiter/pl_arbiter_formal.sv formal/arbiter/pl_arbiter_formal_tb.sv
 
+# The self-match ladder is proved at two level counts, each as its own prove and cover task
+FORMAL_smp_SOURCES := rtl/pl_pkg.sv rtl/lane/pl_lane_pkg.sv rtl/lane/pl_smp_update.sv \
+  rtl/lane/pl_smp_check.sv formal/smp/pl_smp_formal.sv formal/smp/pl_smp_formal_bench.sv \
+  formal/smp/pl_smp_formal_tb.sv
+FORMAL_smp_TASKS := prove_2 cover_2 prove_3 cover_3
+
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
@@ -36,18 +42,24 @@ start=$$(date +%s); \
 sby -f -d $(FORMAL_BUILD)/$(1)_$(2) formal/$(1)/$(1).sby $(2) >$(FORMAL_BUILD)/$(1)_$(2).log 2>&1; \
 status=$$?; \
 grep -h 'summary: \(engine_0 (\|successful\|failed\|unreached\)' $(FORMAL_BUILD)/$(1)_$(2).log | \
-  sed 's/^SBY [0-9:]* \[[^]]*\] summary: /  /'; \
-if [ $(2) = cover ]; then \
-  echo "  $$(grep -c 'Reached cover statement' $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt) covers reached"; \
-fi; \
+  sed 's/^SBY  *[0-9:]* \[[^]]*\] summary: /  /'; \
+$(if $(filter cover%,$(2)),echo "  $$(grep -c 'Reached cover statement' \
+  $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt) covers reached"; )\
 echo "formal: $(1) $(2) $$(cut -d' ' -f1 $(FORMAL_BUILD)/$(1)_$(2)/status 2>/dev/null || echo ERROR)" \
   "in $$(( $$(date +%s) - start )) s"; \
 exit $$status
 endef
 
+define FORMAL_NEWLINE
+
+
+endef
+
+# Run a proof's tasks in order, prove then cover unless the proof lists its own
+FORMAL_TASKS_OF = $(or $(FORMAL_$(1)_TASKS),prove cover)
+
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	@$(call FORMAL_TASK,$*,prove)
-	@$(call FORMAL_TASK,$*,cover)
+	@$(foreach task,$(call FORMAL_TASKS_OF,$*),$(call FORMAL_TASK,$*,$(task))$(FORMAL_NEWLINE))
 
 $(FORMAL_BUILD)/%_sim.f: formal/formal.mk
 	@mkdir -p $(@D)
