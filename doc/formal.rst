@@ -2,15 +2,15 @@
 Formal Proofs
 ==============
 
-Four proofs are run with SymbiYosys: the two-key reset machine, in the kill
+Five proofs are run with SymbiYosys: the two-key reset machine, in the kill
 controller that holds the scope states, the arbiter's grant stage with its
-session credit counters, the arbiter's sort and merge networks, and the arbiter
-as a whole. The last two run at a reduced size. Each proof is a harness in
-``formal/<name>/`` that instantiates the RTL unchanged, constrains its inputs
-with assumptions, keeps any history it needs in small registers of its own and
-states every property as a clocked assertion of a single expression. The same
-harness runs in the simulator under random stimulus, where every property is
-checked as a concurrent assertion.
+session credit counters, the arbiter's sort and merge networks, the arbiter as
+a whole, and the self-match ladder update and check. The last three run at a
+reduced size. Each proof is a harness in ``formal/<name>/`` that instantiates
+the RTL unchanged, constrains its inputs with assumptions, keeps any history it
+needs in small registers of its own and states every property as a clocked
+assertion of a single expression. The same harness runs in the simulator under
+random stimulus, where every property is checked as a concurrent assertion.
 
 Running the proofs
 ==================
@@ -26,12 +26,16 @@ Target                           What it runs
 ``make formal-arb_grant``        Grant and credit proof, then its covers
 ``make formal-arb_network``      Sort and merge network proof, then its covers
 ``make formal-arbiter``          Whole arbiter proof, then its covers
+``make formal-smp``              Self-match ladder proof and covers at 2
+                                 levels, then at 3 levels
 ``make formal-sim-kill``         The kill harness in simulation, 20,000 cycles
 ``make formal-sim-arb_grant``    The grant harness in simulation, 20,000 cycles
 ``make formal-sim-arb_network``  The network harness in simulation at full
                                  size, 20,000 cycles
 ``make formal-sim-arbiter``      The whole arbiter harness in simulation,
                                  20,000 cycles
+``make formal-sim-smp``          The ladder harness in simulation at 2, 3
+                                 and 8 levels, 20,000 cycles each
 ================================ ==============================================
 
 Every task prints its engine, its depth, the result and its run time. A proof
@@ -63,17 +67,28 @@ covers
 ``arbiter``      k-induction, yices           12       Unbounded  7 to 15 s
 ``arbiter``      BMC, yices                   14       5 of 5     11 to 16 s
 covers
+``smp`` 2 levels k-induction, bitwuzla        2        Unbounded  20 to 22 s
+``smp`` 2 levels BMC, bitwuzla                10       14 of 14   16 s
+covers
+``smp`` 3 levels k-induction, bitwuzla        2        Unbounded  20 to 27 s
+``smp`` 3 levels BMC, bitwuzla                10       15 of 15   19 to 20 s
+covers
 ================ ============================ ======== ========== ==============
 
 Each simulation run takes about a second. The whole of ``make formal`` took
 about 6 minutes on a machine busy with other jobs, of which the network and
 arbiter proofs took 43 seconds. The kill times are from one run after the
-walk refusal was added, on a machine shared with other jobs.
+walk refusal was added, on a machine shared with other jobs. After the ladder
+proof was added, the whole of ``make formal`` took 7 minutes 18 seconds, of
+which the ladder's four tasks took 85 seconds and the kill covers 176 seconds.
 
 The grant proof needs bitwuzla because yices had not closed the induction step
-after 8 minutes. ABC's property-directed reachability engine gave no answer on
-the reset proof within 9 minutes and was stopped after 2 minutes on the grant
-proof, so it is not used.
+after 8 minutes. The ladder proof uses it too, because on an earlier form of
+the ladder harness, with prices 0 to 7, yices had not closed the induction step
+at 2 levels after 2 minutes, where bitwuzla took 37 seconds. ABC's
+property-directed reachability engine gave no answer on the reset proof within
+9 minutes and was stopped after 2 minutes on the grant proof, so it is not
+used.
 
 Two-key reset
 =============
@@ -373,6 +388,115 @@ to 10 grants old, win ties for several cycles, so the last port's wait grew by
 one cycle with every step of depth up to 18, and a step took about 20 seconds
 at depth 33.
 
+Self-match ladders
+==================
+
+The harness ``pl_smp_formal`` holds both sides of one symbol's ladder in
+registers. Every cycle it passes one update through ``pl_smp_update`` and writes
+the result back to the side that the update names. Next to the ladder it keeps
+a shadow multiset, which is a count for every side and price, and for every
+side and price the set of handles that track it. Updates use eight prices whose
+neighbours differ in the lowest bit, across bit 16, in the highest bit and at
+both ends of the range: 0, 1, 0xFFFF, 0x10000, 0x7FFFFFFF, 0x80000000,
+0xFFFFFFFE and 0xFFFFFFFF. Reset is asserted in the first cycle only. The
+update and the handle it belongs to are free, within four assumptions:
+
+* an insert names one of the eight prices, the handle does not track that
+  price yet, and the price has a level on its side or the side has a free
+  level;
+* a removal names a price that the handle tracks on the update's side, and two
+  removals in one update name different prices;
+* no update inserts and removes together;
+* the checked operation would add a price (``insert``) only when ``check`` is
+  high, as in the lane.
+
+The fields that an update does not use are free. Inserts are not refused for
+crossing the other side, so crossed ladders, which the lane never builds, are
+covered too.
+
+In the same cycle ``pl_smp_check`` answers for a free operation, whose price can
+be any 32-bit value, against the registered ladders. When ``ahead_apply`` is
+high, its ahead update is the update being applied in that cycle, and the
+expected answer is taken from the shadow after that update. When it is low, the
+ahead update is free and the expected answer is taken from the shadow before it.
+
+=========================== ===================================================
+Property                    Statement
+=========================== ===================================================
+``ast_level_count``         Every taken level holds one of the eight prices,
+                            with the shadow's count for that price and side
+``ast_shadow_level``        Every price with a non-zero shadow count has a
+                            taken level on its side
+``ast_contiguous``          A taken level above level 0 has a taken level
+                            directly before it
+``ast_order``               Taken levels fall strictly in price on the buy side
+                            and rise strictly on the sell side
+``ast_free_zero``           A level with count 0 has price 0
+``ast_cross``               ``smp_cross`` is high exactly when ``check`` is
+                            high and the opposite side of the shadow holds a
+                            crossing price (at or below a buy, at or above a
+                            sell), after the ahead update when it is applied
+``ast_depth``               ``smp_depth`` is high exactly when ``insert`` is
+                            high, the price has no count on its own side and
+                            that side holds ``SMP_LEVELS`` distinct prices,
+                            after the ahead update when it is applied
+``ast_shadow_tracked``      Every shadow count equals the number of handles
+                            that track the price
+``ast_count_room``          An insert finds the shadow count of its price below
+                            the largest count value
+=========================== ===================================================
+
+The first five properties together make the ladder equal to the shadow
+multiset, and the two check properties give SELF_MATCH and SELF_MATCH_DEPTH as
+the specification defines them under *Self-match prevention*, *Ladders*.
+
+The counts are proved to fit rather than assumed to. A handle tracks a price at
+most once, so a count can reach the number of handles. The harness has 7
+handles, which is the largest value of a 3-bit count, just as 16,384 handles
+fit the 15-bit counts at full size. ``ast_shadow_tracked`` and
+``ast_count_room`` show that an insert never meets a count at its largest
+value, and ``ast_level_count`` shows that the ladder's count never wraps. With
+8 handles ``ast_count_room`` fails.
+
+=================== ============== ============= ===============================
+Quantity            Full size      Proof size    Simulation sizes
+=================== ============== ============= ===============================
+Levels per side     8              2 and 3       2, 3 and 8
+Count width         15 bits        3 bits        3, 3 and 15 bits
+Handles             16,384         7             7, 7 and 24
+Prices in updates   Any            8 listed      8, 8 and 16 drawn at random
+Price of a check    Any            Any           Mostly listed or next to one
+=================== ============== ============= ===============================
+
+Covers reach, on each side, a full side, a count at its largest value and a
+full side that holds both price 0 and price 0xFFFFFFFF. They also reach an
+insert ahead of level 0, an insert between levels 0 and 1 at 3 levels, two
+removals that each empty a level of a full side (at 3 levels the last level
+then moves up two places), a cross at exactly the checked price, a depth answer
+without a cross, and an ahead update that sets and one that clears each of the
+two answers. That is 14 covers at 2 levels and 15 at 3 levels.
+
+In simulation the bench ``pl_smp_formal_bench`` drives three copies of the
+harness, at the sizes in the table, with legal updates that fill and drain the
+ladders in phases of 300 cycles. Each copy draws its prices at random in
+increasing order at the start, either narrow or spread over the 32-bit range,
+and sometimes with both ends of the range. A copy fails if it never sees a
+double removal, a full side, a cross, a depth answer, an ahead update that
+changes an answer, or, at 3-bit counts, a count at its largest value.
+
+Other ladder runs
+-----------------
+
+These runs were made while the ladder harness was developed and are not part
+of ``make formal``.
+
+With the eight prices free instead of fixed (``FREE_PRICES``, any increasing
+values chosen in reset), the proof at 2 levels passed in 407 seconds, and at 3
+levels its induction step had not finished after 10 minutes and was stopped.
+An earlier harness added up the handles' prices in every cycle instead of
+keeping the shadow counts in registers. With yices its induction step at 2
+levels had not finished after 10 minutes, and with bitwuzla after 5 minutes.
+
 Checking the proofs
 ===================
 
@@ -403,6 +527,31 @@ ignores the pop in flight          induction step, and BMC to depth 14 reaches
 Inserter words placed below the    ``arb_network`` fails ``ast_merge_order`` at
 sorted requests at the merge input step 4 of the base case. ``arbiter``
                                    passes at 4 ports
+================================== ============================================
+
+The ladder harness was written before the ladder RTL could be run, and it was
+checked against a stand-in for ``pl_smp_update`` and ``pl_smp_check`` written
+from the specification outside the repository. Each fault below was planted in
+the stand-in alone. Every one fails the proof at 3 levels in the induction
+step, and every one fails the harness in simulation.
+
+================================== ============================================
+Fault in the stand-in              Result
+================================== ============================================
+An insert adds to any level of its Fails ``ast_depth``
+price, taken or free
+A level that empties keeps its     Fails ``ast_free_zero``
+price
+Sell inserts placed in buy order   Fails ``ast_order``
+Buy inserts placed by a signed     Fails ``ast_order``
+compare
+The check ignores ``ahead_apply``  Fails ``ast_cross``
+A buy crosses only a sell below    Fails ``ast_cross``
+its price
+A buy compares only the low 16     Fails ``ast_cross``
+bits of the sell prices
+Depth reported for a price that    Fails ``ast_depth``
+already has a level
 ================================== ============================================
 
 No fault was found in the RTL.
