@@ -31,7 +31,10 @@ module pl_order_match
     output logic                            match_lane_frees_s4,
     output pl_order_entry_t                 match_lane_before_s4,
     output pl_order_entry_t                 match_lane_after_s4,
-    output pl_order_entry_t                 match_lane_final_s4
+    output pl_order_entry_t                 match_lane_final_s4,
+    output logic                            match_lane_remove_price_s4,
+    output logic                            match_lane_remove_new_price_s4,
+    output logic                            match_lane_same_price_s4
 );
 
   localparam int unsigned SUM_W = QTY_W + 1;
@@ -76,6 +79,11 @@ module pl_order_match
   pl_exp_op_e                    exp_op;
   logic                          deadline_cancel;
   logic                          deadline_live;
+  logic                          tracks;
+  logic                          same_price;
+  logic                          replaced_same_price;
+  logic                          remove_price;
+  logic                          remove_new_price;
 
   assign entry = lane_match_entry_s2;
   assign msg = lane_match_op_s2.payload.msg;
@@ -121,6 +129,16 @@ module pl_order_match
   assign holds_before = live && !(lane_match_op_s2.source == SRC_MESSAGE && msg.mtype == MSG_NEW);
   assign price_before = holds_before ? top_price : '0;
   assign qty_before = !holds_before ? '0 : (replace_pending && new_above_old) ? open_new : open_old;
+
+  // Only answers, unwinds and the release command remove tracked prices. Other sources can
+  // read an entry of a handle never allocated, whose flags are stale.
+  assign tracks = lane_match_op_s2.source == SRC_DROPCOPY ||
+      lane_match_op_s2.source == SRC_UNWIND ||
+      (lane_match_op_s2.source == SRC_TABLE && command.table_id == TABLE_ORDER);
+
+  // Compare prices here, so the decision and commit stages only select
+  assign same_price = entry.price_tracked && msg.price == entry.price;
+  assign replaced_same_price = entry.new_price == entry.price;
 
   // Held values and entry after the operation, if it is applied
   always_comb begin
@@ -288,6 +306,26 @@ module pl_order_match
       after.state = ORDER_FREE;
       after.generation = entry.generation + 1'b1;
     end
+
+    // Clear tracked prices that the operation removes
+    remove_price = 1'b0;
+    remove_new_price = 1'b0;
+    if (tracks) begin
+      if (lane_match_op_s2.source == SRC_DROPCOPY && record.rtype == DC_REPLACED) begin
+        after.price_tracked = entry.new_price_tracked || (entry.price_tracked && replaced_same_price);
+        after.new_price_tracked = 1'b0;
+        remove_price = entry.price_tracked && !replaced_same_price;
+      end else if (after.request == REQUEST_NONE && entry.request == REQUEST_REPLACE) begin
+        after.new_price_tracked = 1'b0;
+        remove_new_price = entry.new_price_tracked;
+      end
+      if (after.state != ORDER_LIVE) begin
+        after.price_tracked = 1'b0;
+        after.new_price_tracked = 1'b0;
+        remove_price = entry.price_tracked;
+        remove_new_price = entry.new_price_tracked;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -310,6 +348,9 @@ module pl_order_match
   logic            [PRICE_W-1:0] price_after_s3_q;
   logic            [  QTY_W-1:0] qty_after_s3_q;
   logic            [  QTY_W-1:0] fill_s3_q;
+  logic                          remove_price_s3_q;
+  logic                          remove_new_price_s3_q;
+  logic                          same_price_s3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,6 +379,9 @@ module pl_order_match
       price_after_s3_q  <= price_after;
       qty_after_s3_q    <= qty_after;
       fill_s3_q         <= fill;
+      remove_price_s3_q <= remove_price;
+      remove_new_price_s3_q <= remove_new_price;
+      same_price_s3_q   <= same_price;
     end
   end
 
@@ -520,6 +564,9 @@ module pl_order_match
       match_lane_before_s4     <= entry_s3_q;
       match_lane_after_s4      <= after_s3_q;
       match_lane_final_s4      <= applied_early ? after_s3_q : entry_s3_q;
+      match_lane_remove_price_s4 <= remove_price_s3_q;
+      match_lane_remove_new_price_s4 <= remove_new_price_s3_q;
+      match_lane_same_price_s4 <= same_price_s3_q;
     end
   end
 
