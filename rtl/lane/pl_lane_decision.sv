@@ -23,6 +23,8 @@ module pl_lane_decision
     input  logic            [   NUM_PORTS-1:0] ord_lane_quota_full_s6,
     input  logic                               ord_lane_free_valid_s6,
     input  logic                               walk_lane_commit_s6,
+    input  logic                               smp_lane_cross_s6,
+    input  logic                               smp_lane_depth_s6,
     output logic                               decide_commit_s6,
     output pl_reason_e                         decide_reason_s6,
     output logic                               decide_allocate_s6,
@@ -95,6 +97,10 @@ module pl_lane_decision
       reason = RSN_QUOTA;
     end else if (is_new && !ord_lane_free_valid_s6) begin
       reason = RSN_TABLE_FULL;
+    end else if (is_order && smp_lane_cross_s6) begin
+      reason = RSN_SELF_MATCH;
+    end else if (is_order && smp_lane_depth_s6) begin
+      reason = RSN_SELF_MATCH_DEPTH;
     end
   end
 
