@@ -5,7 +5,8 @@ module pl_top
 #(
     parameter int unsigned SLOT_DEPTH   = NUM_SLOTS,
     parameter int unsigned SYMBOL_DEPTH = NUM_SYMBOLS,
-    parameter int unsigned HANDLE_DEPTH = NUM_HANDLES
+    parameter int unsigned HANDLE_DEPTH = NUM_HANDLES,
+    parameter int unsigned SMP_LEVELS   = NUM_SMP_LEVELS
 ) (
     input logic clk,
     input logic rst_n,
@@ -296,7 +297,8 @@ module pl_top
   pl_lane #(
       .SLOT_DEPTH  (SLOT_DEPTH),
       .SYMBOL_DEPTH(SYMBOL_DEPTH),
-      .HANDLE_DEPTH(HANDLE_DEPTH)
+      .HANDLE_DEPTH(HANDLE_DEPTH),
+      .SMP_LEVELS  (SMP_LEVELS)
   ) u_lane (
       .clk                          (clk),
       .rst_n                        (rst_n_sync),

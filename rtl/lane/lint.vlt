@@ -15,6 +15,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_exposure.sv" -match "*'entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'command_s0'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'command_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'before_s6'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'msg_s1'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'command_s1'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'msg_s6'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'command_s7'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_decision.sv" -match "*'lane_op_s6'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_decision.sv" -match "*'lane_before_s6'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_decision.sv" -match "*'msg'*"

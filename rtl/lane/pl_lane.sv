@@ -6,7 +6,8 @@ module pl_lane
 #(
     parameter int unsigned SLOT_DEPTH   = NUM_SLOTS,
     parameter int unsigned SYMBOL_DEPTH = NUM_SYMBOLS,
-    parameter int unsigned HANDLE_DEPTH = NUM_HANDLES
+    parameter int unsigned HANDLE_DEPTH = NUM_HANDLES,
+    parameter int unsigned SMP_LEVELS   = NUM_SMP_LEVELS
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -78,6 +79,7 @@ module pl_lane
   logic               init_done_q;
   logic               exp_lane_init_done;
   logic               sym_lane_init_done;
+  logic               smp_lane_init_done;
 
   // Take the epoch from its register
   assign epoch = cfg.epoch;
@@ -86,7 +88,8 @@ module pl_lane
     if (!rst_n) begin
       init_done_q <= 1'b0;
     end else begin
-      init_done_q <= exp_lane_init_done && sym_lane_init_done && wheel_lane_init_done;
+      init_done_q <= exp_lane_init_done && sym_lane_init_done && smp_lane_init_done &&
+          wheel_lane_init_done;
     end
   end
 
@@ -158,21 +161,22 @@ module pl_lane
       .out_data (walk_seq_handle)
   );
 
-  // Decode a table command; bad tables, bad indexes and safety-port writes fail
+  // Decode a table command; bad indexes, ladder writes and safety-port writes fail
   always_comb begin
-    logic [31:0] depth;
+    logic index_bad;
     case (reg_lane_req.table_id)
-      TABLE_SLOT: depth = SLOT_DEPTH;
-      TABLE_SYMBOL: depth = SYMBOL_DEPTH;
-      TABLE_ORDER: depth = HANDLE_DEPTH;
-      default: depth = '0;
+      TABLE_SLOT: index_bad = 32'(reg_lane_req.index) >= SLOT_DEPTH;
+      TABLE_SYMBOL: index_bad = 32'(reg_lane_req.index) >= SYMBOL_DEPTH;
+      TABLE_ORDER: index_bad = 32'(reg_lane_req.index) >= HANDLE_DEPTH;
+      default: begin
+        index_bad = 32'(reg_lane_req.index[SYMBOL_W-1:0]) >= SYMBOL_DEPTH || reg_lane_req.write;
+      end
     endcase
     table_command = '0;
     table_command.requester = reg_lane_req.requester;
     table_command.table_id = reg_lane_req.table_id;
     table_command.write = reg_lane_req.write;
-    table_command.error = 32'(reg_lane_req.index) >= depth ||
-        (reg_lane_req.write && reg_lane_req.requester);
+    table_command.error = index_bad || (reg_lane_req.write && reg_lane_req.requester);
     table_command.index = reg_lane_req.index;
     table_command.long_limit = reg_lane_req.wdata[31:0];
     table_command.short_limit = reg_lane_req.wdata[63:32];
@@ -396,6 +400,24 @@ module pl_lane
     end
   end
 
+  logic          [    SYMBOL_W-1:0] smp_symbol_s1;
+  pl_msg_t                          msg_s1;
+  pl_table_cmd_t                    command_s1;
+
+  assign msg_s1 = op_q[1].payload.msg;
+  assign command_s1 = op_q[1].payload.table_cmd.command;
+
+  // Read the message's symbol for an order, the index for a ladder read, else the entry's
+  always_comb begin
+    smp_symbol_s1 = entry_s1.symbol;
+    if (op_q[1].source == SRC_MESSAGE &&
+        (msg_s1.mtype == MSG_NEW || msg_s1.mtype == MSG_REPLACE)) begin
+      smp_symbol_s1 = msg_s1.symbol;
+    end else if (op_q[1].source == SRC_TABLE && command_s1.table_id == TABLE_SMP) begin
+      smp_symbol_s1 = command_s1.index[SYMBOL_W-1:0];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // S2: symbol data, static checks
   // ---------------------------------------------------------------------------
@@ -502,6 +524,9 @@ module pl_lane
   pl_order_entry_t                 match_lane_before_s4;
   pl_order_entry_t                 match_lane_after_s4;
   pl_order_entry_t                 match_lane_final_s4;
+  logic                            match_lane_remove_price_s4;
+  logic                            match_lane_remove_new_price_s4;
+  logic                            match_lane_same_price_s4;
 
   pl_order_match #(
       .HANDLE_DEPTH(HANDLE_DEPTH)
@@ -531,7 +556,10 @@ module pl_lane
       .match_lane_frees_s4      (match_lane_frees_s4),
       .match_lane_before_s4     (match_lane_before_s4),
       .match_lane_after_s4      (match_lane_after_s4),
-      .match_lane_final_s4      (match_lane_final_s4)
+      .match_lane_final_s4      (match_lane_final_s4),
+      .match_lane_remove_price_s4(match_lane_remove_price_s4),
+      .match_lane_remove_new_price_s4(match_lane_remove_new_price_s4),
+      .match_lane_same_price_s4 (match_lane_same_price_s4)
   );
 
   // ---------------------------------------------------------------------------
@@ -599,6 +627,9 @@ module pl_lane
     logic            frees;
     pl_order_entry_t entry_before;
     pl_order_entry_t entry_after;
+    logic            remove_price;
+    logic            remove_new_price;
+    logic            same_price;
   } result_t;
 
   result_t         result_s4;
@@ -614,7 +645,10 @@ module pl_lane
           release_ok: match_lane_release_ok_s4,
           frees: match_lane_frees_s4,
           entry_before: match_lane_before_s4,
-          entry_after: match_lane_after_s4
+          entry_after: match_lane_after_s4,
+          remove_price: match_lane_remove_price_s4,
+          remove_new_price: match_lane_remove_new_price_s4,
+          same_price: match_lane_same_price_s4
       };
 
   always_ff @(posedge clk) begin
@@ -629,6 +663,78 @@ module pl_lane
   end
 
   assign before_s6 = result_s6_q.entry_before;
+
+  // ---------------------------------------------------------------------------
+  // S6: self-match check and ladder update
+  // ---------------------------------------------------------------------------
+
+  pl_msg_t         msg_s6;
+  logic            order_s6;
+  logic            participate_s6;
+  logic            lane_smp_check_s6;
+  pl_smp_update_t  lane_smp_update_s6;
+  logic            smp_lane_cross_s6;
+  logic            smp_lane_depth_s6;
+  pl_order_entry_t after_s6;
+  pl_table_cmd_t   command_s7;
+  logic            [TABLE_DATA_W-1:0] smp_lane_view_s7;
+
+  assign msg_s6 = op_q[6].payload.msg;
+  assign order_s6 = valid_q[6] && op_q[6].source == SRC_MESSAGE &&
+      (msg_s6.mtype == MSG_NEW || msg_s6.mtype == MSG_REPLACE);
+
+  // Sample participation from the register itself, once, for the check and the flags
+  assign participate_s6 = cfg.smp_accounts[msg_s6.account];
+  assign lane_smp_check_s6 = order_s6 && participate_s6;
+
+  // An admitted order adds its price; an answer, unwind or release removes the entry's own
+  always_comb begin
+    lane_smp_update_s6 = '0;
+    if (op_q[6].source == SRC_MESSAGE) begin
+      lane_smp_update_s6.insert = lane_smp_check_s6 &&
+          (msg_s6.mtype == MSG_NEW || !result_s6_q.same_price);
+      lane_smp_update_s6.side = msg_s6.side;
+      lane_smp_update_s6.insert_price = msg_s6.price;
+    end else begin
+      lane_smp_update_s6.remove_price = result_s6_q.remove_price;
+      lane_smp_update_s6.remove_new_price = result_s6_q.remove_new_price;
+      lane_smp_update_s6.side = result_s6_q.entry_before.side;
+      lane_smp_update_s6.price = result_s6_q.entry_before.price;
+      lane_smp_update_s6.new_price = result_s6_q.entry_before.new_price;
+    end
+  end
+
+  // Check against the ladders, apply the committed update and read a ladder back
+  assign command_s7 = op_q[7].payload.table_cmd.command;
+
+  pl_smp #(
+      .SYMBOL_DEPTH(SYMBOL_DEPTH),
+      .SMP_LEVELS  (SMP_LEVELS)
+  ) u_smp (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .smp_lane_init_done     (smp_lane_init_done),
+      .lane_smp_read_s1       (valid_q[1]),
+      .lane_smp_symbol_s1     (smp_symbol_s1),
+      .lane_smp_check_s6      (lane_smp_check_s6),
+      .lane_smp_update_s6     (lane_smp_update_s6),
+      .smp_lane_cross_s6      (smp_lane_cross_s6),
+      .smp_lane_depth_s6      (smp_lane_depth_s6),
+      .lane_smp_commit_s7     (commit_s7_q),
+      .lane_smp_view_side_s7  (command_s7.index[SMP_INDEX_SIDE_BIT]),
+      .lane_smp_view_counts_s7(command_s7.index[SMP_INDEX_COUNTS_BIT]),
+      .smp_lane_view_s7       (smp_lane_view_s7)
+  );
+
+  // Set the tracked flags of an admitted message
+  always_comb begin
+    after_s6 = result_s6_q.entry_after;
+    if (order_s6 && msg_s6.mtype == MSG_NEW) begin
+      after_s6.price_tracked = lane_smp_update_s6.insert;
+    end else if (order_s6) begin
+      after_s6.new_price_tracked = lane_smp_update_s6.insert;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // S6: decision
@@ -654,6 +760,8 @@ module pl_lane
       .ord_lane_quota_full_s6 (ord_lane_quota_full_s6),
       .ord_lane_free_valid_s6 (ord_lane_free_valid_s6),
       .walk_lane_commit_s6    (walk_lane_commit_s6),
+      .smp_lane_cross_s6      (smp_lane_cross_s6),
+      .smp_lane_depth_s6      (smp_lane_depth_s6),
       .decide_commit_s6       (decide_commit_s6),
       .decide_reason_s6       (decide_reason_s6),
       .decide_allocate_s6     (decide_allocate_s6),
@@ -709,7 +817,7 @@ module pl_lane
       stamp_s7_q          <= tod[STAMP_W-1:0];
       allocated_s7_q      <= ord_lane_free_handle_s6;
       before_s7_q         <= result_s6_q.entry_before;
-      after_s7_q          <= result_s6_q.entry_after;
+      after_s7_q          <= after_s6;
       allocated_s7_flag_q <= result_s6_q.allocated;
     end
   end
@@ -795,6 +903,7 @@ module pl_lane
       .lane_entry_used_s7     (allocated_s7_flag_q),
       .exp_lane_slot_s7       (exp_lane_slot_s7),
       .lane_symbol_view_s7    (symbol_view_q[7]),
+      .smp_lane_view_s7       (smp_lane_view_s7),
       .lane_egr_valid         (lane_egr_valid),
       .lane_egr_entry         (lane_egr_entry),
       .lane_rsp_valid         (lane_rsp_valid),

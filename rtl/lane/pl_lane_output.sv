@@ -19,6 +19,7 @@ module pl_lane_output
     input  logic                             lane_entry_used_s7,
     input  pl_slot_view_t                    exp_lane_slot_s7,
     input  logic             [         63:0] lane_symbol_view_s7,
+    input  logic          [TABLE_DATA_W-1:0] smp_lane_view_s7,
     output logic                             lane_egr_valid,
     output pl_egress_entry_t                 lane_egr_entry,
     output logic                             lane_rsp_valid,
@@ -104,12 +105,17 @@ module pl_lane_output
         table_data_s7[200+:PORT_W] = order_view_s7.port;
         table_data_s7[208+:SESSION_W] = order_view_s7.session;
         table_data_s7[212] = order_view_s7.side;
+        table_data_s7[213] = order_view_s7.price_tracked;
+        table_data_s7[214] = order_view_s7.new_price_tracked;
         table_data_s7[217:216] = order_view_s7.state;
         table_data_s7[219:218] = order_view_s7.request;
         table_data_s7[220] = order_view_s7.cancel;
         table_data_s7[221] = order_view_s7.request_expired;
         table_data_s7[222] = order_view_s7.cancel_expired;
         table_data_s7[224+:GEN_W] = order_view_s7.generation;
+      end
+      TABLE_SMP: begin
+        table_data_s7 = smp_lane_view_s7;
       end
       default: begin
       end
