@@ -56,7 +56,7 @@ package pl_control_pkg;
   endfunction
 
   // Register groups
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SEL_NONE,
     SEL_ID,
     SEL_VERSION,
@@ -72,6 +72,7 @@ package pl_control_pkg;
     SEL_WALK_TIMEOUT,
     SEL_ERROR_ADDR,
     SEL_EPOCH,
+    SEL_SMP_ACCOUNTS,
     SEL_SESSION_MODE,
     SEL_KILL_ACTION,
     SEL_SCOPE_STATE,
@@ -117,7 +118,8 @@ package pl_control_pkg;
   localparam int unsigned ACCOUNT_OPEN_SELL_HI = 13;
   localparam int unsigned ACCOUNT_WORDS = 14;
 
-  // Words of a statistics block
+  // Words of a statistics block, port blocks and the others
+  localparam int unsigned PORT_STATS_WORDS = 6;
   localparam int unsigned STATS_WORDS = 4;
 
   // Feed statistics follow the session blocks
@@ -164,6 +166,7 @@ package pl_control_pkg;
           REG_WALK_TIMEOUT[7:0]: decode.select = SEL_WALK_TIMEOUT;
           REG_ERROR_ADDR[7:0]: decode.select = SEL_ERROR_ADDR;
           REG_EPOCH[7:0]: decode.select = SEL_EPOCH;
+          REG_SMP_ACCOUNTS[7:0]: decode.select = SEL_SMP_ACCOUNTS;
           default: decode.select = SEL_NONE;
         endcase
       end
@@ -194,7 +197,7 @@ package pl_control_pkg;
         decode.word   = addr[5:2];
       end
     end else if (addr[15:9] == REG_PORT_STATS_BASE[15:9]) begin
-      if (32'(addr[4:2]) < STATS_WORDS) begin
+      if (32'(addr[4:2]) < PORT_STATS_WORDS) begin
         decode.select = SEL_PORT_STATS;
         decode.index  = 5'(addr[8:5]);
         decode.word   = 4'(addr[4:2]);
@@ -234,7 +237,8 @@ package pl_control_pkg;
   function automatic logic pl_reg_desk_only(pl_reg_select_e select);
     case (select)
       SEL_ARM, SEL_RESET_WINDOW, SEL_ECHO_TIMEOUT, SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT,
-          SEL_EPOCH, SEL_SESSION_MODE, SEL_KILL_ACTION, SEL_PORT, SEL_WATCHDOG, SEL_ACCOUNT:
+          SEL_EPOCH, SEL_SMP_ACCOUNTS, SEL_SESSION_MODE, SEL_KILL_ACTION, SEL_PORT, SEL_WATCHDOG,
+          SEL_ACCOUNT:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -244,7 +248,8 @@ package pl_control_pkg;
   function automatic logic pl_reg_writable(pl_reg_decode_t decode);
     case (decode.select)
       SEL_HEARTBEAT, SEL_RESET_KEY, SEL_TRIP, SEL_ARM, SEL_RESET_WINDOW, SEL_ECHO_TIMEOUT,
-          SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT, SEL_EPOCH, SEL_SESSION_MODE, SEL_KILL_ACTION,
+          SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT, SEL_EPOCH, SEL_SMP_ACCOUNTS, SEL_SESSION_MODE,
+          SEL_KILL_ACTION,
           SEL_TABLE_CMD, SEL_TABLE_INDEX, SEL_TABLE_DATA, SEL_PORT, SEL_WATCHDOG,
           SEL_RING_SELECT:
       return 1'b1;

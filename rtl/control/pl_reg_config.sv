@@ -38,6 +38,7 @@ module pl_reg_config
   logic [TIMEOUT_W-1:0] reset_window_q;
   logic [EPOCH_W-1:0] epoch_q;
   logic epoch_written_q;
+  logic [NUM_ACCOUNTS-1:0] smp_accounts_q;
 
   logic [WORD_W-1:0] data;
   logic write_single;
@@ -86,6 +87,15 @@ module pl_reg_config
     end else if (write_single && write_decode.select == SEL_EPOCH) begin
       epoch_q         <= data[EPOCH_W-1:0];
       epoch_written_q <= 1'b1;
+    end
+  end
+
+  // Store the self-match participation bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smp_accounts_q <= '0;
+    end else if (write_single && write_decode.select == SEL_SMP_ACCOUNTS) begin
+      smp_accounts_q <= data[NUM_ACCOUNTS-1:0];
     end
   end
 
@@ -286,6 +296,7 @@ module pl_reg_config
   assign cfg.walk_timeout = walk_timeout_q;
   assign cfg.reset_window = reset_window_q;
   assign cfg.epoch = epoch_q;
+  assign cfg.smp_accounts = smp_accounts_q;
   assign epoch_written = epoch_written_q;
 
 endmodule

@@ -27,7 +27,6 @@ module pl_reg_table
   localparam int unsigned CMD_WRITE_BIT = 4;
   localparam int unsigned CMD_GO_BIT = 8;
   localparam int unsigned CMD_ERROR_BIT = 9;
-  localparam logic [1:0] TABLE_INVALID = 2'd3;
 
   logic [NUM_CONTROL_PORTS-1:0][1:0] table_id_q;
   logic [NUM_CONTROL_PORTS-1:0] write_q;
@@ -61,8 +60,8 @@ module pl_reg_table
     assign new_write = write_data[p][CMD_WRITE_BIT];
     assign go[p] = cmd_write[p] && write_data[p][CMD_GO_BIT];
 
-    // Refuse bad commands here, without a lane slot
-    assign go_refused[p] = new_table == TABLE_INVALID || (new_write && p == CONTROL_SAFETY);
+    // Refuse safety-port writes here, without a lane slot
+    assign go_refused[p] = new_write && p == CONTROL_SAFETY;
     assign response[p] = lane_reg_rsp_valid && lane_reg_rsp.requester == 1'(p);
 
     always_ff @(posedge clk or negedge rst_n) begin

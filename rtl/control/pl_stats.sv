@@ -26,15 +26,17 @@ module pl_stats
 );
 
   localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned NUM_COUNTERS = (NUM_PORTS + NUM_SESSIONS + 1) * STATS_WORDS;
-  localparam int unsigned SESSION_COUNTER_BASE = NUM_PORTS * STATS_WORDS;
-  localparam int unsigned FEED_COUNTER_BASE = (NUM_PORTS + NUM_SESSIONS) * STATS_WORDS;
+  localparam int unsigned SESSION_COUNTER_BASE = NUM_PORTS * PORT_STATS_WORDS;
+  localparam int unsigned FEED_COUNTER_BASE = SESSION_COUNTER_BASE + NUM_SESSIONS * STATS_WORDS;
+  localparam int unsigned NUM_COUNTERS = FEED_COUNTER_BASE + STATS_WORDS;
 
   // Counter words within a block
   localparam int unsigned PORT_ACCEPTED = 0;
   localparam int unsigned PORT_ACKS = 1;
   localparam int unsigned PORT_REJECTS = 2;
   localparam int unsigned PORT_KILLED = 3;
+  localparam int unsigned PORT_SELF_MATCH = 4;
+  localparam int unsigned PORT_SELF_MATCH_DEPTH = 5;
   localparam int unsigned SESSION_SENT = 0;
   localparam int unsigned SESSION_MATCHED = 1;
   localparam int unsigned SESSION_FAULTS = 2;
@@ -53,9 +55,13 @@ module pl_stats
   logic [NUM_PORTS-1:0] response_ack_q;
   logic [NUM_PORTS-1:0] response_reject_q;
   logic [NUM_PORTS-1:0] response_killed_q;
+  logic [NUM_PORTS-1:0] response_self_match_q;
+  logic [NUM_PORTS-1:0] response_depth_q;
   logic [NUM_PORTS-1:0] response_ack;
   logic [NUM_PORTS-1:0] response_reject;
   logic [NUM_PORTS-1:0] response_killed;
+  logic [NUM_PORTS-1:0] response_self_match;
+  logic [NUM_PORTS-1:0] response_depth;
   logic [NUM_COUNTERS-1:0] event_next;
   logic [NUM_COUNTERS-1:0] event_q;
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
@@ -84,6 +90,10 @@ module pl_stats
     assign response_reject[p] = response_first_q[p] ? kind == RSP_REJECT : response_reject_q[p];
     assign response_killed[p] = response_first_q[p] ? kind == RSP_REJECT && reason == RSN_KILLED
         : response_killed_q[p];
+    assign response_self_match[p] = response_first_q[p] ?
+        kind == RSP_REJECT && reason == RSN_SELF_MATCH : response_self_match_q[p];
+    assign response_depth[p] = response_first_q[p] ?
+        kind == RSP_REJECT && reason == RSN_SELF_MATCH_DEPTH : response_depth_q[p];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -98,10 +108,14 @@ module pl_stats
         response_ack_q[p]    <= 1'b0;
         response_reject_q[p] <= 1'b0;
         response_killed_q[p] <= 1'b0;
+        response_self_match_q[p] <= 1'b0;
+        response_depth_q[p] <= 1'b0;
       end else if (head_beat) begin
         response_ack_q[p]    <= response_ack[p];
         response_reject_q[p] <= response_reject[p];
         response_killed_q[p] <= response_killed[p];
+        response_self_match_q[p] <= response_self_match[p];
+        response_depth_q[p] <= response_depth[p];
       end
     end
   end
@@ -112,10 +126,12 @@ module pl_stats
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       logic last_beat;
       last_beat = response_fire[p] && response_tlast[p];
-      event_next[p*STATS_WORDS+PORT_ACCEPTED] = frm_stats_accepted[p];
-      event_next[p*STATS_WORDS+PORT_ACKS] = last_beat && response_ack[p];
-      event_next[p*STATS_WORDS+PORT_REJECTS] = last_beat && response_reject[p];
-      event_next[p*STATS_WORDS+PORT_KILLED] = last_beat && response_killed[p];
+      event_next[p*PORT_STATS_WORDS+PORT_ACCEPTED] = frm_stats_accepted[p];
+      event_next[p*PORT_STATS_WORDS+PORT_ACKS] = last_beat && response_ack[p];
+      event_next[p*PORT_STATS_WORDS+PORT_REJECTS] = last_beat && response_reject[p];
+      event_next[p*PORT_STATS_WORDS+PORT_KILLED] = last_beat && response_killed[p];
+      event_next[p*PORT_STATS_WORDS+PORT_SELF_MATCH] = last_beat && response_self_match[p];
+      event_next[p*PORT_STATS_WORDS+PORT_SELF_MATCH_DEPTH] = last_beat && response_depth[p];
     end
     for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
       event_next[SESSION_COUNTER_BASE+s*STATS_WORDS+SESSION_SENT] =
@@ -155,7 +171,8 @@ module pl_stats
   assign read_session = reg_stats_addr[15:7] == REG_SESSION_STATS_BASE[15:7];
   assign read_feed = reg_stats_addr[15:4] == FEED_STATS_BASE[15:4];
   assign read_index = read_session ? 5'(reg_stats_addr[6:5]) : 5'(reg_stats_addr[8:5]);
-  assign read_hit = ((read_port || read_session) && reg_stats_addr[4] == 1'b0) || read_feed;
+  assign read_hit = (read_port && 32'(reg_stats_addr[4:2]) < PORT_STATS_WORDS) ||
+      (read_session && reg_stats_addr[4] == 1'b0) || read_feed;
 
   always_comb begin
     if (read_feed) begin
@@ -164,7 +181,8 @@ module pl_stats
       read_counter = $bits(read_counter)
           '(SESSION_COUNTER_BASE + 32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2]));
     end else begin
-      read_counter = $bits(read_counter)'(32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2]));
+      read_counter = $bits(read_counter)
+          '(32'(read_index) * PORT_STATS_WORDS + 32'(reg_stats_addr[4:2]));
     end
   end
 
