@@ -150,6 +150,10 @@ module pl_top_cover
       reject_seen[RSN_QUOTA]);
   cover_reject_table_full: cover property (@(posedge clk) disable iff (!rst_n_sync)
       reject_seen[RSN_TABLE_FULL]);
+  cover_reject_self_match: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      reject_seen[RSN_SELF_MATCH]);
+  cover_reject_self_match_depth: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      reject_seen[RSN_SELF_MATCH_DEPTH]);
   cover_reject_killed_on_egress: cover property (@(posedge clk) disable iff (!rst_n_sync)
       egress_killed_seen);
   cover_egress_drop_at_write: cover property (@(posedge clk) disable iff (!rst_n_sync)

@@ -17,7 +17,11 @@ bind pl_lane pl_lane_checker u_lane_checker (
     .epoch                (epoch),
     .valid_s7             (valid_q[7]),
     .commit_s7_q          (commit_s7_q),
-    .allocate_s7_q        (allocate_s7_q)
+    .allocate_s7_q        (allocate_s7_q),
+    .decide_commit_s6     (decide_commit_s6),
+    .smp_update_s6        (lane_smp_update_s6),
+    .entry_write_s7       (entry_write_s7),
+    .entry_final_s7       (entry_final_s7)
 );
 
 bind pl_lane pl_axis_checker #(

@@ -2,24 +2,29 @@
 
 module pl_lane_checker
   import pl_pkg::*;
+  import pl_lane_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    init_done,
-    input logic [NUM_SESSIONS-1:0] arb_lane_valid,
-    input logic [NUM_SESSIONS-1:0] lane_arb_pop,
-    input logic                    lane_arb_credit_valid,
-    input logic                    dropcopy_tready,
-    input logic                    refprice_tready,
-    input logic                    lane_egr_valid,
-    input logic                    lane_rsp_valid,
-    input logic                    reg_lane_req_valid,
-    input logic                    lane_reg_req_ready,
-    input logic                    lane_reg_rsp_valid,
-    input logic [     EPOCH_W-1:0] epoch,
-    input logic                    valid_s7,
-    input logic                    commit_s7_q,
-    input logic                    allocate_s7_q
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               init_done,
+    input logic            [NUM_SESSIONS-1:0] arb_lane_valid,
+    input logic            [NUM_SESSIONS-1:0] lane_arb_pop,
+    input logic                               lane_arb_credit_valid,
+    input logic                               dropcopy_tready,
+    input logic                               refprice_tready,
+    input logic                               lane_egr_valid,
+    input logic                               lane_rsp_valid,
+    input logic                               reg_lane_req_valid,
+    input logic                               lane_reg_req_ready,
+    input logic                               lane_reg_rsp_valid,
+    input logic            [     EPOCH_W-1:0] epoch,
+    input logic                               valid_s7,
+    input logic                               commit_s7_q,
+    input logic                               allocate_s7_q,
+    input logic                               decide_commit_s6,
+    input pl_smp_update_t                     smp_update_s6,
+    input logic                               entry_write_s7,
+    input pl_order_entry_t                    entry_final_s7
 );
 
   localparam int unsigned OUTSTANDING_W = 4;
@@ -73,6 +78,27 @@ module pl_lane_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(table_outstanding_q) <= LANE_CAPACITY)
   else $error("pl_lane_checker: table commands lost in the lane");
+
+  // A finished or free entry holds no tracked price, and a live one never tracks one price twice
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 &&
+      entry_final_s7.state != ORDER_LIVE |->
+      !entry_final_s7.price_tracked && !entry_final_s7.new_price_tracked)
+  else $error("pl_lane_checker: finished or free entry written with a tracked price");
+
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 &&
+      entry_final_s7.price_tracked && entry_final_s7.new_price_tracked |->
+      entry_final_s7.price != entry_final_s7.new_price)
+  else $error("pl_lane_checker: entry tracks one price twice");
+
+  // A committed ladder update inserts or removes, and removes two distinct prices
+  assert property (@(posedge clk) disable iff (!rst_n) decide_commit_s6 && smp_update_s6.insert |->
+      !smp_update_s6.remove_price && !smp_update_s6.remove_new_price)
+  else $error("pl_lane_checker: ladder update inserts and removes together");
+
+  assert property (@(posedge clk) disable iff (!rst_n) decide_commit_s6 &&
+      smp_update_s6.remove_price && smp_update_s6.remove_new_price |->
+      smp_update_s6.price != smp_update_s6.new_price)
+  else $error("pl_lane_checker: ladder update removes one price twice");
 
   // The epoch moves only from its reset value, by its one write
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(epoch) |-> $past(epoch) == '0)

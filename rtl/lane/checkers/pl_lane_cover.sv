@@ -23,7 +23,8 @@ module pl_lane_cover
     input logic                        exposure_account_hit_d1,
     input logic                        exposure_account_hit_d2,
     input logic                        exposure_account_hit_d3,
-    input logic                        exposure_account_hit_d4
+    input logic                        exposure_account_hit_d4,
+    input pl_smp_update_t              smp_update_s6
 );
 
   logic             message_s6;
@@ -37,6 +38,42 @@ module pl_lane_cover
   assign mode_s6     = cfg.session_mode[msg_s6.session];
   assign walk_s6     = valid_s6 && op_s6.source == SRC_WALK;
   assign deadline_s6 = valid_s6 && op_s6.source == SRC_DEADLINE;
+
+  // Self-match removals committed, by the operation that makes them
+  pl_dc_type_e record_type_s6;
+  pl_msg_type_e unwind_type_s6;
+  logic        record_s6;
+  logic        unwind_s6;
+  logic        remove_old_s6;
+  logic        remove_new_s6;
+  logic        remove_both_s6;
+
+  assign record_type_s6 = op_s6.payload.dropcopy.record.rtype;
+  assign unwind_type_s6 = op_s6.payload.unwind.unwind.mtype;
+  assign record_s6 = valid_s6 && decide_commit_s6 && op_s6.source == SRC_DROPCOPY;
+  assign unwind_s6 = valid_s6 && decide_commit_s6 && op_s6.source == SRC_UNWIND;
+  assign remove_old_s6 = smp_update_s6.remove_price && !smp_update_s6.remove_new_price;
+  assign remove_new_s6 = !smp_update_s6.remove_price && smp_update_s6.remove_new_price;
+  assign remove_both_s6 = smp_update_s6.remove_price && smp_update_s6.remove_new_price;
+
+  // Participation of each account at its last order decision
+  logic [NUM_ACCOUNTS-1:0] decided_q;
+  logic [NUM_ACCOUNTS-1:0] participated_q;
+  logic                    order_s6;
+  logic                    participate_s6;
+
+  assign order_s6 = message_s6 && (msg_s6.mtype == MSG_NEW || msg_s6.mtype == MSG_REPLACE);
+  assign participate_s6 = cfg.smp_accounts[msg_s6.account];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_q      <= '0;
+      participated_q <= '0;
+    end else if (order_s6) begin
+      decided_q[msg_s6.account]      <= 1'b1;
+      participated_q[msg_s6.account] <= participate_s6;
+    end
+  end
 
   // Session modes at the decision
   cover_mode_live: cover property (@(posedge clk) disable iff (!rst_n)
@@ -72,6 +109,32 @@ module pl_lane_cover
       deadline_s6 && decide_trip_s6);
   cover_deadline_report_discarded: cover property (@(posedge clk) disable iff (!rst_n)
       deadline_s6 && !decide_trip_s6);
+
+  // Self-match removals by the operation that makes them
+  cover_smp_remove_exch_reject: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && record_type_s6 == DC_EXCH_REJECT && smp_update_s6.remove_price);
+  cover_smp_remove_fill_finished: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && record_type_s6 == DC_FILL && smp_update_s6.remove_price);
+  cover_smp_remove_cancelled: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && record_type_s6 == DC_CANCELLED && smp_update_s6.remove_price);
+  cover_smp_remove_replaced_old: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && record_type_s6 == DC_REPLACED && remove_old_s6);
+  cover_smp_remove_replaced_both: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && record_type_s6 == DC_REPLACED && remove_both_s6);
+  cover_smp_remove_replace_reject_new: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && record_type_s6 == DC_REPLACE_REJECT && remove_new_s6);
+  cover_smp_remove_replace_reject_both: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && record_type_s6 == DC_REPLACE_REJECT && remove_both_s6);
+  cover_smp_remove_unwind_new: cover property (@(posedge clk) disable iff (!rst_n)
+      unwind_s6 && unwind_type_s6 == MSG_NEW && smp_update_s6.remove_price);
+  cover_smp_remove_unwind_replace: cover property (@(posedge clk) disable iff (!rst_n)
+      unwind_s6 && unwind_type_s6 == MSG_REPLACE && remove_new_s6);
+  cover_smp_remove_unwind_replace_both: cover property (@(posedge clk) disable iff (!rst_n)
+      unwind_s6 && unwind_type_s6 == MSG_REPLACE && remove_both_s6);
+
+  // An account's order decided with other participation than its previous order
+  cover_smp_participation_change: cover property (@(posedge clk) disable iff (!rst_n)
+      order_s6 && decided_q[msg_s6.account] && participated_q[msg_s6.account] != participate_s6);
 
   // Exposure forwarding by distance in lane operations
   cover_forward_slot_distance_1: cover property (@(posedge clk) disable iff (!rst_n)
