@@ -607,6 +607,9 @@ module pl_control_tb;
     read_expect(DESK, REG_RING_BASE, 0);
     for (int w = 0; w < 4; w++) read_expect(SAFETY, REG_RING_BASE + 16'h10 + 16'(4 * w), 0);
     read_expect(DESK, REG_PORT_STATS_BASE + 16'h20 * 15 + 16'hC, 0);
+    read_expect(SAFETY, REG_PORT_STATS_BASE + 16'h20 * 15 + 16'h14, 0);
+    read_expect(SAFETY, REG_SMP_ACCOUNTS, 0);
+    check(cfg.smp_accounts == '0, "cfg.smp_accounts not 0 after reset");
     check(cfg.session_mode == {NUM_SESSIONS{MODE_INHIBITED}}, "cfg session modes not inhibited");
     check_states("reset");
     init_done = 1'b1;
@@ -654,6 +657,37 @@ module pl_control_tb;
     // The lost record count is read only
     read_expect(SAFETY, REG_RING_BASE + 16'h8, 0);
     write_expect(DESK, REG_RING_BASE + 16'h8, 32'h1, SLVERR);
+  endtask
+
+  // Self-match participation: the new value is in cfg from the cycle bvalid rises
+  task automatic test_smp_accounts();
+    logic [31:0] value;
+    logic [31:0] before_rise;
+    logic [31:0] at_rise;
+    value = $urandom() | 32'h1;
+    fork
+      write_ok(DESK, REG_SMP_ACCOUNTS, value);
+      begin
+        logic [31:0] previous;
+        previous = cfg.smp_accounts;
+        @(negedge clk);
+        while (!bvalid[DESK]) begin
+          previous = cfg.smp_accounts;
+          @(negedge clk);
+        end
+        before_rise = previous;
+        at_rise = cfg.smp_accounts;
+      end
+    join
+    check(before_rise == '0 && at_rise == value, $sformatf(
+          "cfg.smp_accounts 0x%08h before bvalid and 0x%08h with it, wanted 0 and 0x%08h",
+          before_rise, at_rise, value));
+    read_expect(SAFETY, REG_SMP_ACCOUNTS, value);
+    write_expect(SAFETY, REG_SMP_ACCOUNTS, 32'h0, SLVERR);
+    read_expect(DESK, REG_SMP_ACCOUNTS, value);
+    check(cfg.smp_accounts == value, "cfg.smp_accounts changed by a safety write");
+    write_ok(DESK, REG_SMP_ACCOUNTS, 32'h0);
+    check(cfg.smp_accounts == '0, "cfg.smp_accounts not cleared");
   endtask
 
   task automatic test_config();
@@ -731,6 +765,7 @@ module pl_control_tb;
     read_expect(DESK, REG_KILL_ACTION + 16'h4, 32'h001F_FFFF);
     check(cfg.kill_action == {21'h1F_FFFF, 32'h0}, "cfg.kill_action");
     write_ok(DESK, REG_KILL_ACTION + 16'h4, 32'h0);
+    test_smp_accounts();
     // Access errors and the error address
     write_expect(SAFETY, REG_PORT_BASE + 16'h4, 32'h1, SLVERR);
     read_expect(SAFETY, REG_ERROR_ADDR, 32'(REG_PORT_BASE + 16'h4));
@@ -1224,8 +1259,19 @@ module pl_control_tb;
       write_ok(SAFETY, REG_TABLE_CMD, 32'h110);
       read_expect(SAFETY, REG_TABLE_CMD, 32'h210);
       check(lane_seen.size() == seen_before, "safety table write reached the lane");
+    end
+    // Ladder reads reach the lane like any other table
+    begin
+      int seen_before = lane_seen.size();
+      write_ok(DESK, REG_TABLE_INDEX, 32'h2005);
       write_ok(DESK, REG_TABLE_CMD, 32'h103);
-      read_expect(DESK, REG_TABLE_CMD, 32'h203);
+      do read_word(DESK, REG_TABLE_CMD, word); while (word[8]);
+      check(word == 32'h3, $sformatf("ladder read ended 0x%08h", word));
+      check(lane_seen.size() == seen_before + 1 &&
+            lane_seen[seen_before].table_id == TABLE_SMP &&
+            lane_seen[seen_before].index == 14'h2005 && !lane_seen[seen_before].write,
+            "ladder read request fields");
+      read_expect(DESK, REG_TABLE_DATA + 16'h4, table_pattern(3, 'h2005) [63:32]);
     end
     // Both ports start in one cycle: desk first; registers locked while busy
     lane_random_ready = 1'b0;
@@ -1262,6 +1308,8 @@ module pl_control_tb;
     int acks[NUM_PORTS];
     int rejects[NUM_PORTS];
     int killed[NUM_PORTS];
+    int self_match[NUM_PORTS];
+    int self_match_depth[NUM_PORTS];
     int sent[NUM_SESSIONS];
     int gates[NUM_SESSIONS];
     int matched[NUM_SESSIONS];
@@ -1273,6 +1321,8 @@ module pl_control_tb;
       acks[p] = 0;
       rejects[p] = 0;
       killed[p] = 0;
+      self_match[p] = 0;
+      self_match_depth[p] = 0;
     end
     foreach (sent[s]) begin
       sent[s] = 0;
@@ -1295,10 +1345,15 @@ module pl_control_tb;
           response_tready[p] = 1'($urandom_range(0, 2) != 0);
           response_tlast[p]  = second[p];
           if (!second[p]) begin
-            kind[p] = $urandom_range(0, 2);
+            kind[p] = $urandom_range(0, 4);
             response_tdata[p] = '0;
             response_tdata[p][3:0] = kind[p] == 0 ? 4'd1 : 4'd2;
-            response_tdata[p][15:8] = kind[p] == 2 ? 8'h10 : 8'h27;
+            case (kind[p])
+              2: response_tdata[p][15:8] = 8'h10;
+              3: response_tdata[p][15:8] = 8'h2B;
+              4: response_tdata[p][15:8] = 8'h2C;
+              default: response_tdata[p][15:8] = 8'h27;
+            endcase
           end else begin
             response_tdata[p] = 64'(c);
           end
@@ -1307,6 +1362,8 @@ module pl_control_tb;
               if (kind[p] == 0) acks[p]++;
               else rejects[p]++;
               if (kind[p] == 2) killed[p]++;
+              if (kind[p] == 3) self_match[p]++;
+              if (kind[p] == 4) self_match_depth[p]++;
             end
             second[p] = !second[p];
           end
@@ -1343,6 +1400,8 @@ module pl_control_tb;
       read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p + 4), 32'(acks[p]));
       read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p + 8), 32'(rejects[p]));
       read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p + 12), 32'(killed[p]));
+      read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p + 16), 32'(self_match[p]));
+      read_expect(p % 2, REG_PORT_STATS_BASE + 16'(32 * p + 20), 32'(self_match_depth[p]));
     end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       read_expect(s % 2, REG_SESSION_STATS_BASE + 16'(32 * s), 32'(sent[s]));
@@ -1351,7 +1410,9 @@ module pl_control_tb;
       read_expect(s % 2, REG_SESSION_STATS_BASE + 16'(32 * s + 12), 32'(gates[s]));
     end
     for (int i = 0; i < 4; i++) read_expect(DESK, 16'h1280 + 16'(4 * i), 32'(feeds[i]));
-    read_expect(DESK, REG_PORT_STATS_BASE + 16'h10, 0, SLVERR);
+    read_expect(DESK, REG_PORT_STATS_BASE + 16'h18, 0, SLVERR);
+    read_expect(SAFETY, REG_PORT_STATS_BASE + 16'h3C, 0, SLVERR);
+    read_expect(DESK, REG_SESSION_STATS_BASE + 16'h10, 0, SLVERR);
     // Both ports reading counters in the same cycle
     fork
       read_expect(DESK, REG_SESSION_STATS_BASE + 16'h60, 32'(sent[3]));
