@@ -128,7 +128,7 @@ module pl_reg_read
       SEL_WALK_TIMEOUT: read_data = cfg.walk_timeout;
       SEL_ERROR_ADDR: read_data = WORD_W'(error_addr[port]);
       SEL_EPOCH: read_data = '0;
-      SEL_SMP_ACCOUNTS: read_data = WORD_W'(cfg.smp_accounts);
+      SEL_SMP_ACCOUNTS: read_data = cfg.smp_accounts;
       SEL_SESSION_MODE: read_data = WORD_W'(cfg.session_mode[index[1:0]]);
       SEL_KILL_ACTION: read_data = kill_action_words[index[0]*WORD_W+:WORD_W];
       SEL_SCOPE_STATE: read_data = scope_state_padded[index[1:0]*SCOPES_PER_WORD+:SCOPES_PER_WORD];

@@ -181,8 +181,8 @@ module pl_stats
       read_counter = $bits(read_counter)
           '(SESSION_COUNTER_BASE + 32'(read_index) * STATS_WORDS + 32'(reg_stats_addr[3:2]));
     end else begin
-      read_counter = $bits(read_counter)
-          '(32'(read_index) * PORT_STATS_WORDS + 32'(reg_stats_addr[4:2]));
+      read_counter =
+          $bits(read_counter)'(32'(read_index) * PORT_STATS_WORDS + 32'(reg_stats_addr[4:2]));
     end
   end
 

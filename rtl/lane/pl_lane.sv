@@ -31,7 +31,7 @@ module pl_lane
     output logic                                                lane_kill_walk_left,
     output logic                                                lane_kill_walk_sent,
     output logic             [   SESSION_W-1:0]                 lane_kill_walk_session,
-    output logic             [   HANDLE_W:0]                    lane_kill_handle_count,
+    output logic             [      HANDLE_W:0]                 lane_kill_handle_count,
     input  logic                                                dropcopy_tvalid,
     output logic                                                dropcopy_tready,
     input  logic             [      BEAT_W-1:0]                 dropcopy_tdata,
@@ -111,7 +111,7 @@ module pl_lane
   pl_table_cmd_t                                table_command;
   logic                                         seq_table_take;
   logic                                         walk_seq_valid;
-  logic          [      HANDLE_W-1:0]           walk_seq_handle;
+  logic          [  HANDLE_W-1:0]               walk_seq_handle;
   logic                                         seq_walk_take;
   logic          [HANDLE_GAP-2:0]               lane_seq_busy_valid;
   logic          [HANDLE_GAP-2:0][HANDLE_W-1:0] lane_seq_busy_handle;
@@ -165,9 +165,9 @@ module pl_lane
   always_comb begin
     logic index_bad;
     case (reg_lane_req.table_id)
-      TABLE_SLOT: index_bad = 32'(reg_lane_req.index) >= SLOT_DEPTH;
+      TABLE_SLOT:   index_bad = 32'(reg_lane_req.index) >= SLOT_DEPTH;
       TABLE_SYMBOL: index_bad = 32'(reg_lane_req.index) >= SYMBOL_DEPTH;
-      TABLE_ORDER: index_bad = 32'(reg_lane_req.index) >= HANDLE_DEPTH;
+      TABLE_ORDER:  index_bad = 32'(reg_lane_req.index) >= HANDLE_DEPTH;
       default: begin
         index_bad = 32'(reg_lane_req.index[SYMBOL_W-1:0]) >= SYMBOL_DEPTH || reg_lane_req.write;
       end
@@ -400,9 +400,9 @@ module pl_lane
     end
   end
 
-  logic          [    SYMBOL_W-1:0] smp_symbol_s1;
-  pl_msg_t                          msg_s1;
-  pl_table_cmd_t                    command_s1;
+  logic          [SYMBOL_W-1:0] smp_symbol_s1;
+  pl_msg_t                      msg_s1;
+  pl_table_cmd_t                command_s1;
 
   assign msg_s1 = op_q[1].payload.msg;
   assign command_s1 = op_q[1].payload.table_cmd.command;
@@ -531,35 +531,35 @@ module pl_lane
   pl_order_match #(
       .HANDLE_DEPTH(HANDLE_DEPTH)
   ) u_order_match (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .epoch                    (epoch),
-      .ord_match_fresh_count    (ord_lane_fresh_count),
-      .lane_match_valid_s2      (valid_q[2]),
-      .lane_match_op_s2         (op_q[2]),
-      .lane_match_entry_s2      (entry_s2),
-      .match_exp_valid_s3       (match_exp_valid_s3),
-      .match_exp_op_s3          (match_exp_op_s3),
-      .match_exp_slot_s3        (match_exp_slot_s3),
-      .match_exp_account_s3     (match_exp_account_s3),
-      .match_exp_side_s3        (match_exp_side_s3),
-      .match_exp_symbol_s3      (match_exp_symbol_s3),
-      .match_exp_price_before_s3(match_exp_price_before_s3),
-      .match_exp_qty_before_s3  (match_exp_qty_before_s3),
-      .match_exp_price_after_s3 (match_exp_price_after_s3),
-      .match_exp_qty_after_s3   (match_exp_qty_after_s3),
-      .match_exp_fill_s3        (match_exp_fill_s3),
-      .match_lane_known_s3      (match_lane_known_s3),
-      .match_lane_reason_s4     (match_lane_reason_s4),
-      .match_lane_cause_s4      (match_lane_cause_s4),
-      .match_lane_release_ok_s4 (match_lane_release_ok_s4),
-      .match_lane_frees_s4      (match_lane_frees_s4),
-      .match_lane_before_s4     (match_lane_before_s4),
-      .match_lane_after_s4      (match_lane_after_s4),
-      .match_lane_final_s4      (match_lane_final_s4),
-      .match_lane_remove_price_s4(match_lane_remove_price_s4),
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .epoch                         (epoch),
+      .ord_match_fresh_count         (ord_lane_fresh_count),
+      .lane_match_valid_s2           (valid_q[2]),
+      .lane_match_op_s2              (op_q[2]),
+      .lane_match_entry_s2           (entry_s2),
+      .match_exp_valid_s3            (match_exp_valid_s3),
+      .match_exp_op_s3               (match_exp_op_s3),
+      .match_exp_slot_s3             (match_exp_slot_s3),
+      .match_exp_account_s3          (match_exp_account_s3),
+      .match_exp_side_s3             (match_exp_side_s3),
+      .match_exp_symbol_s3           (match_exp_symbol_s3),
+      .match_exp_price_before_s3     (match_exp_price_before_s3),
+      .match_exp_qty_before_s3       (match_exp_qty_before_s3),
+      .match_exp_price_after_s3      (match_exp_price_after_s3),
+      .match_exp_qty_after_s3        (match_exp_qty_after_s3),
+      .match_exp_fill_s3             (match_exp_fill_s3),
+      .match_lane_known_s3           (match_lane_known_s3),
+      .match_lane_reason_s4          (match_lane_reason_s4),
+      .match_lane_cause_s4           (match_lane_cause_s4),
+      .match_lane_release_ok_s4      (match_lane_release_ok_s4),
+      .match_lane_frees_s4           (match_lane_frees_s4),
+      .match_lane_before_s4          (match_lane_before_s4),
+      .match_lane_after_s4           (match_lane_after_s4),
+      .match_lane_final_s4           (match_lane_final_s4),
+      .match_lane_remove_price_s4    (match_lane_remove_price_s4),
       .match_lane_remove_new_price_s4(match_lane_remove_new_price_s4),
-      .match_lane_same_price_s4 (match_lane_same_price_s4)
+      .match_lane_same_price_s4      (match_lane_same_price_s4)
   );
 
   // ---------------------------------------------------------------------------
@@ -668,15 +668,15 @@ module pl_lane
   // S6: self-match check and ladder update
   // ---------------------------------------------------------------------------
 
-  pl_msg_t         msg_s6;
-  logic            order_s6;
-  logic            participate_s6;
-  logic            lane_smp_check_s6;
-  pl_smp_update_t  lane_smp_update_s6;
-  logic            smp_lane_cross_s6;
-  logic            smp_lane_depth_s6;
-  pl_order_entry_t after_s6;
-  pl_table_cmd_t   command_s7;
+  pl_msg_t                            msg_s6;
+  logic                               order_s6;
+  logic                               participate_s6;
+  logic                               lane_smp_check_s6;
+  pl_smp_update_t                     lane_smp_update_s6;
+  logic                               smp_lane_cross_s6;
+  logic                               smp_lane_depth_s6;
+  pl_order_entry_t                    after_s6;
+  pl_table_cmd_t                      command_s7;
   logic            [TABLE_DATA_W-1:0] smp_lane_view_s7;
 
   assign msg_s6 = op_q[6].payload.msg;
@@ -874,7 +874,7 @@ module pl_lane
     end
   end
 
-  assign lane_wheel_unlink_valid  = unlink_valid_s8_q;
+  assign lane_wheel_unlink_valid = unlink_valid_s8_q;
   assign lane_wheel_unlink_handle = unlink_handle_s8_q;
   assign lane_wheel_unlink_cancel = unlink_cancel_s8_q;
 

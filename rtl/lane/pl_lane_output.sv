@@ -4,30 +4,30 @@ module pl_lane_output
   import pl_pkg::*;
   import pl_lane_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic             [  EPOCH_W-1:0] epoch,
-    input  logic                             lane_valid_s7,
-    input  pl_lane_op_t                      lane_op_s7,
-    input  logic                             lane_commit_s7,
-    input  logic                             lane_reject_s7,
-    input  pl_reason_e                       lane_reason_s7,
-    input  logic             [  STAMP_W-1:0] lane_stamp_s7,
-    input  logic                             lane_allocate_s7,
-    input  pl_free_handle_t                  lane_allocated_s7,
-    input  pl_order_entry_t                  lane_entry_s7,
-    input  logic                             lane_entry_used_s7,
-    input  pl_slot_view_t                    exp_lane_slot_s7,
-    input  logic             [         63:0] lane_symbol_view_s7,
-    input  logic          [TABLE_DATA_W-1:0] smp_lane_view_s7,
-    output logic                             lane_egr_valid,
-    output pl_egress_entry_t                 lane_egr_entry,
-    output logic                             lane_rsp_valid,
-    output pl_rsp_req_t                      lane_rsp,
-    output logic                             lane_arb_credit_valid,
-    output logic             [SESSION_W-1:0] lane_arb_credit_session,
-    output logic                             lane_reg_rsp_valid,
-    output pl_table_rsp_t                    lane_reg_rsp
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic             [     EPOCH_W-1:0] epoch,
+    input  logic                                lane_valid_s7,
+    input  pl_lane_op_t                         lane_op_s7,
+    input  logic                                lane_commit_s7,
+    input  logic                                lane_reject_s7,
+    input  pl_reason_e                          lane_reason_s7,
+    input  logic             [     STAMP_W-1:0] lane_stamp_s7,
+    input  logic                                lane_allocate_s7,
+    input  pl_free_handle_t                     lane_allocated_s7,
+    input  pl_order_entry_t                     lane_entry_s7,
+    input  logic                                lane_entry_used_s7,
+    input  pl_slot_view_t                       exp_lane_slot_s7,
+    input  logic             [            63:0] lane_symbol_view_s7,
+    input  logic             [TABLE_DATA_W-1:0] smp_lane_view_s7,
+    output logic                                lane_egr_valid,
+    output pl_egress_entry_t                    lane_egr_entry,
+    output logic                                lane_rsp_valid,
+    output pl_rsp_req_t                         lane_rsp,
+    output logic                                lane_arb_credit_valid,
+    output logic             [   SESSION_W-1:0] lane_arb_credit_session,
+    output logic                                lane_reg_rsp_valid,
+    output pl_table_rsp_t                       lane_reg_rsp
 );
 
   pl_msg_t                             msg_s7;
@@ -128,9 +128,8 @@ module pl_lane_output
       response_q       <= 1'b0;
       table_response_q <= 1'b0;
     end else begin
-      egress_q         <= lane_valid_s7 && lane_commit_s7 &&
-          (lane_op_s7.source == SRC_MESSAGE || walk_s7);
-      response_q       <= lane_valid_s7 && lane_reject_s7;
+      egress_q <= lane_valid_s7 && lane_commit_s7 && (lane_op_s7.source == SRC_MESSAGE || walk_s7);
+      response_q <= lane_valid_s7 && lane_reject_s7;
       table_response_q <= lane_valid_s7 && lane_op_s7.source == SRC_TABLE;
     end
   end
@@ -144,8 +143,8 @@ module pl_lane_output
         egress_entry_q.msg.account <= lane_entry_s7.account;
       end
       egress_entry_q.handle <= token_s7[HANDLE_W-1:0];
-      egress_entry_q.stamp <= lane_stamp_s7;
-      egress_entry_q.gate <= walk_s7;
+      egress_entry_q.stamp  <= lane_stamp_s7;
+      egress_entry_q.gate   <= walk_s7;
       if (walk_s7) begin
         egress_entry_q.msg <= gate_s7;
         egress_entry_q.handle <= lane_op_s7.handle;

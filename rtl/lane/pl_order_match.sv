@@ -365,23 +365,23 @@ module pl_order_match
 
   always_ff @(posedge clk) begin
     if (lane_match_valid_s2) begin
-      op_s3_q           <= lane_match_op_s2;
-      entry_s3_q        <= entry;
-      after_s3_q        <= after;
-      known_s3_q        <= known || !names_token;
-      frees_s3_q        <= frees;
-      deadline_live_s3_q <= deadline_live;
-      filled_sum_s3_q   <= filled_sum;
-      top_price_s3_q    <= top_price;
-      exp_op_s3_q       <= exp_op;
-      price_before_s3_q <= price_before;
-      qty_before_s3_q   <= qty_before;
-      price_after_s3_q  <= price_after;
-      qty_after_s3_q    <= qty_after;
-      fill_s3_q         <= fill;
-      remove_price_s3_q <= remove_price;
+      op_s3_q               <= lane_match_op_s2;
+      entry_s3_q            <= entry;
+      after_s3_q            <= after;
+      known_s3_q            <= known || !names_token;
+      frees_s3_q            <= frees;
+      deadline_live_s3_q    <= deadline_live;
+      filled_sum_s3_q       <= filled_sum;
+      top_price_s3_q        <= top_price;
+      exp_op_s3_q           <= exp_op;
+      price_before_s3_q     <= price_before;
+      qty_before_s3_q       <= qty_before;
+      price_after_s3_q      <= price_after;
+      qty_after_s3_q        <= qty_after;
+      fill_s3_q             <= fill;
+      remove_price_s3_q     <= remove_price;
       remove_new_price_s3_q <= remove_new_price;
-      same_price_s3_q   <= same_price;
+      same_price_s3_q       <= same_price;
     end
   end
 
@@ -557,16 +557,16 @@ module pl_order_match
 
   always_ff @(posedge clk) begin
     if (valid_s3_q) begin
-      match_lane_reason_s4     <= reason;
-      match_lane_cause_s4      <= cause;
-      match_lane_release_ok_s4 <= release_ok;
-      match_lane_frees_s4      <= frees_s3_q;
-      match_lane_before_s4     <= entry_s3_q;
-      match_lane_after_s4      <= after_s3_q;
-      match_lane_final_s4      <= applied_early ? after_s3_q : entry_s3_q;
-      match_lane_remove_price_s4 <= remove_price_s3_q;
+      match_lane_reason_s4           <= reason;
+      match_lane_cause_s4            <= cause;
+      match_lane_release_ok_s4       <= release_ok;
+      match_lane_frees_s4            <= frees_s3_q;
+      match_lane_before_s4           <= entry_s3_q;
+      match_lane_after_s4            <= after_s3_q;
+      match_lane_final_s4            <= applied_early ? after_s3_q : entry_s3_q;
+      match_lane_remove_price_s4     <= remove_price_s3_q;
       match_lane_remove_new_price_s4 <= remove_new_price_s3_q;
-      match_lane_same_price_s4 <= same_price_s3_q;
+      match_lane_same_price_s4       <= same_price_s3_q;
     end
   end
 
