@@ -12,12 +12,13 @@
 #define PL_NUM_SYMBOLS 4096u
 #define PL_NUM_HANDLES 16384u
 #define PL_NUM_SCOPES 53u
+#define PL_NUM_SMP_LEVELS 8u
 #define PL_NUM_WATCHDOGS 24u
 #define PL_EVENT_RING_DEPTH 256u
 
 /* Identification */
 #define PL_BLOCK_ID 0x504C5054u
-#define PL_BLOCK_VERSION 0x00010000u
+#define PL_BLOCK_VERSION 0x00010001u
 
 /* Common registers */
 #define PL_REG_ID 0x0000u
@@ -34,6 +35,7 @@
 #define PL_REG_WALK_TIMEOUT 0x0030u
 #define PL_REG_ERROR_ADDR 0x0034u
 #define PL_REG_EPOCH 0x0038u
+#define PL_REG_SMP_ACCOUNTS 0x003Cu
 #define PL_REG_SESSION_MODE(s) (0x0040u + 4u * (unsigned)(s))
 #define PL_REG_KILL_ACTION 0x0060u
 #define PL_REG_KILL_ACTION0 0x0060u
@@ -62,6 +64,9 @@
 
 /* TRIP and ARM fields */
 #define PL_SCOPE_FIELD_MASK 0x000000FFu
+
+/* SMP_ACCOUNTS, one participation bit per account */
+#define PL_SMP_ACCOUNT_BIT(a) (1u << ((unsigned)(a) & 31u))
 
 /* SESSION_MODE values */
 #define PL_SESSION_MODE_MASK 0x3u
@@ -105,6 +110,7 @@
 #define PL_TABLE_SLOT 0u
 #define PL_TABLE_SYMBOL 1u
 #define PL_TABLE_ORDER 2u
+#define PL_TABLE_SMP 3u
 
 /*
  * Table fields are given as the bit offset of the field's lowest bit in the
@@ -159,6 +165,8 @@
 #define PL_ORDER_SESSION_LSB 208u
 #define PL_ORDER_SESSION_W 2u
 #define PL_ORDER_SIDE_LSB 212u
+#define PL_ORDER_PRICE_TRACKED_LSB 213u
+#define PL_ORDER_NEW_PRICE_TRACKED_LSB 214u
 #define PL_ORDER_STATE_LSB 216u
 #define PL_ORDER_STATE_W 2u
 #define PL_ORDER_REQUEST_LSB 218u
@@ -175,6 +183,17 @@
 #define PL_ORDER_REQUEST_NONE 0u
 #define PL_ORDER_REQUEST_NEW 1u
 #define PL_ORDER_REQUEST_REPLACE 2u
+
+/* Self-match ladders: the index selects symbol, side and half, word i holds level i */
+#define PL_SMP_INDEX_SYMBOL_MASK 0x00000FFFu
+#define PL_SMP_INDEX_SELL 0x00001000u
+#define PL_SMP_INDEX_COUNTS 0x00002000u
+#define PL_SMP_INDEX(symbol, sell, counts)                                    \
+  (((unsigned)(symbol) & PL_SMP_INDEX_SYMBOL_MASK) |                          \
+   ((sell) ? PL_SMP_INDEX_SELL : 0u) | ((counts) ? PL_SMP_INDEX_COUNTS : 0u))
+#define PL_SMP_LEVEL_LSB(i) (32u * (unsigned)(i))
+#define PL_SMP_PRICE_W 32u
+#define PL_SMP_COUNT_W 15u
 
 /* Port registers */
 #define PL_REG_PORT_BASE 0x0200u
@@ -239,6 +258,8 @@
 #define PL_STAT_PORT_ACKS 0x04u
 #define PL_STAT_PORT_REJECTS 0x08u
 #define PL_STAT_PORT_KILLED 0x0Cu
+#define PL_STAT_PORT_SELF_MATCH 0x10u
+#define PL_STAT_PORT_SELF_MATCH_DEPTH 0x14u
 
 #define PL_REG_SESSION_STATS_BASE 0x1200u
 #define PL_REG_SESSION_STATS_STRIDE 0x0020u
@@ -341,6 +362,8 @@
 #define PL_RSN_ACCOUNT_RATE 0x28u
 #define PL_RSN_QUOTA 0x29u
 #define PL_RSN_TABLE_FULL 0x2Au
+#define PL_RSN_SELF_MATCH 0x2Bu
+#define PL_RSN_SELF_MATCH_DEPTH 0x2Cu
 
 /* Strategy and egress message types */
 #define PL_MSG_NEW 1u
