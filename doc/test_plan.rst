@@ -75,41 +75,43 @@ a response port, so each point shows the reason reached at the top level.
 The KILLED reject written by the egress mux, and the drop at the FIFO write
 that causes one, have points of their own.
 
-=============== ============================= ========================================
-Reason          Test                          Cover point in ``pl_top_cover``
-=============== ============================= ========================================
-BAD_TYPE        test-top-reasons              cover_reject_bad_type
-BAD_LENGTH      test-top-reasons              cover_reject_bad_length
-SEQ_DUPLICATE   test-top-reasons              cover_reject_seq_duplicate
-SEQ_GAP         test-top-idle-latency         cover_reject_seq_gap
-BAD_RESERVED    test-top-reasons              cover_reject_bad_reserved
-BAD_SESSION     test-top-reasons              cover_reject_bad_session
-BAD_ACCOUNT     test-top-reasons              cover_reject_bad_account
-BAD_SLOT        test-top-reasons              cover_reject_bad_slot
-BAD_SYMBOL      test-top-reasons              cover_reject_bad_symbol
-ZERO_QTY        test-top-reasons              cover_reject_zero_qty
-KILLED          test-top-reasons              cover_reject_killed
-SESSION_MODE    test-top-session-modes        cover_reject_session_mode
-SLOT_OWNER      test-top-reasons              cover_reject_slot_owner
-RESTRICTED      test-top-reasons              cover_reject_restricted
-NO_PRICE        test-top-price-gap            cover_reject_no_price
-COLLAR          test-top-reasons              cover_reject_collar
-MAX_QTY         test-top-idle-latency         cover_reject_max_qty
-MAX_NOTIONAL    test-top-reasons              cover_reject_max_notional
-UNKNOWN_ORDER   test-top-reasons              cover_reject_unknown_order
-NOT_OWNER       test-top-reasons              cover_reject_not_owner
-ORDER_MISMATCH  test-top-reasons              cover_reject_order_mismatch
-ORDER_STATE     test-top-reasons              cover_reject_order_state
-BELOW_FILLED    test-top-reasons              cover_reject_below_filled
-SLOT_LIMIT      test-top-reasons              cover_reject_slot_limit
-ACCOUNT_LIMIT   test-top-reasons              cover_reject_account_limit
-PORT_RATE       test-top-rate-edge            cover_reject_port_rate
-ACCOUNT_RATE    test-top-rate-edge            cover_reject_account_rate
-QUOTA           test-top-table-full           cover_reject_quota
-TABLE_FULL      test-top-table-full           cover_reject_table_full
-KILLED (egress) test-top-kill-bound           cover_reject_killed_on_egress
-Drop at write   test-top-kill-global          cover_egress_drop_at_write
-=============== ============================= ========================================
+================ ============================= ========================================
+Reason           Test                          Cover point in ``pl_top_cover``
+================ ============================= ========================================
+BAD_TYPE         test-top-reasons              cover_reject_bad_type
+BAD_LENGTH       test-top-reasons              cover_reject_bad_length
+SEQ_DUPLICATE    test-top-reasons              cover_reject_seq_duplicate
+SEQ_GAP          test-top-idle-latency         cover_reject_seq_gap
+BAD_RESERVED     test-top-reasons              cover_reject_bad_reserved
+BAD_SESSION      test-top-reasons              cover_reject_bad_session
+BAD_ACCOUNT      test-top-reasons              cover_reject_bad_account
+BAD_SLOT         test-top-reasons              cover_reject_bad_slot
+BAD_SYMBOL       test-top-reasons              cover_reject_bad_symbol
+ZERO_QTY         test-top-reasons              cover_reject_zero_qty
+KILLED           test-top-reasons              cover_reject_killed
+SESSION_MODE     test-top-session-modes        cover_reject_session_mode
+SLOT_OWNER       test-top-reasons              cover_reject_slot_owner
+RESTRICTED       test-top-reasons              cover_reject_restricted
+NO_PRICE         test-top-price-gap            cover_reject_no_price
+COLLAR           test-top-reasons              cover_reject_collar
+MAX_QTY          test-top-idle-latency         cover_reject_max_qty
+MAX_NOTIONAL     test-top-reasons              cover_reject_max_notional
+UNKNOWN_ORDER    test-top-reasons              cover_reject_unknown_order
+NOT_OWNER        test-top-reasons              cover_reject_not_owner
+ORDER_MISMATCH   test-top-reasons              cover_reject_order_mismatch
+ORDER_STATE      test-top-reasons              cover_reject_order_state
+BELOW_FILLED     test-top-reasons              cover_reject_below_filled
+SLOT_LIMIT       test-top-reasons              cover_reject_slot_limit
+ACCOUNT_LIMIT    test-top-reasons              cover_reject_account_limit
+PORT_RATE        test-top-rate-edge            cover_reject_port_rate
+ACCOUNT_RATE     test-top-rate-edge            cover_reject_account_rate
+QUOTA            test-top-table-full           cover_reject_quota
+TABLE_FULL       test-top-table-full           cover_reject_table_full
+SELF_MATCH       test-top-smp-cross            cover_reject_self_match
+SELF_MATCH_DEPTH test-top-smp-depth            cover_reject_self_match_depth
+KILLED (egress)  test-top-kill-bound           cover_reject_killed_on_egress
+Drop at write    test-top-kill-global          cover_egress_drop_at_write
+================ ============================= ========================================
 
 Trip causes, scopes and actions
 ===============================
@@ -181,6 +183,27 @@ Cancel-only, cancel test-top-session-modes        cover_mode_cancel_only_cancel
 Inhibited           test-top-session-modes        cover_mode_inhibited
 Mode 3              test-top-session-modes        cover_mode_three
 =================== ============================= ========================================
+
+Self-match removals are counted at the lane decision of the operation that
+removes a tracked price, when it commits. A participation change is counted
+at an order decision whose participation bit differs from the one sampled at
+the previous order decision of the same account.
+
+============================================= ============================= ==============================================
+Removal or change                             Test                          Cover point in ``pl_lane_cover``
+============================================= ============================= ==============================================
+EXCH_REJECT removes the price                 test-top-smp-lifecycle        cover_smp_remove_exch_reject
+A FILL that finishes removes the price        test-top-smp-lifecycle        cover_smp_remove_fill_finished
+CANCELLED removes the price                   test-top-smp-lifecycle        cover_smp_remove_cancelled
+REPLACED removes the old price                test-top-smp-replace          cover_smp_remove_replaced_old
+REPLACED at full fill removes both prices     test-top-smp-replace          cover_smp_remove_replaced_both
+REPLACE_REJECT removes the new price          test-top-smp-replace          cover_smp_remove_replace_reject_new
+REPLACE_REJECT that finishes removes both     test-top-smp-replace          cover_smp_remove_replace_reject_both
+A new order unwound removes its price         test-top-smp-unwind           cover_smp_remove_unwind_new
+A replace unwound removes the new price       test-top-smp-unwind           cover_smp_remove_unwind_replace
+A replace unwound that finishes removes both  test-top-smp-unwind           cover_smp_remove_unwind_replace_both
+Participation changes between two decisions   test-top-smp-participation    cover_smp_participation_change
+============================================= ============================= ==============================================
 
 Corner cases
 ============
