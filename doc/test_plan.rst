@@ -187,27 +187,6 @@ Inhibited           test-top-session-modes        cover_mode_inhibited
 Mode 3              test-top-session-modes        cover_mode_three
 =================== ============================= ========================================
 
-Self-match removals are counted at the lane decision of the operation that
-removes a tracked price, when it commits. A participation change is counted
-at an order decision whose participation bit differs from the one sampled at
-the previous order decision of the same account.
-
-============================================= ============================= ==============================================
-Removal or change                             Test                          Cover point in ``pl_lane_cover``
-============================================= ============================= ==============================================
-EXCH_REJECT removes the price                 test-top-smp-lifecycle        cover_smp_remove_exch_reject
-A FILL that finishes removes the price        test-top-smp-lifecycle        cover_smp_remove_fill_finished
-CANCELLED removes the price                   test-top-smp-lifecycle        cover_smp_remove_cancelled
-REPLACED removes the old price                test-top-smp-replace          cover_smp_remove_replaced_old
-REPLACED at full fill removes both prices     test-top-smp-replace          cover_smp_remove_replaced_both
-REPLACE_REJECT removes the new price          test-top-smp-replace          cover_smp_remove_replace_reject_new
-REPLACE_REJECT that finishes removes both     test-top-smp-replace          cover_smp_remove_replace_reject_both
-A new order unwound removes its price         test-top-smp-unwind           cover_smp_remove_unwind_new
-A replace unwound removes the new price       test-top-smp-unwind           cover_smp_remove_unwind_replace
-A replace unwound that finishes removes both  test-top-smp-unwind           cover_smp_remove_unwind_replace_both
-Participation changes between two decisions   test-top-smp-participation    cover_smp_participation_change
-============================================= ============================= ==============================================
-
 Corner cases
 ============
 
@@ -292,6 +271,27 @@ therefore counts an operation in the commit stage that changes no ladder and
 views the counts of a side that holds a level. It is hit by a table 3 read of
 a symbol with a tracked price. Another operation that changes nothing can
 also hit it if the lane drives the view inputs from its payload.
+
+Self-match removals are counted at the lane decision of the operation that
+removes a tracked price, when it commits. A participation change is counted
+at an order decision whose participation bit differs from the one sampled at
+the previous order decision of the same account.
+
+============================================= ============================= ==============================================
+Removal or change                             Test                          Cover point in ``pl_lane_cover``
+============================================= ============================= ==============================================
+EXCH_REJECT removes the price                 test-top-smp-lifecycle        cover_smp_remove_exch_reject
+A FILL that finishes removes the price        test-top-smp-lifecycle        cover_smp_remove_fill_finished
+CANCELLED removes the price                   test-top-smp-lifecycle        cover_smp_remove_cancelled
+REPLACED removes the old price                test-top-smp-replace          cover_smp_remove_replaced_old
+REPLACED at full fill removes both prices     test-top-smp-replace          cover_smp_remove_replaced_both
+REPLACE_REJECT removes the new price          test-top-smp-replace          cover_smp_remove_replace_reject_new
+REPLACE_REJECT that finishes removes both     test-top-smp-replace          cover_smp_remove_replace_reject_both
+A new order unwound removes its price         test-top-smp-unwind           cover_smp_remove_unwind_new
+A replace unwound removes the new price       test-top-smp-unwind           cover_smp_remove_unwind_replace
+A replace unwound that finishes removes both  test-top-smp-unwind           cover_smp_remove_unwind_replace_both
+Participation changes between two decisions   test-top-smp-participation    cover_smp_participation_change
+============================================= ============================= ==============================================
 
 Error cases
 ===========
