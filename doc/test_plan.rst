@@ -282,6 +282,8 @@ Removal or change                             Test                          Cove
 ============================================= ============================= ==============================================
 EXCH_REJECT removes the price                 test-top-smp-lifecycle        cover_smp_remove_exch_reject
 A FILL that finishes removes the price        test-top-smp-lifecycle        cover_smp_remove_fill_finished
+A FILL to the larger quantity with a replace  test-top-smp-fill-replace     cover_smp_remove_fill_replace_pending
+pending removes both prices
 CANCELLED removes the price                   test-top-smp-lifecycle        cover_smp_remove_cancelled
 REPLACED removes the old price                test-top-smp-replace          cover_smp_remove_replaced_old
 REPLACED at full fill removes both prices     test-top-smp-replace          cover_smp_remove_replaced_both

@@ -61,6 +61,8 @@ module pl_order_match
   logic            [  QTY_W-1:0] open_new;
   logic            [  QTY_W-1:0] open_message;
   logic            [ REST_W-1:0] fill_rest;
+  logic            [ REST_W-1:0] fill_rest_new;
+  logic                          fill_reaches_top;
   logic            [  QTY_W-1:0] open_after_fill_old;
   logic            [  QTY_W-1:0] open_after_fill_new;
   logic            [  QTY_W-1:0] open_old_floor;
@@ -122,6 +124,11 @@ module pl_order_match
   assign fill_rest = {2'b00, entry.quantity} - {2'b00, entry.filled} - {2'b00, record.quantity};
   assign open_after_fill_old = fill_rest[QTY_W-1:0];
   assign open_after_fill_new = entry.new_qty - entry.filled - record.quantity;
+  assign fill_rest_new = {2'b00, entry.new_qty} - {2'b00, entry.filled} - {2'b00, record.quantity};
+
+  // A fill up to the larger of the old and new quantity leaves nothing to rest at either price
+  assign fill_reaches_top = (replace_pending && new_above_old) ?
+      (fill_rest_new[REST_W-1] || fill_rest_new == '0) : (fill_rest[REST_W-1] || fill_rest == '0);
   assign open_old_floor = (entry.quantity > entry.filled) ? open_old : '0;
   assign filled_sum = SUM_W'(entry.filled) + SUM_W'(record.quantity);
 
@@ -319,7 +326,8 @@ module pl_order_match
         after.new_price_tracked = 1'b0;
         remove_new_price = entry.new_price_tracked;
       end
-      if (after.state != ORDER_LIVE) begin
+      if (after.state != ORDER_LIVE || (lane_match_op_s2.source == SRC_DROPCOPY &&
+          record.rtype == DC_FILL && fill_reaches_top)) begin
         after.price_tracked = 1'b0;
         after.new_price_tracked = 1'b0;
         remove_price = entry.price_tracked;

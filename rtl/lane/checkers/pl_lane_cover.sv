@@ -115,6 +115,8 @@ module pl_lane_cover
       record_s6 && record_type_s6 == DC_EXCH_REJECT && smp_update_s6.remove_price);
   cover_smp_remove_fill_finished: cover property (@(posedge clk) disable iff (!rst_n)
       record_s6 && record_type_s6 == DC_FILL && smp_update_s6.remove_price);
+  cover_smp_remove_fill_replace_pending: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && record_type_s6 == DC_FILL && remove_both_s6);
   cover_smp_remove_cancelled: cover property (@(posedge clk) disable iff (!rst_n)
       record_s6 && record_type_s6 == DC_CANCELLED && smp_update_s6.remove_price);
   cover_smp_remove_replaced_old: cover property (@(posedge clk) disable iff (!rst_n)
