@@ -1656,29 +1656,104 @@ In this way no operation writes two words of one RAM.
 Operations
 ----------
 
-The wheel issues one operation per cycle: a link, a removal or a step of the
-bucket walk. Each operation reads every word it needs in the issue cycle and
-acts on what it read in the next cycle, the write stage, where it also writes.
-A word written in the cycle it is read is forwarded to the reader, so the
-write stage always sees the state left by the operation before it.
+The wheel issues at most one operation per cycle: a link, a removal, or a load
+or step of the bucket walk. What to issue is decided from the state at the
+start of the cycle. The operation reads every word it needs in its issue cycle
+and acts on what it read in the next cycle, its write stage, where it also
+writes. A word written in the cycle it is read is forwarded to the reader, so
+the write stage always sees the state left by the operation before it.
 
-Unlinks go first and a timer moved by the walk is linked next. Otherwise the
-starts of the four sessions, taken in turn, alternate with the walk. The walk
-has one load or step in flight at a time, so it takes at most every other
-cycle.
+In each cycle in which the wheel runs, it issues the first of these that
+applies:
 
-Whether a timer is linked is known only in the write stage, which resolves
-the two cases that the issue stage cannot see:
+1. a removal for the oldest queued unlink;
+2. a link of the timer the walk has just moved;
+3. a link for a start, unless it is the walk's turn and the walk is ready;
+4. the next action of the walk.
 
-* A start whose timer is found linked restarts it. The write stage removes
-  the timer and leaves the start at the head of its queue, and the start is
-  issued again and links the timer with its new due time. A restart takes
-  two operations.
-* An unlink whose timer is found not linked does nothing. It has taken one
-  operation.
+The turn passes to the walk whenever a start is issued and back to the starts
+after every action of the walk. It is the starts' turn after reset.
 
-A timer moved by the walk and found linked when its relink reaches the write
-stage has been started again in between, and the relink is dropped.
+A start is captured in its start cycle and can be issued from the next cycle.
+Each session's queue offers its oldest start, and the sessions that offer one
+are served round robin, beginning with the session after the last one issued
+(session 0 after reset). A session whose start is in its write stage offers
+nothing, so one session issues a start at most every other cycle. A withdrawn
+start that reaches the head of its queue is dropped in one cycle, in which its
+session offers nothing.
+
+A drop-copy record that clears a request or a cancel whose expired bit is
+clear sends an unlink of that timer 2 cycles after its lane decision, which is
+cycle *c* + 11 for a record whose last beat is accepted in cycle *c*. No other
+lane operation sends one. In its arrival cycle the unlink withdraws the
+timer's queued starts, its waiting reports and a pending relink of it, and it
+is queued when the wheel runs. It can be issued from the next cycle.
+
+The walk is at a tick *W* and is ready in a cycle in which no load or step is
+in its write stage, no moved timer waits to be linked, and one of these holds:
+
+* it has not loaded the bucket of *W*, and *W* is not after the current tick;
+* it has loaded the bucket and has no cursor, or it has a cursor and fewer
+  than 4 reports are queued. A withdrawn report counts until it is dropped.
+
+============================== ======================================== ==========
+Walk state                     Action                                   Cycles
+============================== ======================================== ==========
+Bucket of *W* not loaded, and  Load. The write stage sets the cursor to 2
+it holds a timer or a link     the bucket's first timer
+aimed at it is in its write
+stage
+Bucket of *W* not loaded and   Skip. *W* advances by one                1
+empty
+Bucket loaded, cursor on a     Step on that timer                       2, or 3
+timer                                                                   when it
+                                                                        moves the
+                                                                        timer
+Bucket loaded, no cursor       End. *W* advances by one and the bucket  1
+                               is no longer loaded
+============================== ======================================== ==========
+
+The cycles are those the walk takes when nothing else is issued. A load or
+step leaves the next cycle free for a start or a removal at no cost to the
+walk, but a start or a removal issued in a cycle in which the walk is ready
+delays the walk by one cycle. A skip or an end issues no operation, and
+nothing else is issued in its cycle.
+
+Whether a timer is linked is known only in the write stage, which acts as
+follows.
+
+=========================== =============================== ===================
+Operation                   Timer found linked              Timer found not
+                                                            linked
+=========================== =============================== ===================
+Link of a start             Removed. The start stays at the Linked. The start
+                            head of its queue and is issued leaves its queue
+                            again like any start, so a
+                            restart takes two operations
+Link of a moved timer       Nothing (the timer has been     Linked
+                            started again)
+Removal                     Removed                         Nothing
+Step, due tick not after    Removed and reported            Nothing
+*W*
+Step, due tick after *W*    Removed and moved. The link     Nothing
+and its bucket not that of  into its own bucket goes ahead
+*W*                         of starts and the walk
+Step, due tick after *W* in Passed. The cursor moves to the Nothing
+the bucket of *W*           next timer
+=========================== =============================== ===================
+
+A step removes its timer without a report or a move when an unlink of that
+timer is queued or arrives in the write stage. A removal of the cursor's
+timer, by any operation, moves the cursor to the next timer of the bucket, so
+the step of a timer removed in the meantime does nothing and the walk goes on
+at the next.
+
+A link issued while the walk is at tick *W* goes into the bucket of the
+timer's due tick when that tick is after *W*. Otherwise it goes into the bucket
+of *W* + 1 when the walk has loaded the bucket of *W*, and into the bucket of
+*W* when it has not. Every link puts its timer at the head of the bucket, so
+the walk meets the timers of a bucket in the reverse of the order in which
+they were linked.
 
 The following cases follow from these rules.
 
@@ -1690,45 +1765,94 @@ The following cases follow from these rules.
 * A restarted start stays at the head of its queue until its second issue.
   An unlink that arrives in the cycle of the first issue or later, but before
   the second issue, withdraws the start, so the timer stays removed.
-* A step of the walk on a timer whose unlink is queued, or arrives in the
-  step's write stage, removes the timer without a report. The unlink then
-  finds it not linked. A report still waiting for a lane slot is withdrawn by
-  an unlink of its timer.
-* A removal of the timer under the walk's cursor moves the cursor to the next
-  timer, and a step issued on a timer that was removed in the meantime does
-  nothing.
+* A report still waiting for a lane slot is withdrawn by an unlink of its
+  timer.
 
 Buckets and reports
 -------------------
 
-The wheel has 1,024 buckets of 256 cycles. A start links its timer into the
-bucket of its due time, or into the next bucket the walk reaches when the
-walk has already passed that bucket. When a bucket falls due, the wheel walks
-its list. A timer that is not yet due, because its timeout is longer than the
-wheel span, is left in place, and the walk meets it again one span later. A
-timer found not yet due in another bucket than its own is linked again into
-its own. Because due times are compared modulo 2^26 ticks, that happens only
-when the walk has fallen about 2^32 cycles behind the clock, which the lane's
-report slots rule out. A timer that is due is unlinked and reported to the
-lane as a missed deadline, with its handle and kind. The lane discards the report if an earlier lane operation has already
-cleared the request. Otherwise it sets the expired bit and raises
-DC_ACK_DEADLINE for the order's account.
+The wheel counts time from the release of its reset. Tick *k* is the 256
+cycles that begin in cycle 256 *k* + 2, with cycles numbered as under `Reset
+and initialization`_, and its bucket is *k* mod 1024. Turning the wheel off and
+on and the sweep do not move the ticks.
 
-A report is never made before the due time. It is made at most 256 cycles
-after the due time (for a start that waited for a sweep, see `Turning the
-wheel off`_), plus the following:
+A message that starts on egress in cycle *E*, while ``ACK_TIMEOUT`` holds *T*,
+is due in cycle *d* = *E* + *T*. A write of ``ACK_TIMEOUT`` holds from the
+cycle in which its ``bvalid`` rises. The timer's due tick is
+*D* = floor((*d* + 250) / 256), which is the first tick whose fourth cycle,
+256 *D* + 5, is not before *d*. A start therefore links its timer into bucket
+*D* mod 1024, or into the next bucket the walk reaches when the walk has already
+passed that bucket.
 
-* 3 cycles for every other timer the walk reaches first, in the timer's own
-  bucket and in the earlier buckets not yet walked at its due time
-* 3 cycles for each of those earlier buckets
-* one cycle for every start and unlink the wheel takes in between, and two
-  for a restart
-* 16 cycles for each earlier report still waiting for a lane slot at the due
-  time
+The walk takes the ticks in order and may load the bucket of tick *W* from the
+first cycle of *W*. Once it has ended a bucket, it waits for the next tick. On
+an idle wheel it therefore loads the bucket of tick *D* in cycle 256 *D* + 2,
+or one cycle later when a start or a removal takes that cycle, steps the
+bucket's first timer in 256 *D* + 4 and reports it in 256 *D* + 5. For a
+timer linked into the bucket of its own due tick, that is between *d* and
+*d* + 255. Each
+further timer of the bucket, due or not, takes two more cycles. A timer that is
+not yet due, because its timeout is longer than the wheel span of 262,144
+cycles, is passed and met again one span later. A timer is found not yet due
+in another bucket than its own only when the walk has fallen about 2^32 cycles
+behind the clock, because due ticks are compared modulo 2^26, and the lane's
+report slots rule that out.
 
-For example, if the bucket before a lone timer's bucket holds 256 due timers
-when the lone timer falls due, its report may come 256 + 3 x 256 + 3 = 1,027
-cycles after its due time.
+A report is queued in the write stage of its step and is offered to the lane
+from the next cycle while it heads the report queue, which holds 4 reports. A
+withdrawn report that reaches the head is dropped in one cycle, in which
+nothing is offered.
+The lane selects it in the first cycle, from then on, in which all of these
+hold:
+
+* no drop-copy record is selected (a record whose last beat is accepted in
+  cycle *c* is selected in *c* + 3), and no slot table write was selected in
+  the cycle before;
+* no operation on the report's handle is in the 4 stages after select, and no
+  drop-copy record on that handle will enter within 4 cycles, as under `Check
+  lane`_;
+* no table command and no unwind is ready, or the report has been offered for
+  8 cycles and no table command that has waited 8 cycles is ready.
+
+The report is decided 6 cycles after its select, and that decision cycle is
+the cause cycle of its trip. The lane discards the report if an earlier lane
+operation has already cleared the request. Otherwise it sets the expired bit
+and raises DC_ACK_DEADLINE for the order's account. At most one table command
+of each control port can be ahead of a report that has waited 8 cycles. A
+report is therefore selected at most 11 cycles after it is first offered
+(8 cycles, the two commands and the cycle after a slot table write), plus the
+cycles in which drop-copy records are selected or its handle is busy. Note
+that the request and the cancel of one order are selected at least 5 cycles
+apart, because they name the same handle.
+
+For example, with ``ACK_TIMEOUT`` at 2,000, suppose session 0 starts three
+orders in cycles 10,000, 10,002 and 10,004 and the exchange answers none of
+them. All three are due in tick 47, which begins in cycle 12,034, and they are
+linked in that order. The walk loads bucket 47 in cycle 12,034 and reports the
+third order in 12,037, the second in 12,039 and the first in 12,041. In a lane
+with no drop-copy record in the way, the reports are selected in 12,038,
+12,040 and 12,042 and decided in 12,044, 12,046 and 12,048. If a drop-copy
+record on another order has its last beat accepted in cycle 12,026 and clears
+a request, its unlink arrives in 12,037 and takes cycle 12,038, in which the
+walk was ready. The second and first orders are then reported in 12,040 and
+12,042 and decided in 12,047 and 12,049.
+
+Applied cycle by cycle to the egress starts, the drop-copy decisions and the
+writes of ``ACK_TIMEOUT``, these rules give the decision cycle of every report
+exactly, provided no table command, unwind or read of the mass-cancel walk
+comes into the lane. The cycles in which those are selected, and the handles
+the walk reads, do not show at the ports. Each table command or unwind
+selected while a report is offered can delay that report by one cycle (a slot
+table write by two), and a walk read of its handle by up to 4 cycles. A
+report held back in this way also holds the reports behind it and, once 4 are
+queued, the walk. A model that does not follow these operations must
+therefore accept a report later than its rule gives by up to one cycle for
+every table command and unwind selected since the oldest waiting report was
+first offered, one more for each slot table write, and up to 4 more when one
+of them names the report's handle or a mass-cancel walk runs. A start that is
+linked behind the walk while the walk is held back can fall into an earlier
+bucket than the rule gives, so its report can also come earlier, though never
+before its due cycle.
 
 Each session's start queue holds 8 starts. While ``ack_timeout`` is not 0
 and a session's queue is full, the next message of that session does not
@@ -1751,20 +1875,23 @@ the bucket walk with its pending relink, the reports waiting for a lane slot
 and the head-valid bits are cleared at the end of the same cycle, and no
 report is offered to the lane from that cycle on. The running timers are
 therefore stopped and never reported. If any timer has been linked since the
-last sweep, the wheel then sweeps its state and previous RAMs and clears every
-word, one word of each bank per cycle, which takes HANDLE_DEPTH/2 cycles. A stopped timer does not resume when ``ack_timeout``
-is set again.
+last sweep, the wheel then sweeps its state and previous RAMs and clears
+every word, one word of each bank per cycle, which takes HANDLE_DEPTH/2
+cycles. The sweep begins 2 cycles after the register first reads 0, and the
+sweep after reset begins in cycle 2. A stopped timer does not resume when
+``ack_timeout`` is set again.
 
-The wheel keeps turning during a sweep. Its walk follows the time, so no
-bucket is left to walk late when the sweep ends.
+The wheel runs again from the cycle after the register reads a value other
+than 0, or from the cycle after the sweep ends if that is later. While it is
+off or sweeping, the walk holds no bucket and its tick follows the clock, so
+in its first running cycle the walk is at the tick of the cycle before and
+has no bucket to catch up.
 
 If ``ack_timeout`` is set again while the sweep runs, no message starts on
 any session until the sweep ends. A message that starts in the cycle in which
-the timeout is set waits in its start queue and is linked when the sweep
-ends. It keeps the due time of its start, and if that time has passed, it is
-linked into the next bucket the walk reaches. For the report window it is
-taken as due 256 cycles after the last sweep cycle, unless its own due time
-is later.
+the timeout is set waits in its start queue and is issued when the wheel runs
+again. It keeps the due tick of its start, and if the walk has passed that
+tick, it is linked into the next bucket the walk reaches.
 
 Interfaces
 ----------

@@ -324,8 +324,8 @@ about 300,000 and 600,000 cycles, which the walk passes once or twice before
 they fall due, and several timers due in one bucket over three turns of the
 wheel together with short timers due in the first. Every unanswered timer
 must be reported exactly once, never before its due time and within the
-window given under *Buckets and reports* in the specification, counted from the
-timers, answers and reports the testbench saw. Every answered timer must
+testbench's bound on lateness, counted from the timers, answers and reports it
+saw. Every answered timer must
 never be reported. These are timers answered after one or two passes, and 80
 timers of the shared bucket's second turn answered 4 cycles apart, from 40
 cycles before the first turn's due time until after its walk. A further 48
