@@ -180,8 +180,8 @@ cycles. Its seed, and those of deadline-burst-1000 and faults-3, cover lane
 and egress branches that the other seeds of the random, faults, reset and
 deadline tests leave uncovered.
 
-The kill-queued scenario with ``--fault=deadline`` cannot choose the cycle of
-the report, because the block may make it anywhere in its window. Its first
+The kill-queued scenario with ``--fault=deadline`` does not compute the cycle
+of the report in advance. Its first
 round releases the session well after the report and learns how far the
 report falls from the start of the unanswered order. Each later round sends
 its unanswered order in the same phase of the 256-cycle buckets and releases
@@ -223,33 +223,65 @@ Missed ack deadlines
 --------------------
 
 The model starts a timer for every message that starts on egress while
-``ack_timeout`` is not 0, due at the start cycle plus the timeout. The block
-may report the missed deadline in any cycle of a window, so the model does
-not guess the cycle. While a timer is due, the harness reads the event ring
-on the safety port (RING_COUNT and RING_LOST every 128 cycles, then every
-new record), and each missed-deadline record gives the report's lane
-decision cycle, one cycle before its time field. The model checks that the
-cycle is no earlier than the due time and inside the window, then applies
-the report in that cycle: the expired bit, the account trip, the nonce step
-and the ring record. Events are held back until the ring has been read past
-them, and a check that settles the model first waits for that read. An
-order table read is checked against the model settled at the command's go
-write and again once its data has been read, and each expired bit may match
-either, because a report can reach the lane between the two.
+``ack_timeout`` is not 0. The timer is due at the start cycle plus the
+timeout in force in that cycle, and a write of ``ACK_TIMEOUT`` is taken to
+hold from 2 cycles after its later handshake, when ``bvalid`` rises. While a
+timer is due, the harness reads the event ring on the safety port
+(RING_COUNT and RING_LOST every 128 cycles, then every new record), and each
+missed-deadline record gives the report's lane decision cycle, one cycle
+before its time field. The model applies the report in that cycle: the
+expired bit, the account trip, the nonce step and the ring record. Events are
+held back until the ring has been read past them, and a check that settles
+the model first waits for that read. An order table read is checked against
+the model settled at the command's go write and again once its data has been
+read, and each expired bit may match either, because a report can reach the
+lane between the two.
 
-The window is counted as in *Puelo-PTR Interface Specification*, section
-*Ack-deadline wheel*. It bounds the cycle in which the wheel makes the
-report, and the report can then wait up to 16 cycles for its lane slot and
-is decided 6 cycles after select, so the model adds 22 cycles to the end of
-the window. The model does not know how the buckets are aligned,
-so it counts as linked in the same bucket every other timer due within 255
-cycles that was still open at the due time. It counts the starts taken in
-the window plus up to 32 starts still queued at the due time, every request
-or cancel the lane cleared in the window, and every report read or lost in
-the window as an earlier waiting report. The run fails when a report comes
-before the due time or after the window, names a timer the lane had already
-cleared, or comes twice, and when a window closes on an open timer with no
-report.
+A wheel model in ``dv/top/pl_tb_wheel.cpp`` replays *Puelo-PTR Interface
+Specification*, section *Ack-deadline wheel*, one cycle at a time from reset
+release. Cycle 0 of the specification is taken as the harness cycle in which
+``rst_n`` is first high, so tick *k* begins 256 *k* + 2 cycles after it. The
+model captures each start in its start cycle with its due tick, sends an
+unlink 2 cycles after the decision of every drop-copy record that clears an
+unexpired request or cancel, and issues removals, relinks, starts and the
+walk's loads and steps in the order, turns and costs the specification
+gives. It keeps the report queue of 4, turns the wheel off and sweeps when
+``ACK_TIMEOUT`` is written 0, and withdraws starts and reports as unlinks
+arrive.
+
+A report at the head of the queue is offered from the cycle after its step's
+write stage. In a quiet lane the model selects it in the first cycle in which
+no drop-copy record is selected and its handle is free, and expects its
+decision 6 cycles later, exactly. A drop-copy record is selected 3 cycles
+after its last beat, and records of type HEARTBEAT and malformed records are
+taken as never entering the lane. The handle is busy while a drop-copy
+record, a replace or cancel (selected 6 cycles before its decision stamp) or
+the other report of the same order was selected in the 4 cycles before, and
+while a drop-copy record on it will be selected within the next 4 cycles.
+
+Table commands, unwinds and the reads of the mass-cancel walk also take lane
+slots, and the ports do not show when. The model assumes one of them may
+compete in any cycle up to 64 cycles after a ``TABLE_CMD`` write with the go
+bit, up to 16 cycles after the stamp of a KILLED reject, and while a
+cancel-on-kill scope is being walked. When a report is eligible in such a
+cycle, the model takes the select cycle from the ring record, as long as the
+report skips no more eligible cycles than this allowance:
+
+* one cycle for each table command written from 64 cycles before the report
+  was first offered, and one more if it writes the slot table;
+* one cycle for each KILLED reject stamped from 16 cycles before;
+* 4 more cycles while a walk runs, or when an order table command or a
+  KILLED replace or cancel names the report's handle.
+
+The report's window then runs from the decision the quiet lane gives to the
+decision of the record, and the wheel model goes on from the cycle the
+report actually took, so the reports behind it and the walk are placed from
+there. Without a record, the model holds the report until the allowance is
+used up, and its window ends 6 cycles after that.
+
+The run fails when a report comes before its due time or outside its window,
+names a timer the lane had already cleared, or comes twice, and when a
+window closes on an open timer with no report.
 
 Under a storm of reports, with one every two cycles, the ring is overwritten
 long before the control port can read it (a record takes about 22 cycles to
@@ -334,6 +366,13 @@ SCOPE_STATE read and no open timer near it leaves no trace at the ports, and
 is only counted. The ring watch adds control port reads while a timer is
 due, so the timing of other register accesses in those runs shifts by a few
 cycles.
+
+The wheel model knows a start only once its last beat has left, and the lane
+slot of a replace or cancel only once its response has arrived. It therefore
+runs at least 64 cycles behind the simulation, and a report that would need
+an input it learns later counts as a late input in the run summary. A
+replace or cancel that passes the lane and is then killed on egress shows
+only its KILLED reject, so its lane slot is covered by the allowance above.
 
 The specification does not say in which cycle a strategy heartbeat counts
 for its port watchdog. The model counts it 2 cycles after its beat is

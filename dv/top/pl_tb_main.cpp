@@ -118,9 +118,12 @@ int main(int argc, char** argv) {
               (unsigned long long)m.egress_messages, (unsigned long long)m.dropcopy_applied,
               (unsigned long long)m.echoes);
   if (m.deadline_reports)
-    std::printf("missed-deadline reports: %llu, latest %llu cycles after its due time, closest %llu cycles inside its "
-                "window\n", (unsigned long long)m.deadline_reports, (unsigned long long)m.deadline_latest,
-                (unsigned long long)(m.deadline_margin == UINT64_MAX ? 0 : m.deadline_margin));
+    std::printf("missed-deadline reports: %llu, %llu in the exact cycle of a quiet lane, latest %llu cycles after its "
+                "due time\n", (unsigned long long)m.deadline_reports, (unsigned long long)m.wheel_exact,
+                (unsigned long long)m.deadline_latest);
+  if (m.wheel_late_inputs())
+    std::printf("wheel model: %llu inputs arrived after it had passed their cycle\n",
+                (unsigned long long)m.wheel_late_inputs());
   if (m.watch_lost)
     std::printf("ring watch: %llu trip records lost, %llu reports placed from the responses, %llu answers that may "
                 "have come after a report\n", (unsigned long long)m.watch_lost, (unsigned long long)m.deadline_inferred,

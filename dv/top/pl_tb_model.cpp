@@ -23,15 +23,6 @@ constexpr uint64_t kRingDelay = 2;
 // specification does not give this cycle, and the block's port watchdog expiries place it here.
 constexpr uint64_t kStrategyHeartbeatDelay = 2;
 
-// Missed-deadline report window: the bucket length, the cost of each other timer in the bucket and of each
-// earlier report waiting for a lane slot, and the starts all start queues can hold
-constexpr uint64_t kBucketCycles = 256;
-constexpr uint64_t kBucketTimerCycles = 3;
-constexpr uint64_t kWaitingReportCycles = 16;
-constexpr uint64_t kQueuedStarts = 32;
-// The window bounds the cycle the wheel makes a report. The report can then wait up to 16 cycles for its lane
-// slot and is decided 6 cycles after select, and the ring time gives that decision cycle.
-constexpr uint64_t kReportLaneCycles = 16 + 6;
 // Cycles a report already made may take to reach the lane after the wheel is stopped
 constexpr uint64_t kStopGrace = 16;
 
@@ -53,6 +44,14 @@ Model::Model(const Options& options) : opt(options) {
   symbols.resize(kSymbols);
   orders.resize(kHandles);
   dc_latency = options.dc_latency >= 0 ? options.dc_latency : 0;
+  wheel.on_select = [this](uint32_t handle, bool cancel, uint64_t start, uint64_t low, uint64_t high) {
+    wheel_placed(handle, cancel, start, low, high);
+  };
+  wheel.walk_running = [this] { return std::any_of(walk_set.begin(), walk_set.end(), [](bool b) { return b; }); };
+  wheel.ring_blind = [this](uint64_t at) {
+    uint64_t from = 0, to = 0;
+    return blind_overlap(at, at, &from, &to);
+  };
   reset(0);
 }
 
@@ -70,9 +69,7 @@ void Model::reset(uint64_t cycle) {
   timers_by_due.clear();
   unfinished.clear();
   waiting.clear();
-  wheel_starts.clear();
-  wheel_answers.clear();
-  wheel_reports.clear();
+  wheel.reset();
   ring_horizon = cycle;
   blind.clear();
   ambiguous_open = 0;
@@ -148,6 +145,7 @@ void Model::reset(uint64_t cycle) {
 void Model::release(uint64_t cycle) {
   release_cycle = cycle;
   processed_until = cycle;
+  wheel.release(cycle);
 }
 
 void Model::push_event(uint64_t cycle, int kind, Event e, int priority) {
@@ -189,6 +187,7 @@ void Model::run_events(uint64_t until) {
       if (ring_horizon <= before) return;
       continue;
     }
+    wheel_advance(next + 1);
     if (!more) {
       check_windows(next);
       return;
@@ -217,7 +216,7 @@ void Model::process(const Event& e) {
       else apply_table(e.port, e.addr, e.data, e.cycle);
       break;
     case EV_PRICE: apply_price(e.beats, e.cycle); break;
-    case EV_DROPCOPY: apply_dropcopy(e.beats, e.cycle); break;
+    case EV_DROPCOPY: dropcopy_unlinks(e.beats, e.cycle); break;
     case EV_DECISION: decide(sent[e.id], e.cycle); break;
     case EV_WALK_IDLE: walk_idle(e.cycle); break;
     default: break;
@@ -402,6 +401,12 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
   if (decision < s.last_cycle || decision > cycle)
     report.fail(cycle, "response %d: seq %u stamp 0x%08x is outside the message's life", port, r.seq, r.stamp);
   s.decision_cycle = decision;
+
+  // Tell the wheel model which lane slots the message took
+  if (r.kind == RSP_REJECT && r.reason == RSN_KILLED)
+    wheel.unwind(decision, s.intent.type == MSG_NEW ? UINT32_MAX : token_handle(s.intent.token));
+  else if (s.intent.type == MSG_REPLACE || s.intent.type == MSG_CANCEL)
+    wheel.lane_op(decision - 6, token_handle(s.intent.token));
   if (r.kind == RSP_REJECT && r.reason != RSN_KILLED) {
     if (decision < last_lane_reject[port])
       report.fail(cycle, "response %d: lane reject of seq %u overtook a later lane reject (Response order)", port,
@@ -429,7 +434,11 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
   if (m.session != session) report.fail(cycle, "egress %d: message names session %d", session, m.session);
   if (beats[beats.size() - 1] & kTokenRsvdMask)
     report.fail(cycle, "egress %d: token beat has reserved bits set", session);
-  if (ack_timeout && type != MSG_HEARTBEAT) start_timer(m.token & kTokenMask, type == MSG_CANCEL || type == MSG_GATE_CANCEL, start);
+  if (type != MSG_HEARTBEAT) {
+    bool cancel = type == MSG_CANCEL || type == MSG_GATE_CANCEL;
+    wheel.start(session, start, token_handle(m.token), cancel);
+    if (wheel.timeout_at(start)) start_timer(m.token & kTokenMask, cancel, start);
+  }
   EgressRecord rec;
   rec.session = session;
   rec.start = start;
@@ -522,6 +531,8 @@ bool Model::cause_cleared(int scope, uint64_t cycle) const {
 }
 
 void Model::tick(uint64_t now) {
+  wheel.now = now;
+
   // Watchdogs
   for (int i = 0; i < kWatchdogs; i++) {
     Watchdog& w = watchdogs[i];
@@ -605,6 +616,7 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
 void Model::on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   watchdog_heartbeat(18, cycle);
   int type = beats[0] & 0xF;
+  if (beats.size() == 4 && type >= 1 && type < DC_HEARTBEAT) wheel.dropcopy(cycle + 3, token_handle(beats[1]));
   if (beats.size() != 4 || type == 0 || type > DC_HEARTBEAT) stats.dc_discarded++;
   else if (type == DC_HEARTBEAT) stats.dc_heartbeats++;
   Event e;
@@ -704,7 +716,16 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
     watchdogs[i].expired = false;
   }
   if (addr == reg::HEARTBEAT) watchdog_heartbeat(port == DESK ? 16 : 17, cycle + 1);
-  if (addr == reg::ACK_TIMEOUT && port == DESK) ack_timeout = data;
+  if (addr == reg::ACK_TIMEOUT && port == DESK) {
+    ack_timeout = data;
+    wheel.set_timeout(cycle + 2, data);
+  }
+  if (addr == reg::TABLE_INDEX) table_index[port] = data;
+  if (addr == reg::TABLE_CMD && (data & (1u << 8))) {
+    int table = data & 3;
+    wheel.table_command(cycle, table == TABLE_SLOT && (data & (1u << 4)),
+                        table == TABLE_ORDER ? int(table_index[port]) : -1);
+  }
   if (addr == reg::EPOCH && port == DESK && !epoch_written) {
     epoch_written = true;
     epoch = data & 0xFFFFFF;
@@ -1528,13 +1549,12 @@ void Model::start_timer(uint64_t token, bool cancel, uint64_t start) {
   t.token = token;
   t.cancel = cancel;
   t.start = start;
-  t.due = start + ack_timeout;
+  t.due = start + wheel.timeout_at(start);
   size_t index = timers.size();
   timers.push_back(t);
   handle_timers[token_handle(token)].push_back(index);
   timers_by_due.emplace(t.due, index);
   unfinished.emplace(t.due, index);
-  wheel_starts.insert(std::upper_bound(wheel_starts.begin(), wheel_starts.end(), start), start);
   Event e;
   e.id = int(index);
   push_event(t.due, EV_DEADLINE, e, 0);
@@ -1576,7 +1596,6 @@ void Model::close_timers(uint32_t handle, uint64_t cycle) {
   for (size_t index : it->second) {
     Timer& t = timers[index];
     if (t.closed != UINT64_MAX || t.start > cycle || timer_open(t)) continue;
-    wheel_answers.push_back(cycle);
 
     // Answered in its window while the ring watch was blind, so the block may have reported it first
     uint64_t from = 0, to = 0;
@@ -1602,45 +1621,69 @@ void Model::timer_due(size_t index, uint64_t cycle) {
   t.waiting = true;
   t.account = orders[token_handle(t.token)].account;
   waiting.push_back(index);
-
-  // Other timers linked in the bucket, whichever way the buckets are aligned, and the starts still queued
-  uint64_t others = 0;
-  auto last = timers_by_due.upper_bound(t.due + kBucketCycles - 1);
-  for (auto it = timers_by_due.lower_bound(t.due >= kBucketCycles ? t.due - kBucketCycles + 1 : 0); it != last; ++it)
-    if (it->second != index && timers[it->second].closed >= t.due) others++;
-  uint64_t from = t.due > kBucketCycles ? t.due - kBucketCycles : 0;
-  uint64_t queued = std::upper_bound(wheel_starts.begin(), wheel_starts.end(), t.due - 1) -
-                    std::lower_bound(wheel_starts.begin(), wheel_starts.end(), from);
-  t.base = t.due + kBucketCycles + kBucketTimerCycles * others + std::min<uint64_t>(kQueuedStarts, queued) +
-           kReportLaneCycles;
   report.debug("[%8llu] model: %s timer of handle %u due, started in cycle %llu", (unsigned long long)cycle,
                t.cancel ? "cancel" : "request", token_handle(t.token), (unsigned long long)t.start);
 }
 
-// First cycle after the report window of a due timer, from what is known through cycle known. The window grows
-// with the starts, answers and reports that come after the due time, so the end is the least fixed point
+// First cycle after the report window of a due timer. The window is open until the wheel model places the
+// report in its lane slot
 uint64_t Model::window_end(size_t index, uint64_t known) const {
+  (void)known;
   const Timer& t = timers[index];
-  uint64_t due = t.due;
-  auto count = [](const std::vector<uint64_t>& v, uint64_t from, uint64_t to) {
-    if (to < from) return uint64_t(0);
-    return uint64_t(std::upper_bound(v.begin(), v.end(), to) - std::lower_bound(v.begin(), v.end(), from));
-  };
-  // A lost record may be a report anywhere in its span
-  auto lost = [&](uint64_t to) {
-    uint64_t n = 0;
-    for (const auto& span : blind)
-      if (span.to >= due && span.from <= to) n += span.lost;
-    return n;
-  };
-  uint64_t x = due;
-  while (true) {
-    uint64_t grown = count(wheel_starts, due, x) + count(wheel_answers, due, x) +
-                     kWaitingReportCycles * (x > due ? count(wheel_reports, due, x - 1) + lost(x - 1) : 0);
-    uint64_t g = t.base + 1 + grown;
-    if (g <= x || x > known) return x;
-    x = g;
+  return t.placed ? t.window_end : UINT64_MAX;
+}
+
+void Model::wheel_advance(uint64_t limit) {
+  wheel.ring_known = ring_horizon;
+  wheel.advance(limit);
+}
+
+// The wheel model selected a report for the lane. Its decision must fall from the cycle the rules give in a
+// quiet lane to the cycle that unseen table commands, unwinds and walk reads can delay it to
+void Model::wheel_placed(uint32_t handle, bool cancel, uint64_t start, uint64_t low, uint64_t high) {
+  auto it = handle_timers.find(handle);
+  if (it == handle_timers.end()) return;
+  for (size_t index : it->second) {
+    Timer& t = timers[index];
+    if (t.cancel != cancel || t.start != start || t.placed) continue;
+    t.placed = true;
+    t.low = low;
+    t.window_end = high + 1;
+    report.debug("[%8llu] model: %s of handle %u placed for decision in cycles %llu to %llu",
+                 (unsigned long long)low, cancel ? "cancel" : "request", handle, (unsigned long long)low,
+                 (unsigned long long)high);
+    if (t.reported != UINT64_MAX && !t.inferred && !t.stopped) check_report_slot(t, t.reported);
+    return;
   }
+}
+
+void Model::check_report_slot(const Timer& t, uint64_t cycle) {
+  const char* kind = t.cancel ? "cancel" : "request";
+  uint32_t handle = token_handle(t.token);
+  if (cycle < t.low)
+    report.fail(cycle, "missed-deadline report of the %s of handle %u decided in cycle %llu, %llu cycles before "
+                "cycle %llu, which the wheel's walk and lane slot give (Buckets and reports)", kind, handle,
+                (unsigned long long)cycle, (unsigned long long)(t.low - cycle), (unsigned long long)t.low);
+  else if (cycle >= t.window_end)
+    report.fail(cycle, "missed-deadline report of the %s of handle %u decided in cycle %llu, expected in cycle "
+                "%llu, or by %llu with the unseen lane operations (Buckets and reports)", kind, handle,
+                (unsigned long long)cycle, (unsigned long long)t.low, (unsigned long long)(t.window_end - 1));
+  if (cycle == t.low) wheel_exact++;
+}
+
+// A drop-copy record that clears an unexpired request or cancel unlinks its timer two cycles after its decision
+void Model::dropcopy_unlinks(const std::vector<uint64_t>& beats, uint64_t cycle) {
+  uint32_t handle = token_handle(beats.size() > 1 ? beats[1] : 0);
+  const Order& o = orders[handle];
+  auto open = [&](bool cancel) {
+    if (!o.allocated || o.state == ORDER_FREE) return false;
+    return cancel ? o.cancel_pending && !o.cancel_expired : o.request != REQ_NONE && !o.request_expired;
+  };
+  bool request_before = open(false), cancel_before = open(true);
+  uint64_t request_start = o.request_start, cancel_start = o.cancel_start;
+  apply_dropcopy(beats, cycle);
+  if (request_before && (!open(false) || o.request_start != request_start)) wheel.unlink(cycle + 2, handle, false);
+  if (cancel_before && (!open(true) || o.cancel_start != cancel_start)) wheel.unlink(cycle + 2, handle, true);
 }
 
 // A due timer whose window has closed without a report
@@ -1688,6 +1731,7 @@ void Model::on_ring_record(const TripRecord& record, uint64_t cycle) {
   uint64_t decision = record.tod - tod_offset - 1;
   if (blind_open()) blind.back().to = std::max({blind.back().from, blind.back().through, decision});
   if (record.kind != 1 || record.cause != CAUSE_DC_ACK_DEADLINE) return;
+  wheel.observe(record.detail & 0x3FFF, (record.detail >> 20) & 1, decision);
   if (decision < processed_until) {
     report.fail(cycle, "missed-deadline record of handle %u with time %llu was read after the model passed cycle "
                 "%llu", record.detail & 0x3FFF, (unsigned long long)record.tod, (unsigned long long)processed_until);
@@ -1935,14 +1979,9 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
     report.fail(cycle, "missed-deadline report of the %s of handle %u, which the lane had cleared in cycle %llu, so "
                 "the lane must discard it (Ack-deadline wheel)", kind, handle, (unsigned long long)t.closed);
   else if (!t.stopped) {
-    uint64_t end = t.window_end != UINT64_MAX ? t.window_end : window_end(found, cycle);
-    if (cycle >= end)
-      report.fail(cycle, "missed-deadline report of the %s of handle %u in cycle %llu, %llu cycles after its due "
-                  "time %llu, beyond its window, which ended in cycle %llu (Ack-deadline wheel)", kind, handle,
-                  (unsigned long long)cycle, (unsigned long long)(cycle - t.due), (unsigned long long)t.due,
-                  (unsigned long long)(end - 1));
+    // A report the wheel model has not placed yet is checked when it is placed
+    if (t.placed) check_report_slot(t, cycle);
     if (cycle >= t.due && cycle - t.due > deadline_latest) deadline_latest = cycle - t.due;
-    if (cycle < end && end - cycle < deadline_margin) deadline_margin = end - cycle;
   }
   report.debug("[%8llu] model: missed-deadline report of the %s of handle %u, due %llu", (unsigned long long)cycle,
                kind, handle, (unsigned long long)t.due);
@@ -1957,7 +1996,6 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
   }
   t.reported = cycle;
   finish_timer(found, cycle);
-  wheel_reports.push_back(cycle);
   apply_trip(scope, CAUSE_DC_ACK_DEADLINE, cycle, detail);
 }
 

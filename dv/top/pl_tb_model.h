@@ -8,6 +8,7 @@
 #include <tuple>
 
 #include "pl_tb.h"
+#include "pl_tb_wheel.h"
 
 namespace pl {
 
@@ -150,7 +151,8 @@ struct Timer {
   uint64_t closed = UINT64_MAX;
   uint64_t reported = UINT64_MAX;
   uint64_t window_end = UINT64_MAX;
-  uint64_t base = 0;
+  uint64_t low = 0;
+  bool placed = false;
   int account = 0;
   uint64_t infer_low = 0;
   uint64_t infer_high = 0;
@@ -202,6 +204,8 @@ class Model {
   void on_ring_record(const TripRecord& record, uint64_t cycle);
   void on_ring_gap(uint32_t lost, uint64_t cycle, uint64_t through = 0);
   void check_nonce(uint32_t read, uint64_t cycle);
+
+  uint64_t wheel_late_inputs() const { return wheel.late_inputs; }
 
   // Missed-deadline reports are known through ring_horizon; ring_sync runs the simulation until they are known
   // through the given cycle
@@ -283,7 +287,7 @@ class Model {
   uint64_t killed_at_egress = 0;
   uint64_t deadline_reports = 0;
   uint64_t deadline_latest = 0;
-  uint64_t deadline_margin = UINT64_MAX;
+  uint64_t wheel_exact = 0;
   uint64_t deadline_inferred = 0;
   uint64_t deadline_ambiguous = 0;
   uint64_t watch_lost = 0;
@@ -369,14 +373,13 @@ class Model {
   uint32_t walk_timeout = 0;
 
   // Ack-deadline wheel
+  Wheel wheel;
   std::vector<Timer> timers;
   std::map<uint32_t, std::vector<size_t>> handle_timers;
   std::multimap<uint64_t, size_t> timers_by_due;
   std::multimap<uint64_t, size_t> unfinished;
   std::vector<size_t> waiting;
-  std::vector<uint64_t> wheel_starts;
-  std::vector<uint64_t> wheel_answers;
-  std::vector<uint64_t> wheel_reports;
+  std::array<uint32_t, 2> table_index{};
   bool syncing = false;
 
   // Spans of cycles whose trip records the ring watch lost, and what the ports then tell of the reports in them
@@ -402,6 +405,10 @@ class Model {
   void timer_due(size_t index, uint64_t cycle);
   void apply_report(uint32_t detail, int scope, uint64_t cycle);
   uint64_t window_end(size_t index, uint64_t known) const;
+  void wheel_advance(uint64_t limit);
+  void wheel_placed(uint32_t handle, bool cancel, uint64_t start, uint64_t low, uint64_t high);
+  void check_report_slot(const Timer& t, uint64_t cycle);
+  void dropcopy_unlinks(const std::vector<uint64_t>& beats, uint64_t cycle);
   void check_windows(uint64_t upto);
   void stop_timers(uint64_t cycle);
   void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle);

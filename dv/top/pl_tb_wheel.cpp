@@ -1,0 +1,427 @@
+// Ack-deadline wheel model
+
+#include "pl_tb_wheel.h"
+
+#include <algorithm>
+
+namespace pl {
+
+namespace {
+
+constexpr uint64_t kTickCycles = 256;
+constexpr uint64_t kBuckets = 1024;
+constexpr uint64_t kReportQueue = 4;
+constexpr uint64_t kSweepCycles = kHandles / 2;
+constexpr uint64_t kReportDecision = 6;
+
+// Cycles before a possible select in which a table command or an unwind the ports show can still be waiting
+constexpr uint64_t kCommandReach = 64;
+constexpr uint64_t kUnwindReach = 16;
+
+// Cycles behind the harness that a start may still be unseen, because its last beat has not left
+constexpr uint64_t kInputLag = 64;
+
+}  // namespace
+
+// Inputs
+
+void Wheel::reset() {
+  released = false;
+  timeouts.clear();
+  for (auto& q : starts) q.clear();
+  arriving.clear();
+  unlinks.clear();
+  unlink_arrivals.clear();
+  reports.clear();
+  state.clear();
+  for (auto& b : buckets) b.clear();
+  dropcopy_selects.clear();
+  handle_ops.clear();
+  table_commands.clear();
+  unwinds.clear();
+  observed.clear();
+}
+
+void Wheel::release(uint64_t at) {
+  reset();
+  released = true;
+  base = at;
+  cycle = at;
+  was_on = false;
+  on_since = 0;
+  sweep_end = base + 2 + kSweepCycles - 1;
+  linked_since_sweep = false;
+  last_session = kSessions - 1;
+  walk_tick = 0;
+  loaded = false;
+  has_cursor = false;
+  relink_pending = false;
+  turn_walk = false;
+  writing = Op();
+}
+
+void Wheel::set_timeout(uint64_t at, uint32_t value) {
+  auto it = std::upper_bound(timeouts.begin(), timeouts.end(), std::make_pair(at, UINT32_MAX));
+  timeouts.insert(it, {at, value});
+}
+
+uint32_t Wheel::timeout_at(uint64_t at) const {
+  auto it = std::upper_bound(timeouts.begin(), timeouts.end(), std::make_pair(at, UINT32_MAX));
+  return it == timeouts.begin() ? 0 : std::prev(it)->second;
+}
+
+void Wheel::start(int session, uint64_t at, uint32_t handle, bool cancel) {
+  if (!released || at < base) return;
+  Start s;
+  s.key = key_of(handle, cancel);
+  s.start = at;
+  s.session = session;
+  if (at < cycle) late_inputs++;
+  arriving.emplace(std::max(at, cycle), s);
+}
+
+void Wheel::unlink(uint64_t at, uint32_t handle, bool cancel) {
+  if (!released) return;
+  if (at < cycle) late_inputs++;
+  unlink_arrivals.emplace(std::max(at, cycle), key_of(handle, cancel));
+}
+
+void Wheel::dropcopy(uint64_t select, uint32_t handle) {
+  if (!released) return;
+  if (select < cycle) late_inputs++;
+  dropcopy_selects.emplace(select, handle);
+}
+
+void Wheel::lane_op(uint64_t select, uint32_t handle) {
+  if (!released) return;
+  if (select < cycle) late_inputs++;
+  handle_ops.emplace(select, handle);
+}
+
+void Wheel::unwind(uint64_t at, uint32_t handle) {
+  if (released) unwinds.emplace(at, handle);
+}
+
+void Wheel::table_command(uint64_t at, bool slot_write, int handle) {
+  if (released) table_commands.emplace(at, std::make_pair(slot_write, handle));
+}
+
+void Wheel::observe(uint32_t handle, bool cancel, uint64_t decision) {
+  if (released) observed[key_of(handle, cancel)].insert(decision);
+}
+
+// Simulation
+
+bool Wheel::running(uint64_t at) const { return was_on && at > on_since && at > sweep_end; }
+
+void Wheel::advance(uint64_t limit) {
+  if (!released) return;
+  while (cycle < limit && cycle + kInputLag <= now && !needs_ring(cycle)) {
+    step_cycle();
+    cycle++;
+    if ((cycle & 255) == 0) prune(cycle);
+  }
+}
+
+// A report that an unseen lane operation may hold back is placed from the ring, so the records must be known
+// through its earliest decision
+bool Wheel::needs_ring(uint64_t at) const {
+  if (reports.empty()) return false;
+  const Report& r = reports.front();
+  if (r.withdrawn || r.offered > at || !unknown_possible(at)) return false;
+  if (ring_blind && ring_blind(at + kReportDecision)) return false;
+  return ring_known < at + kReportDecision;
+}
+
+void Wheel::turn_off() {
+  writing = Op();
+  for (auto& q : starts) q.clear();
+  unlinks.clear();
+  reports.clear();
+  relink_pending = false;
+  loaded = false;
+  has_cursor = false;
+  turn_walk = false;
+  state.clear();
+  for (auto& b : buckets) b.clear();
+  if (linked_since_sweep) sweep_end = cycle + 2 + kSweepCycles - 1;
+  linked_since_sweep = false;
+}
+
+uint32_t Wheel::link_bucket(uint64_t due_tick) const {
+  if (due_tick > walk_tick) return due_tick % kBuckets;
+  return (loaded ? walk_tick + 1 : walk_tick) % kBuckets;
+}
+
+void Wheel::link_timer(Key key, uint64_t due_tick, uint64_t start_cycle, uint32_t bucket) {
+  buckets[bucket].push_front(key);
+  TimerState& t = state[key];
+  t.linked = true;
+  t.due_tick = due_tick;
+  t.start = start_cycle;
+  t.bucket = bucket;
+  t.position = buckets[bucket].begin();
+  linked_since_sweep = true;
+}
+
+void Wheel::remove_timer(Key key) {
+  auto it = state.find(key);
+  if (it == state.end() || !it->second.linked) return;
+  TimerState& t = it->second;
+  if (has_cursor && cursor == t.position) {
+    ++cursor;
+    if (cursor == buckets[t.bucket].end()) has_cursor = false;
+  }
+  buckets[t.bucket].erase(t.position);
+  t.linked = false;
+}
+
+void Wheel::withdraw(Key key) {
+  for (auto& q : starts)
+    for (auto& s : q)
+      if (s.key == key) s.withdrawn = true;
+  for (auto& r : reports)
+    if (r.key == key) r.withdrawn = true;
+  if (relink_pending && relink.key == key) relink_pending = false;
+}
+
+void Wheel::write_stage(const Op& op, uint64_t at) {
+  auto linked = [&](Key key) {
+    auto it = state.find(key);
+    return it != state.end() && it->second.linked;
+  };
+  switch (op.kind) {
+    case OP_LINK_START: {
+      // A start that finds its timer linked only removes it and is issued again
+      if (linked(op.key)) {
+        remove_timer(op.key);
+        break;
+      }
+      link_timer(op.key, op.due_tick, op.start, op.bucket);
+      auto& q = starts[op.session];
+      auto it = std::find_if(q.begin(), q.end(), [&](const Start& s) { return s.key == op.key; });
+      if (it != q.end()) q.erase(it);
+      break;
+    }
+    case OP_LINK_MOVED:
+      if (!linked(op.key)) link_timer(op.key, op.due_tick, op.start, op.bucket);
+      break;
+    case OP_REMOVE: remove_timer(op.key); break;
+    case OP_LOAD:
+      has_cursor = !buckets[walk_tick % kBuckets].empty();
+      if (has_cursor) cursor = buckets[walk_tick % kBuckets].begin();
+      break;
+    case OP_STEP: {
+      if (!linked(op.key)) break;
+      TimerState& t = state[op.key];
+      bool unlinking = std::any_of(unlinks.begin(), unlinks.end(), [&](const auto& u) { return u.first == op.key; });
+      if (unlinking) {
+        remove_timer(op.key);
+      } else if (t.due_tick <= walk_tick) {
+        Report r;
+        r.key = op.key;
+        r.start = t.start;
+        r.offered = at + 1;
+        remove_timer(op.key);
+        reports.push_back(r);
+      } else if (t.due_tick % kBuckets != walk_tick % kBuckets) {
+        relink_pending = true;
+        relink.kind = OP_LINK_MOVED;
+        relink.key = op.key;
+        relink.due_tick = t.due_tick;
+        relink.start = t.start;
+        remove_timer(op.key);
+      } else if (has_cursor && cursor == t.position) {
+        ++cursor;
+        if (cursor == buckets[t.bucket].end()) has_cursor = false;
+      }
+      break;
+    }
+    default: break;
+  }
+}
+
+void Wheel::step_cycle() {
+  uint64_t at = cycle;
+
+  // Follow the register
+  uint32_t timeout = timeout_at(at);
+  if (timeout == 0 && was_on) {
+    was_on = false;
+    turn_off();
+  } else if (timeout != 0 && !was_on) {
+    was_on = true;
+    on_since = at;
+  }
+  bool run = running(at);
+  if (!run) {
+    walk_tick = tick_of(at);
+    loaded = false;
+    has_cursor = false;
+  }
+
+  // Choose the operation from the state at the start of the cycle
+  Op issue;
+  std::array<bool, kSessions> dropping{};
+  if (run) {
+    for (int s = 0; s < kSessions; s++) {
+      bool in_write = writing.kind == OP_LINK_START && writing.session == s;
+      dropping[s] = !in_write && !starts[s].empty() && starts[s].front().withdrawn;
+    }
+    bool walk_busy = writing.kind == OP_LOAD || writing.kind == OP_STEP || relink_pending;
+    bool walk_ready = !walk_busy && ((!loaded && walk_tick <= tick_of(at)) ||
+                                     (loaded && (!has_cursor || reports.size() < kReportQueue)));
+    int chosen = -1;
+    for (int i = 1; i <= kSessions && chosen < 0; i++) {
+      int s = (last_session + i) % kSessions;
+      bool in_write = writing.kind == OP_LINK_START && writing.session == s;
+      if (!dropping[s] && !in_write && !starts[s].empty() && starts[s].front().captured < at) chosen = s;
+    }
+    if (!unlinks.empty() && unlinks.front().second <= at) {
+      issue.kind = OP_REMOVE;
+      issue.key = unlinks.front().first;
+      unlinks.pop_front();
+    } else if (relink_pending) {
+      issue = relink;
+      issue.bucket = link_bucket(relink.due_tick);
+      relink_pending = false;
+    } else if (chosen >= 0 && !(turn_walk && walk_ready)) {
+      const Start& s = starts[chosen].front();
+      issue.kind = OP_LINK_START;
+      issue.key = s.key;
+      issue.session = chosen;
+      issue.due_tick = s.due_tick;
+      issue.start = s.start;
+      issue.bucket = link_bucket(s.due_tick);
+      last_session = chosen;
+      turn_walk = true;
+    } else if (walk_ready) {
+      uint32_t bucket = walk_tick % kBuckets;
+      bool aimed = (writing.kind == OP_LINK_START || writing.kind == OP_LINK_MOVED) && writing.bucket == bucket;
+      if (!loaded && (!buckets[bucket].empty() || aimed)) {
+        issue.kind = OP_LOAD;
+        loaded = true;
+      } else if (!loaded) {
+        walk_tick++;
+      } else if (has_cursor) {
+        issue.kind = OP_STEP;
+        issue.key = *cursor;
+      } else {
+        walk_tick++;
+        loaded = false;
+      }
+      turn_walk = false;
+    }
+  }
+
+  // Unlinks arriving now withdraw their timer's starts, reports and relink
+  for (auto it = unlink_arrivals.begin(); it != unlink_arrivals.end() && it->first <= at;) {
+    withdraw(it->second);
+    if (run) unlinks.push_back({it->second, at + 1});
+    it = unlink_arrivals.erase(it);
+  }
+
+  // Write stage of the operation issued last cycle
+  if (run) write_stage(writing, at);
+  writing = run ? issue : Op();
+  for (int s = 0; s < kSessions; s++)
+    if (dropping[s]) starts[s].pop_front();
+
+  // Capture the starts of this cycle
+  for (auto it = arriving.begin(); it != arriving.end() && it->first <= at;) {
+    Start s = it->second;
+    it = arriving.erase(it);
+    uint32_t timeout = timeout_at(s.start);
+    if (timeout == 0) continue;
+    uint64_t due = s.start + timeout;
+    s.due_tick = (due - base + kTickCycles - 6) / kTickCycles;
+    s.captured = at;
+    starts[s.session].push_back(s);
+  }
+
+  select_reports(at);
+}
+
+// Lane slot of the report at the head of the queue
+
+bool Wheel::lane_eligible(uint64_t at, uint32_t handle) const {
+  if (dropcopy_selects.count(at)) return false;
+  for (auto it = dropcopy_selects.lower_bound(at >= 4 ? at - 4 : 0); it != dropcopy_selects.end() && it->first <= at + 4;
+       ++it)
+    if (it->second == handle && it->first != at) return false;
+  for (auto it = handle_ops.lower_bound(at >= 4 ? at - 4 : 0); it != handle_ops.end() && it->first < at; ++it)
+    if (it->second == handle) return false;
+  return true;
+}
+
+bool Wheel::unknown_possible(uint64_t at) const {
+  auto command = table_commands.lower_bound(at >= kCommandReach ? at - kCommandReach : 0);
+  if (command != table_commands.end() && command->first <= at) return true;
+  auto unwind = unwinds.lower_bound(at >= kUnwindReach ? at - kUnwindReach : 0);
+  if (unwind != unwinds.end() && unwind->first <= at) return true;
+  return walk_running && walk_running();
+}
+
+// Cycles the unseen lane operations may take from a report offered in cycle from and selected by cycle to
+uint64_t Wheel::allowance(uint64_t from, uint64_t to, uint32_t handle) const {
+  uint64_t cycles = 0;
+  bool named = walk_running && walk_running();
+  for (auto it = table_commands.lower_bound(from >= kCommandReach ? from - kCommandReach : 0);
+       it != table_commands.end() && it->first <= to; ++it) {
+    cycles += it->second.first ? 2 : 1;
+    if (it->second.second == int(handle)) named = true;
+  }
+  for (auto it = unwinds.lower_bound(from >= kUnwindReach ? from - kUnwindReach : 0);
+       it != unwinds.end() && it->first <= to; ++it) {
+    cycles++;
+    if (it->second == handle) named = true;
+  }
+  return cycles + (named ? 4 : 0);
+}
+
+void Wheel::select_reports(uint64_t at) {
+  if (reports.empty()) return;
+  Report& r = reports.front();
+  if (r.offered > at) return;
+  if (r.withdrawn) {
+    reports.pop_front();
+    return;
+  }
+  uint32_t handle = r.key / 2;
+  if (!lane_eligible(at, handle)) return;
+  if (!r.eligible_seen) {
+    r.eligible_seen = true;
+    r.first_eligible = at;
+  }
+
+  // Hold the report while the ring shows it later and unseen operations can explain the cycles skipped
+  auto& seen = observed[r.key];
+  auto match = seen.lower_bound(r.offered + kReportDecision);
+  if (unknown_possible(at)) {
+    bool hold;
+    if (match != seen.end())
+      hold = *match > at + kReportDecision && r.skipped < allowance(r.offered, *match - kReportDecision, handle);
+    else
+      hold = !(ring_blind && ring_blind(at + kReportDecision)) && r.skipped < allowance(r.offered, at, handle);
+    if (hold) {
+      r.skipped++;
+      return;
+    }
+  }
+  if (match != seen.end() && *match == at + kReportDecision) seen.erase(match);
+  handle_ops.emplace(at, handle);
+  reports_placed++;
+  if (at == r.first_eligible) reports_exact++;
+  if (on_select) on_select(handle, r.key & 1, r.start, r.first_eligible + kReportDecision, at + kReportDecision);
+  reports.pop_front();
+}
+
+void Wheel::prune(uint64_t at) {
+  uint64_t floor = at > 4 * kCommandReach ? at - 4 * kCommandReach : 0;
+  dropcopy_selects.erase(dropcopy_selects.begin(), dropcopy_selects.lower_bound(floor));
+  handle_ops.erase(handle_ops.begin(), handle_ops.lower_bound(floor));
+  table_commands.erase(table_commands.begin(), table_commands.lower_bound(floor));
+  unwinds.erase(unwinds.begin(), unwinds.lower_bound(floor));
+}
+
+}  // namespace pl
