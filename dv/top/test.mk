@@ -83,6 +83,7 @@ TOP_TESTS := \
   deadline-burst@--scenario=deadline-burst~--seed=71~--load=0.015~+verilator+seed+71 \
   deadline-burst-full@--scenario=deadline-burst~--seed=72~--load=0.06~+verilator+seed+72 \
   deadline-burst-1000@--scenario=deadline-burst~--seed=173~--load=0.03~+verilator+seed+173~--ack-timeout=1000 \
+  deadline-burst-3000@--scenario=deadline-burst~--seed=174~--load=0.02~+verilator+seed+174~--ack-timeout=3000 \
   deadline-faults-long@--scenario=faults~--seed=338~--cycles=30000~+verilator+seed+338~--ack-timeout=100000 \
   faults-3@--scenario=faults~--seed=336~--cycles=20000~+verilator+seed+336 \
   registers@--scenario=registers \
