@@ -640,10 +640,11 @@ forwarded to the next operation on the same slot, account or port.
 Operations on one order handle are kept apart instead: a strategy message, an
 unwind or a table command enters the select stage only when no operation on
 its handle is in the 4 stages after select and no drop-copy record on that
-handle will enter within 4 cycles. A record counts from the cycle its token
-beat is accepted. Drop-copy records never wait. A drop-copy stream that
-stalls inside a record therefore holds back the admission queue whose head
-names that record's order, while the other queues go on. A replace
+handle will enter within 4 cycles. A record counts from the cycle after its
+token beat is accepted, however long the stream then stalls before its last
+beat. Drop-copy records never wait. A drop-copy stream that stalls inside a
+record therefore holds back the admission queue whose head names that
+record's order, while the other queues go on. A replace
 directly behind a fill of the same order is therefore delayed and checked
 against the filled quantity after that fill. A new order names its handle
 only at its decision, so an order table command also waits while a new order
@@ -1672,7 +1673,8 @@ applies:
 4. the next action of the walk.
 
 The turn passes to the walk whenever a start is issued and back to the starts
-after every action of the walk. It is the starts' turn after reset.
+after every action of the walk. It is the starts' turn after reset. Turning
+the wheel off and on keeps the turn (see `Turning the wheel off`_).
 
 A start is captured in its start cycle and can be issued from the next cycle.
 Each session's queue offers its oldest start, and the sessions that offer one
@@ -1685,9 +1687,13 @@ session offers nothing.
 A drop-copy record that clears a request or a cancel whose expired bit is
 clear sends an unlink of that timer 2 cycles after its lane decision, which is
 cycle *c* + 11 for a record whose last beat is accepted in cycle *c*. No other
-lane operation sends one. In its arrival cycle the unlink withdraws the
-timer's queued starts, its waiting reports and a pending relink of it, and it
-is queued when the wheel runs. It can be issued from the next cycle.
+lane operation sends one. The unlink withdraws the timer's queued starts, its
+waiting reports and a pending relink of it at the end of its arrival cycle.
+What the wheel issues in that cycle, and the report it offers, are therefore
+chosen as if the unlink had not arrived, though a step of the timer in its
+write stage in that cycle makes no report (see below). A start captured in
+that cycle is queued already withdrawn. The unlink is queued when the wheel runs and can be
+issued from the next cycle.
 
 The walk is at a tick *W* and is ready in a cycle in which no load or step is
 in its write stage, no moved timer waits to be linked, and one of these holds:
@@ -1751,9 +1757,12 @@ at the next.
 A link issued while the walk is at tick *W* goes into the bucket of the
 timer's due tick when that tick is after *W*. Otherwise it goes into the bucket
 of *W* + 1 when the walk has loaded the bucket of *W*, and into the bucket of
-*W* when it has not. Every link puts its timer at the head of the bucket, so
-the walk meets the timers of a bucket in the reverse of the order in which
-they were linked.
+*W* when it has not. The bucket counts as loaded from the cycle after the load
+is issued, which is the load's write stage, until the walk ends the bucket. A
+link issued in the load's write stage therefore goes into the bucket of
+*W* + 1, although the cursor is set only at the end of that cycle. Every link
+puts its timer at the head of the bucket, so the walk meets the timers of a
+bucket in the reverse of the order in which they were linked.
 
 The following cases follow from these rules.
 
@@ -1766,7 +1775,11 @@ The following cases follow from these rules.
   An unlink that arrives in the cycle of the first issue or later, but before
   the second issue, withdraws the start, so the timer stays removed.
 * A report still waiting for a lane slot is withdrawn by an unlink of its
-  timer.
+  timer. In the unlink's arrival cycle, though, a report that heads the queue
+  is still offered and can be selected. The lane then decides it after the
+  record that cleared the request and discards it without a trip. A report
+  not selected in that cycle is dropped in the next, in which nothing is
+  offered.
 
 Buckets and reports
 -------------------
@@ -1814,6 +1827,13 @@ hold:
 * no table command and no unwind is ready, or the report has been offered for
   8 cycles and no table command that has waited 8 cycles is ready.
 
+Only records of types 1 to 7 with ``tlast`` on beat 3 are selected. HEARTBEAT
+records and the records discarded whole (see `Record timing and malformed
+records`_) take no lane slot. Each of them still counts for the handle rule of
+`Check lane`_, under the handle in the low bits of its beat 1, from the cycle
+after that beat is accepted until the cycle of its last beat, or of beat 3
+when that beat has no ``tlast``.
+
 The report is decided 6 cycles after its select, and that decision cycle is
 the cause cycle of its trip. The lane discards the report if an earlier lane
 operation has already cleared the request. Otherwise it sets the expired bit
@@ -1837,22 +1857,52 @@ a request, its unlink arrives in 12,037 and takes cycle 12,038, in which the
 walk was ready. The second and first orders are then reported in 12,040 and
 12,042 and decided in 12,047 and 12,049.
 
-Applied cycle by cycle to the egress starts, the drop-copy decisions and the
-writes of ``ACK_TIMEOUT``, these rules give the decision cycle of every report
-exactly, provided no table command, unwind or read of the mass-cancel walk
-comes into the lane. The cycles in which those are selected, and the handles
-the walk reads, do not show at the ports. Each table command or unwind
-selected while a report is offered can delay that report by one cycle (a slot
-table write by two), and a walk read of its handle by up to 4 cycles. A
-report held back in this way also holds the reports behind it and, once 4 are
-queued, the walk. A model that does not follow these operations must
-therefore accept a report later than its rule gives by up to one cycle for
-every table command and unwind selected since the oldest waiting report was
-first offered, one more for each slot table write, and up to 4 more when one
-of them names the report's handle or a mass-cancel walk runs. A start that is
-linked behind the walk while the walk is held back can fall into an earlier
-bucket than the rule gives, so its report can also come earlier, though never
-before its due cycle.
+Applied cycle by cycle to the egress starts, the drop-copy records, the lane
+decisions that the ports show and the writes of ``ACK_TIMEOUT``, these rules
+give the decision cycle of every report exactly, provided no unseen operation
+comes into the lane. The unseen operations are those whose lane slot does not
+show at the ports:
+
+* table commands;
+* unwinds;
+* reads of the mass-cancel walk;
+* replaces and cancels that pass the lane and are then marked dead on egress.
+  Their only response is a KILLED reject stamped at the marking, which can
+  come well after the report.
+
+The cycles in which a report is offered, no drop-copy record is selected and
+no operation that the ports show keeps its handle busy are its *eligible
+cycles*. An unseen operation can only take or block some of them, so the
+report is always selected in an eligible cycle, and its delay is counted in
+eligible cycles rather than in cycles. One lost eligible cycle can cost many
+cycles. Suppose a report is first eligible in cycle 1,000 and a table command
+that has waited 8 cycles takes that cycle. If a drop-copy record on another
+order is selected in 1,001, the report goes in 1,002. If instead a record on
+the report's handle has its token beat accepted in 1,000 and its last beat in
+1,002, the handle is busy from 1,001 to 1,009 and the report goes in 1,010.
+
+Counted from the cycle in which it is first offered, a report is selected in
+one of its first 1 + *n* eligible cycles, where *n* is the sum of:
+
+* one for each table command or unwind selected while the report is offered;
+* one for each slot table write selected while the report is offered or in
+  the cycle before it is first offered;
+* up to 4 for each unseen operation on the report's handle selected from 4
+  cycles before the report is first offered until it is selected.
+
+A walk read or a strategy message never takes a report's slot, because it
+comes after reports in the lane's priority, and it delays a report only
+through the report's handle. The walk's handles do not show at the ports, so
+a model that does not follow the walk must allow 4 for a read of the report's
+handle whenever a mass-cancel walk runs. A new order names no handle until
+its decision, so one marked dead on egress delays no report.
+
+A report held back in this way also holds the reports behind it and, once 4
+are queued, the walk. A model should therefore place each later report from
+the cycle in which the one ahead was actually selected, 6 cycles before its
+decision. A start that is linked behind the walk while the walk is held back
+can fall into an earlier bucket than the rule gives, so its report can also
+come earlier, though never before its due cycle.
 
 Each session's start queue holds 8 starts. While ``ack_timeout`` is not 0
 and a session's queue is full, the next message of that session does not
@@ -1866,30 +1916,39 @@ Turning the wheel off
 ---------------------
 
 An ``ack_timeout`` of 0 turns the wheel off: no timer is started and no
-deadline is missed. A change of ``ack_timeout`` applies to requests that
-start after it.
+deadline is missed. The cycles below are counted from the cycle *B* in which
+``bvalid`` rises for a write of ``ACK_TIMEOUT``, the first cycle in which the
+new value holds. A message that starts in *B* or later is timed with the new
+value. A write that changes one value other than 0 to another has no other
+effect, and neither has a write of 0 while the register holds 0.
 
-When ``ack_timeout`` is set to 0, the operation in its write stage is
-dropped, without a write or a report. The start queues, the unlink queue,
-the bucket walk with its pending relink, the reports waiting for a lane slot
-and the head-valid bits are cleared at the end of the same cycle, and no
-report is offered to the lane from that cycle on. The running timers are
-therefore stopped and never reported. If any timer has been linked since the
-last sweep, the wheel then sweeps its state and previous RAMs and clears
-every word, one word of each bank per cycle, which takes HANDLE_DEPTH/2
-cycles. The sweep begins 2 cycles after the register first reads 0, and the
-sweep after reset begins in cycle 2. A stopped timer does not resume when
-``ack_timeout`` is set again.
+When a write of 0 follows a value other than 0, the wheel stops in *B*. No
+start is captured and no report is offered in *B*, and the operation in its
+write stage is dropped without a write or a report. The wheel still chooses
+an operation in *B* by the rules above and drops it too, but a start chosen
+there moves the session round robin past its session. The start queues, the
+unlink queue, the bucket walk with its pending relink, the report queue and
+the head-valid bits are cleared at the end of *B*. The running timers are
+therefore stopped and never reported, and a stopped timer does not resume
+when ``ack_timeout`` is set again.
 
-The wheel runs again from the cycle after the register reads a value other
-than 0, or from the cycle after the sweep ends if that is later. While it is
-off or sweeping, the walk holds no bucket and its tick follows the clock, so
-in its first running cycle the walk is at the tick of the cycle before and
-has no bucket to catch up.
+If any timer has been linked since the last sweep, the wheel then sweeps its
+state and previous RAMs and clears every word, one word of each bank per
+cycle, in cycles *B* + 2 to *B* + 1 + HANDLE_DEPTH/2. The sweep after reset
+takes cycles 2 to 1 + HANDLE_DEPTH/2 in the same way.
+
+When a write of a value other than 0 follows 0, starts are captured from its
+cycle *B*, and the wheel runs from *B* + 1, or from the cycle after the last
+cycle of the sweep if that is later. While it is off or sweeping, the walk
+holds no bucket and its tick follows the clock, so in its first running cycle
+the walk is at the tick of the cycle before and has no bucket to catch up. The
+turn is as the last operation issued before the stop left it, and the session
+round robin begins after the last session issued, or chosen in the cycle of
+the stop.
 
 If ``ack_timeout`` is set again while the sweep runs, no message starts on
-any session until the sweep ends. A message that starts in the cycle in which
-the timeout is set waits in its start queue and is issued when the wheel runs
+any session until the sweep ends. A message that starts in that write's
+cycle *B* waits in its start queue and is issued when the wheel runs
 again. It keeps the due tick of its start, and if the walk has passed that
 tick, it is linked into the next bucket the walk reaches.
 
@@ -2459,6 +2518,10 @@ the start's answer                queued withdraws the start, and one that
 Ack-deadline wheel: an unlink and The unlink wins. The walk removes the timer
 the bucket walk on one timer      without a report, and a report of it still
                                   waiting for a lane slot is withdrawn
+Ack-deadline wheel: an unlink and The offer stands in the unlink's arrival
+the offer of its timer's report   cycle, and a report selected then is
+                                  discarded at its decision. The report is
+                                  withdrawn from the next cycle
 Ack-deadline wheel: a start of a  The start removes the timer and is issued
 timer still linked                again to link it with its new due time. An
                                   answer that arrives from its first issue
