@@ -14,8 +14,9 @@ controller's ring overflow, walk timeout, walked-scope refusal and written
 epoch. Row DR-34 was found in the synthesis of the wheel, and row DR-35 in
 the lane testbench's readback of freed handles. Rows DR-36 to DR-39 come
 from a review of that fix by concrete cases. Row DR-39 is still open, and its
-fix column gives the change proposed. The last column names the test or run
-that covers each row.
+fix column gives the change proposed. Rows DR-40 and DR-41 come from a review
+of the ack-deadline wheel's report timing by concrete cases. The last column
+names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -483,3 +484,36 @@ that covers each row.
        command's gap and handle clear, a few cycles outside a burst of
        records on its order, so the walk loses at most a few of its reads.
      - Reasoned, no test
+   * - DR-40
+     - The wheel section allowed one cycle of delay for each table command or
+       unwind selected while a report is offered. A report is first eligible
+       in cycle 1,000 and a table command that has waited 8 cycles takes that
+       cycle. A drop-copy record on another order is selected in 1,001, so
+       the report goes in 1,002, two cycles late from one command. With a
+       record on the report's handle whose token beat is accepted in 1,000
+       and last beat in 1,002 instead, the handle is busy until 1,009 and
+       the report goes in 1,010.
+     - Medium
+     - The wheel section counts the delay in eligible cycles, those in which
+       the report is offered, no record is selected and no operation that
+       the ports show keeps its handle busy. A report is selected in one of
+       its first 1 + *n* eligible cycles, with *n* summed over the unseen
+       operations.
+     - test-top-ack-deadline, test-top-deadline-burst,
+       test-top-deadline-burst-full, test-top-deadline-burst-1000 and
+       test-top-deadline-burst-3000 (the model already counts its allowance
+       in eligible cycles)
+   * - DR-41
+     - The list of unseen lane operations left out replaces and cancels that
+       pass the lane and are then marked dead on egress, whose KILLED reject
+       carries the marking cycle. A cancel on handle *h* is selected in
+       cycle *X* - 6 and marked dead in *X* + 3. A report on *h* offered in
+       *X* - 5 is held until *X* - 1, and no port shows why.
+     - Medium
+     - The wheel section lists such replaces and cancels as unseen
+       operations. One on the report's handle, selected from 4 cycles before
+       the report is first offered, adds up to 4 eligible cycles. A new order
+       marked dead names no handle at select and delays no report.
+     - test-top-ack-deadline and the deadline-burst tests, only where the
+       KILLED reject is stamped before the report is selected. The failing
+       case, marked after the report, has no test
