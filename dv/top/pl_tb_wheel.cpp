@@ -141,7 +141,6 @@ void Wheel::turn_off() {
   relink_pending = false;
   loaded = false;
   has_cursor = false;
-  turn_walk = false;
   state.clear();
   for (auto& b : buckets) b.clear();
   if (linked_since_sweep) sweep_end = cycle + 2 + kSweepCycles - 1;
@@ -241,19 +240,88 @@ void Wheel::write_stage(const Op& op, uint64_t at) {
   }
 }
 
+Wheel::Op Wheel::choose(uint64_t at, std::array<bool, kSessions>& dropping) {
+  Op issue;
+  for (int s = 0; s < kSessions; s++) {
+    bool in_write = writing.kind == OP_LINK_START && writing.session == s;
+    dropping[s] = !in_write && !starts[s].empty() && starts[s].front().withdrawn;
+  }
+  bool walk_busy = writing.kind == OP_LOAD || writing.kind == OP_STEP || relink_pending;
+  bool walk_ready = !walk_busy && ((!loaded && walk_tick <= tick_of(at)) ||
+                                   (loaded && (!has_cursor || reports.size() < kReportQueue)));
+  int chosen = -1;
+  for (int i = 1; i <= kSessions && chosen < 0; i++) {
+    int s = (last_session + i) % kSessions;
+    bool in_write = writing.kind == OP_LINK_START && writing.session == s;
+    if (!dropping[s] && !in_write && !starts[s].empty() && starts[s].front().captured < at) chosen = s;
+  }
+
+  if (!unlinks.empty() && unlinks.front().second <= at) {
+    issue.kind = OP_REMOVE;
+    issue.key = unlinks.front().first;
+    unlinks.pop_front();
+  } else if (relink_pending) {
+    issue = relink;
+    issue.bucket = link_bucket(relink.due_tick);
+    relink_pending = false;
+  } else if (chosen >= 0 && !(turn_walk && walk_ready)) {
+    const Start& s = starts[chosen].front();
+    issue.kind = OP_LINK_START;
+    issue.key = s.key;
+    issue.session = chosen;
+    issue.due_tick = s.due_tick;
+    issue.start = s.start;
+    issue.bucket = link_bucket(s.due_tick);
+    last_session = chosen;
+    turn_walk = true;
+  } else if (walk_ready) {
+    uint32_t bucket = walk_tick % kBuckets;
+    bool aimed = (writing.kind == OP_LINK_START || writing.kind == OP_LINK_MOVED) && writing.bucket == bucket;
+    if (!loaded && (!buckets[bucket].empty() || aimed)) {
+      issue.kind = OP_LOAD;
+      loaded = true;
+    } else if (!loaded) {
+      walk_tick++;
+    } else if (has_cursor) {
+      issue.kind = OP_STEP;
+      issue.key = *cursor;
+    } else {
+      walk_tick++;
+      loaded = false;
+    }
+    turn_walk = false;
+  }
+  return issue;
+}
+
 void Wheel::step_cycle() {
   uint64_t at = cycle;
 
   // Follow the register
   uint32_t timeout = timeout_at(at);
-  if (timeout == 0 && was_on) {
-    was_on = false;
-    turn_off();
-  } else if (timeout != 0 && !was_on) {
+  bool stopping = timeout == 0 && was_on;
+  if (timeout != 0 && !was_on) {
     was_on = true;
     on_since = at;
   }
   bool run = running(at);
+
+  // Stop in the bvalid cycle of a write of 0. The operation chosen in that cycle is dropped, but a start
+  // chosen there still moves the session round robin. The turn stays as the last issued operation left it
+  if (stopping) {
+    if (run) {
+      std::array<bool, kSessions> dropping{};
+      bool turn = turn_walk;
+      choose(at, dropping);
+      turn_walk = turn;
+    }
+    was_on = false;
+    turn_off();
+    walk_tick = tick_of(at);
+    unlink_arrivals.erase(unlink_arrivals.begin(), unlink_arrivals.upper_bound(at));
+    arriving.erase(arriving.begin(), arriving.upper_bound(at));
+    return;
+  }
   if (!run) {
     walk_tick = tick_of(at);
     loaded = false;
@@ -263,60 +331,12 @@ void Wheel::step_cycle() {
   // Choose the operation from the state at the start of the cycle
   Op issue;
   std::array<bool, kSessions> dropping{};
-  if (run) {
-    for (int s = 0; s < kSessions; s++) {
-      bool in_write = writing.kind == OP_LINK_START && writing.session == s;
-      dropping[s] = !in_write && !starts[s].empty() && starts[s].front().withdrawn;
-    }
-    bool walk_busy = writing.kind == OP_LOAD || writing.kind == OP_STEP || relink_pending;
-    bool walk_ready = !walk_busy && ((!loaded && walk_tick <= tick_of(at)) ||
-                                     (loaded && (!has_cursor || reports.size() < kReportQueue)));
-    int chosen = -1;
-    for (int i = 1; i <= kSessions && chosen < 0; i++) {
-      int s = (last_session + i) % kSessions;
-      bool in_write = writing.kind == OP_LINK_START && writing.session == s;
-      if (!dropping[s] && !in_write && !starts[s].empty() && starts[s].front().captured < at) chosen = s;
-    }
-    if (!unlinks.empty() && unlinks.front().second <= at) {
-      issue.kind = OP_REMOVE;
-      issue.key = unlinks.front().first;
-      unlinks.pop_front();
-    } else if (relink_pending) {
-      issue = relink;
-      issue.bucket = link_bucket(relink.due_tick);
-      relink_pending = false;
-    } else if (chosen >= 0 && !(turn_walk && walk_ready)) {
-      const Start& s = starts[chosen].front();
-      issue.kind = OP_LINK_START;
-      issue.key = s.key;
-      issue.session = chosen;
-      issue.due_tick = s.due_tick;
-      issue.start = s.start;
-      issue.bucket = link_bucket(s.due_tick);
-      last_session = chosen;
-      turn_walk = true;
-    } else if (walk_ready) {
-      uint32_t bucket = walk_tick % kBuckets;
-      bool aimed = (writing.kind == OP_LINK_START || writing.kind == OP_LINK_MOVED) && writing.bucket == bucket;
-      if (!loaded && (!buckets[bucket].empty() || aimed)) {
-        issue.kind = OP_LOAD;
-        loaded = true;
-      } else if (!loaded) {
-        walk_tick++;
-      } else if (has_cursor) {
-        issue.kind = OP_STEP;
-        issue.key = *cursor;
-      } else {
-        walk_tick++;
-        loaded = false;
-      }
-      turn_walk = false;
-    }
-  }
+  if (run) issue = choose(at, dropping);
 
-  // Unlinks arriving now withdraw their timer's starts, reports and relink
+  // Queue the unlinks arriving now
+  std::vector<Key> arrived;
   for (auto it = unlink_arrivals.begin(); it != unlink_arrivals.end() && it->first <= at;) {
-    withdraw(it->second);
+    arrived.push_back(it->second);
     if (run) unlinks.push_back({it->second, at + 1});
     it = unlink_arrivals.erase(it);
   }
@@ -339,7 +359,9 @@ void Wheel::step_cycle() {
     starts[s.session].push_back(s);
   }
 
+  // Offer the head report, then withdraw for the unlinks of this cycle. A report selected now is still sent
   select_reports(at);
+  for (Key key : arrived) withdraw(key);
 }
 
 // Lane slot of the report at the head of the queue

@@ -127,6 +127,7 @@ class Wheel {
   bool running(uint64_t at) const;
   void turn_off();
   void step_cycle();
+  Op choose(uint64_t at, std::array<bool, kSessions>& dropping);
   bool needs_ring(uint64_t at) const;
   bool lane_eligible(uint64_t at, uint32_t handle) const;
   bool unknown_possible(uint64_t at) const;
