@@ -51,7 +51,9 @@ bool StreamSource::sample(bool tready, uint64_t cycle, Item* done, bool* first) 
   if (beat == 0) {
     first_cycle = cycle;
     *first = true;
+    queue.front().accepted.clear();
   }
+  queue.front().accepted.push_back(cycle);
   beat++;
   if (beat < queue.front().beats.size()) return false;
   *done = queue.front();
@@ -440,7 +442,7 @@ void Env::sample_outputs() {
   bool first = false;
   if (exchange.dropcopy.sample(dut->dropcopy_tready, cycle, &item, &first)) {
     last_dropcopy_cycle = cycle;
-    model->on_dropcopy(item.beats, cycle);
+    model->on_dropcopy(item.beats, item.accepted, cycle);
   }
   if (exchange.refprice.sample(dut->refprice_tready, cycle, &item, &first)) model->on_price(item.beats, cycle);
 

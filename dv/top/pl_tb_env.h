@@ -20,6 +20,7 @@ struct StreamSource {
     std::vector<uint64_t> beats;
     int id = -1;
     uint64_t not_before = 0;
+    std::vector<uint64_t> accepted;
   };
   std::deque<Item> queue;
   size_t beat = 0;

@@ -613,10 +613,17 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
 
 // Drop copy and prices
 
-void Model::on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
+void Model::on_dropcopy(const std::vector<uint64_t>& beats, const std::vector<uint64_t>& accepted,
+                        uint64_t cycle) {
   watchdog_heartbeat(18, cycle);
   int type = beats[0] & 0xF;
-  if (beats.size() == 4 && type >= 1 && type < DC_HEARTBEAT) wheel.dropcopy(cycle + 3, token_handle(beats[1]));
+
+  // Hold the record's handle in the wheel model from the cycle after beat 1
+  bool enters = beats.size() == 4 && type >= 1 && type < DC_HEARTBEAT;
+  uint64_t token = accepted.size() > 1 ? accepted[1] : cycle;
+  if (enters) wheel.dropcopy(token, cycle + 3, token_handle(beats[1]));
+  else if (beats.size() > 1 && accepted.size() == beats.size())
+    wheel.dropcopy_hold(token + 1, accepted[std::min<size_t>(beats.size(), 4) - 1], token_handle(beats[1]));
   if (beats.size() != 4 || type == 0 || type > DC_HEARTBEAT) stats.dc_discarded++;
   else if (type == DC_HEARTBEAT) stats.dc_heartbeats++;
   Event e;

@@ -195,7 +195,7 @@ class Model {
   void on_response(int port, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle);
   void on_egress(int session, const std::vector<uint64_t>& beats, uint64_t start, uint64_t cycle);
   void on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cycle);
-  void on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle);
+  void on_dropcopy(const std::vector<uint64_t>& beats, const std::vector<uint64_t>& accepted, uint64_t cycle);
   void on_price(const std::vector<uint64_t>& beats, uint64_t cycle);
   void on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle, uint8_t strb = 0xF);
   void on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);

@@ -14,6 +14,9 @@ constexpr uint64_t kReportQueue = 4;
 constexpr uint64_t kSweepCycles = kHandles / 2;
 constexpr uint64_t kReportDecision = 6;
 
+// Lane stages after select in which an operation holds its handle
+constexpr uint64_t kHandleStages = 4;
+
 // Cycles before a possible select in which a table command or an unwind the ports show can still be waiting
 constexpr uint64_t kCommandReach = 64;
 constexpr uint64_t kUnwindReach = 16;
@@ -36,6 +39,7 @@ void Wheel::reset() {
   state.clear();
   for (auto& b : buckets) b.clear();
   dropcopy_selects.clear();
+  record_holds.clear();
   handle_ops.clear();
   table_commands.clear();
   unwinds.clear();
@@ -86,10 +90,19 @@ void Wheel::unlink(uint64_t at, uint32_t handle, bool cancel) {
   unlink_arrivals.emplace(std::max(at, cycle), key_of(handle, cancel));
 }
 
-void Wheel::dropcopy(uint64_t select, uint32_t handle) {
+// A record in the lane holds its handle from the cycle after its token beat until 4 cycles after its select
+void Wheel::dropcopy(uint64_t token, uint64_t select, uint32_t handle) {
   if (!released) return;
-  if (select < cycle) late_inputs++;
+  if (token + 1 < cycle) late_inputs++;
   dropcopy_selects.emplace(select, handle);
+  record_holds.emplace(select + kHandleStages, std::make_pair(token + 1, handle));
+}
+
+// A record that never enters the lane still holds the handle of its beat 1 while its beats arrive
+void Wheel::dropcopy_hold(uint64_t from, uint64_t to, uint32_t handle) {
+  if (!released || from > to) return;
+  if (from < cycle) late_inputs++;
+  record_holds.emplace(to, std::make_pair(from, handle));
 }
 
 void Wheel::lane_op(uint64_t select, uint32_t handle) {
@@ -366,12 +379,13 @@ void Wheel::step_cycle() {
 
 // Lane slot of the report at the head of the queue
 
+// An eligible cycle has no drop-copy select and no operation the ports show on the report's handle
 bool Wheel::lane_eligible(uint64_t at, uint32_t handle) const {
   if (dropcopy_selects.count(at)) return false;
-  for (auto it = dropcopy_selects.lower_bound(at >= 4 ? at - 4 : 0); it != dropcopy_selects.end() && it->first <= at + 4;
-       ++it)
-    if (it->second == handle && it->first != at) return false;
-  for (auto it = handle_ops.lower_bound(at >= 4 ? at - 4 : 0); it != handle_ops.end() && it->first < at; ++it)
+  for (auto it = record_holds.lower_bound(at); it != record_holds.end(); ++it)
+    if (it->second.second == handle && it->second.first <= at) return false;
+  for (auto it = handle_ops.lower_bound(at >= kHandleStages ? at - kHandleStages : 0);
+       it != handle_ops.end() && it->first < at; ++it)
     if (it->second == handle) return false;
   return true;
 }
@@ -441,6 +455,7 @@ void Wheel::select_reports(uint64_t at) {
 void Wheel::prune(uint64_t at) {
   uint64_t floor = at > 4 * kCommandReach ? at - 4 * kCommandReach : 0;
   dropcopy_selects.erase(dropcopy_selects.begin(), dropcopy_selects.lower_bound(floor));
+  record_holds.erase(record_holds.begin(), record_holds.lower_bound(floor));
   handle_ops.erase(handle_ops.begin(), handle_ops.lower_bound(floor));
   table_commands.erase(table_commands.begin(), table_commands.lower_bound(floor));
   unwinds.erase(unwinds.begin(), unwinds.lower_bound(floor));

@@ -26,7 +26,8 @@ class Wheel {
   uint32_t timeout_at(uint64_t cycle) const;
   void start(int session, uint64_t cycle, uint32_t handle, bool cancel);
   void unlink(uint64_t cycle, uint32_t handle, bool cancel);
-  void dropcopy(uint64_t select, uint32_t handle);
+  void dropcopy(uint64_t token, uint64_t select, uint32_t handle);
+  void dropcopy_hold(uint64_t from, uint64_t to, uint32_t handle);
   void lane_op(uint64_t select, uint32_t handle);
   void unwind(uint64_t cycle, uint32_t handle);
   void table_command(uint64_t cycle, bool slot_write, int handle);
@@ -118,6 +119,7 @@ class Wheel {
 
   // Lane occupancy
   std::multimap<uint64_t, uint32_t> dropcopy_selects;
+  std::multimap<uint64_t, std::pair<uint64_t, uint32_t>> record_holds;
   std::multimap<uint64_t, uint32_t> handle_ops;
   std::multimap<uint64_t, std::pair<bool, int>> table_commands;
   std::multimap<uint64_t, uint32_t> unwinds;
