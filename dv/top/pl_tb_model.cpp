@@ -311,6 +311,7 @@ void Model::frame(Sent& s) {
     report.fail(s.last_cycle, "harness: port %d reused seq %u while it was outstanding", s.port, seq);
   lane_pending[s.port][seq] = s.id;
   awaiting_egress.emplace(std::make_pair(b[0], b[1]), s.id);
+  if (type == MSG_REPLACE || type == MSG_CANCEL) wheel.pass_entered(s.id, token_handle(s.intent.token), s.last_cycle);
 }
 
 uint64_t Model::stamp_to_cycle(uint32_t stamp, uint64_t now) const {
@@ -403,7 +404,9 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
   s.decision_cycle = decision;
 
   // Tell the wheel model which lane slots the message took
-  if (r.kind == RSP_REJECT && r.reason == RSN_KILLED)
+  bool killed = r.kind == RSP_REJECT && r.reason == RSN_KILLED;
+  if (s.intent.type == MSG_REPLACE || s.intent.type == MSG_CANCEL) wheel.pass_decided(s.id, killed, decision);
+  if (killed)
     wheel.unwind(decision, s.intent.type == MSG_NEW ? UINT32_MAX : token_handle(s.intent.token));
   else if (s.intent.type == MSG_REPLACE || s.intent.type == MSG_CANCEL)
     wheel.lane_op(decision - 6, token_handle(s.intent.token));

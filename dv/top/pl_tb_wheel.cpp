@@ -14,8 +14,10 @@ constexpr uint64_t kReportQueue = 4;
 constexpr uint64_t kSweepCycles = kHandles / 2;
 constexpr uint64_t kReportDecision = 6;
 
-// Lane stages after select in which an operation holds its handle
+// Lane stages after select in which an operation holds its handle, and the eligible cycles one unseen
+// operation on the handle can cost a report
 constexpr uint64_t kHandleStages = 4;
+constexpr uint64_t kHandleDelay = 4;
 
 // Cycles before a possible select in which a table command or an unwind the ports show can still be waiting
 constexpr uint64_t kCommandReach = 64;
@@ -40,6 +42,7 @@ void Wheel::reset() {
   for (auto& b : buckets) b.clear();
   dropcopy_selects.clear();
   record_holds.clear();
+  passes.clear();
   handle_ops.clear();
   table_commands.clear();
   unwinds.clear();
@@ -111,6 +114,26 @@ void Wheel::lane_op(uint64_t select, uint32_t handle) {
   handle_ops.emplace(select, handle);
 }
 
+// A replace or cancel may pass the lane unseen from its last beat until its response. Only a KILLED reject
+// leaves it unseen after that
+void Wheel::pass_entered(int id, uint32_t handle, uint64_t at) {
+  if (!released) return;
+  Pass& pass = passes[id];
+  pass.handle = handle;
+  pass.entered = at;
+}
+
+void Wheel::pass_decided(int id, bool killed, uint64_t decision) {
+  auto it = passes.find(id);
+  if (it == passes.end()) return;
+  if (!killed) {
+    passes.erase(it);
+    return;
+  }
+  it->second.killed = true;
+  it->second.killed_at = decision;
+}
+
 void Wheel::unwind(uint64_t at, uint32_t handle) {
   if (released) unwinds.emplace(at, handle);
 }
@@ -141,7 +164,7 @@ void Wheel::advance(uint64_t limit) {
 bool Wheel::needs_ring(uint64_t at) const {
   if (reports.empty()) return false;
   const Report& r = reports.front();
-  if (r.withdrawn || r.offered > at || !unknown_possible(at)) return false;
+  if (r.withdrawn || r.offered > at || !unknown_possible(r, at)) return false;
   if (ring_blind && ring_blind(at + kReportDecision)) return false;
   return ring_known < at + kReportDecision;
 }
@@ -390,29 +413,51 @@ bool Wheel::lane_eligible(uint64_t at, uint32_t handle) const {
   return true;
 }
 
-bool Wheel::unknown_possible(uint64_t at) const {
+bool Wheel::unknown_possible(const Report& report, uint64_t at) const {
   auto command = table_commands.lower_bound(at >= kCommandReach ? at - kCommandReach : 0);
   if (command != table_commands.end() && command->first <= at) return true;
   auto unwind = unwinds.lower_bound(at >= kUnwindReach ? at - kUnwindReach : 0);
   if (unwind != unwinds.end() && unwind->first <= at) return true;
+  uint64_t from = report.offered >= kHandleStages ? report.offered - kHandleStages : 0;
+  if (hidden_passes(report.key / 2, from, at)) return true;
   return walk_running && walk_running();
 }
 
-// Cycles the unseen lane operations may take from a report offered in cycle from and selected by cycle to
+// Replaces and cancels on the handle that may have passed the lane unseen from cycle from to cycle to
+uint64_t Wheel::hidden_passes(uint32_t handle, uint64_t from, uint64_t to) const {
+  uint64_t count = 0;
+  for (const auto& kv : passes) {
+    const Pass& pass = kv.second;
+    if (pass.handle == handle && pass.entered <= to && (!pass.killed || pass.killed_at >= from)) count++;
+  }
+  return count;
+}
+
+// Eligible cycles that unseen lane operations may take from a report first offered in cycle from and
+// selected by cycle to. Table commands and unwinds are not seen selected, so each counts over the span in
+// which it may still wait for its slot
 uint64_t Wheel::allowance(uint64_t from, uint64_t to, uint32_t handle) const {
   uint64_t cycles = 0;
-  bool named = walk_running && walk_running();
-  for (auto it = table_commands.lower_bound(from >= kCommandReach ? from - kCommandReach : 0);
+  uint64_t early = from >= kHandleStages ? from - kHandleStages : 0;
+
+  // Slots of table commands, with the cycle after a slot table write, and their handles
+  for (auto it = table_commands.lower_bound(early >= kCommandReach ? early - kCommandReach : 0);
        it != table_commands.end() && it->first <= to; ++it) {
-    cycles += it->second.first ? 2 : 1;
-    if (it->second.second == int(handle)) named = true;
+    if (it->first + kCommandReach >= from) cycles += it->second.first ? 2 : 1;
+    if (it->second.second == int(handle)) cycles += kHandleDelay;
   }
-  for (auto it = unwinds.lower_bound(from >= kUnwindReach ? from - kUnwindReach : 0);
+
+  // Slots of unwinds and their handles
+  for (auto it = unwinds.lower_bound(early >= kUnwindReach ? early - kUnwindReach : 0);
        it != unwinds.end() && it->first <= to; ++it) {
-    cycles++;
-    if (it->second == handle) named = true;
+    if (it->first + kUnwindReach >= from) cycles++;
+    if (it->second == handle) cycles += kHandleDelay;
   }
-  return cycles + (named ? 4 : 0);
+
+  // Replaces and cancels killed on egress, and walk reads, delay the report only through its handle
+  cycles += kHandleDelay * hidden_passes(handle, early, to);
+  if (walk_running && walk_running()) cycles += kHandleDelay;
+  return cycles;
 }
 
 void Wheel::select_reports(uint64_t at) {
@@ -433,7 +478,7 @@ void Wheel::select_reports(uint64_t at) {
   // Hold the report while the ring shows it later and unseen operations can explain the cycles skipped
   auto& seen = observed[r.key];
   auto match = seen.lower_bound(r.offered + kReportDecision);
-  if (unknown_possible(at)) {
+  if (unknown_possible(r, at)) {
     bool hold;
     if (match != seen.end())
       hold = *match > at + kReportDecision && r.skipped < allowance(r.offered, *match - kReportDecision, handle);
@@ -456,6 +501,10 @@ void Wheel::prune(uint64_t at) {
   uint64_t floor = at > 4 * kCommandReach ? at - 4 * kCommandReach : 0;
   dropcopy_selects.erase(dropcopy_selects.begin(), dropcopy_selects.lower_bound(floor));
   record_holds.erase(record_holds.begin(), record_holds.lower_bound(floor));
+  for (auto it = passes.begin(); it != passes.end();) {
+    if (it->second.killed && it->second.killed_at < floor) it = passes.erase(it);
+    else ++it;
+  }
   handle_ops.erase(handle_ops.begin(), handle_ops.lower_bound(floor));
   table_commands.erase(table_commands.begin(), table_commands.lower_bound(floor));
   unwinds.erase(unwinds.begin(), unwinds.lower_bound(floor));

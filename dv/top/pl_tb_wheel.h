@@ -29,6 +29,8 @@ class Wheel {
   void dropcopy(uint64_t token, uint64_t select, uint32_t handle);
   void dropcopy_hold(uint64_t from, uint64_t to, uint32_t handle);
   void lane_op(uint64_t select, uint32_t handle);
+  void pass_entered(int id, uint32_t handle, uint64_t cycle);
+  void pass_decided(int id, bool killed, uint64_t decision);
   void unwind(uint64_t cycle, uint32_t handle);
   void table_command(uint64_t cycle, bool slot_write, int handle);
   void observe(uint32_t handle, bool cancel, uint64_t decision);
@@ -75,6 +77,12 @@ class Wheel {
     uint32_t bucket = 0;
     std::list<Key>::iterator position;
   };
+  struct Pass {
+    uint32_t handle = 0;
+    uint64_t entered = 0;
+    bool killed = false;
+    uint64_t killed_at = 0;
+  };
   struct Report {
     Key key = 0;
     uint64_t start = 0;
@@ -120,6 +128,7 @@ class Wheel {
   // Lane occupancy
   std::multimap<uint64_t, uint32_t> dropcopy_selects;
   std::multimap<uint64_t, std::pair<uint64_t, uint32_t>> record_holds;
+  std::map<int, Pass> passes;
   std::multimap<uint64_t, uint32_t> handle_ops;
   std::multimap<uint64_t, std::pair<bool, int>> table_commands;
   std::multimap<uint64_t, uint32_t> unwinds;
@@ -132,7 +141,8 @@ class Wheel {
   Op choose(uint64_t at, std::array<bool, kSessions>& dropping);
   bool needs_ring(uint64_t at) const;
   bool lane_eligible(uint64_t at, uint32_t handle) const;
-  bool unknown_possible(uint64_t at) const;
+  bool unknown_possible(const Report& report, uint64_t at) const;
+  uint64_t hidden_passes(uint32_t handle, uint64_t from, uint64_t to) const;
   uint64_t allowance(uint64_t from, uint64_t to, uint32_t handle) const;
   void select_reports(uint64_t at);
   void remove_timer(Key key);
