@@ -246,33 +246,54 @@ model captures each start in its start cycle with its due tick, sends an
 unlink 2 cycles after the decision of every drop-copy record that clears an
 unexpired request or cancel, and issues removals, relinks, starts and the
 walk's loads and steps in the order, turns and costs the specification
-gives. It keeps the report queue of 4, turns the wheel off and sweeps when
-``ACK_TIMEOUT`` is written 0, and withdraws starts and reports as unlinks
-arrive.
+gives. It keeps the report queue of 4. An unlink withdraws its timer's starts
+and reports at the end of its arrival cycle, so a report at the head of the
+queue can still be selected in that cycle, and the lane then discards it.
+
+When ``ACK_TIMEOUT`` is written 0, the model stops the wheel in the write's
+bvalid cycle. It still chooses an operation in that cycle and drops it, and a
+start chosen there moves the session round robin. The wheel is then cleared,
+and swept if a timer has been linked since the last sweep. The turn between starts and walk is kept while the wheel is off,
+as the last operation issued before the stop left it.
 
 A report at the head of the queue is offered from the cycle after its step's
-write stage. In a quiet lane the model selects it in the first cycle in which
-no drop-copy record is selected and its handle is free, and expects its
-decision 6 cycles later, exactly. A drop-copy record is selected 3 cycles
-after its last beat, and records of type HEARTBEAT and malformed records are
-taken as never entering the lane. The handle is busy while a drop-copy
-record, a replace or cancel (selected 6 cycles before its decision stamp) or
-the other report of the same order was selected in the 4 cycles before, and
-while a drop-copy record on it will be selected within the next 4 cycles.
+write stage. Its eligible cycles are those in which it is offered, no
+drop-copy record is selected and its handle is not busy. In a quiet lane the
+model selects it in its first eligible cycle and expects its decision 6
+cycles later, exactly. Only records of types 1 to 7 with ``tlast`` on beat 3
+are selected, 3 cycles after their last beat. The handle is busy in these
+cycles:
 
-Table commands, unwinds and the reads of the mass-cancel walk also take lane
-slots, and the ports do not show when. The model assumes one of them may
-compete in any cycle up to 64 cycles after a ``TABLE_CMD`` write with the go
-bit, up to 16 cycles after the stamp of a KILLED reject, and while a
-cancel-on-kill scope is being walked. When a report is eligible in such a
-cycle, the model takes the select cycle from the ring record, as long as the
-report skips no more eligible cycles than this allowance:
+* from the cycle after a selected record's beat 1 is accepted until 4 cycles
+  after the record's select, however long the stream stalls in between;
+* from the cycle after beat 1 of a HEARTBEAT or malformed record until its
+  last beat, or its beat 3 if the record is longer, where the handle is the
+  one in the low bits of beat 1;
+* for 4 cycles after the select of a replace or cancel (6 cycles before its
+  decision stamp) or of the other report of the same order.
 
-* one cycle for each table command written from 64 cycles before the report
-  was first offered, and one more if it writes the slot table;
-* one cycle for each KILLED reject stamped from 16 cycles before;
-* 4 more cycles while a walk runs, or when an order table command or a
-  KILLED replace or cancel names the report's handle.
+Table commands, unwinds, the reads of the mass-cancel walk, and replaces and
+cancels that pass the lane and are then killed on egress also come into the
+lane, and the ports do not show when. The model assumes such an operation
+may come near a report up to 64 cycles after a ``TABLE_CMD`` write with the go
+bit, up to 16 cycles after the stamp of a KILLED reject, while a
+cancel-on-kill scope is being walked, and while a replace or cancel on the
+report's handle may have passed the lane unseen. In that case the model takes
+the select cycle from the ring record, as long as the report is selected in
+one of its first 1 + *n* eligible cycles, counted from the cycle in which it
+is first offered. The allowance *n* is the sum of:
+
+* one for each table command written from 64 cycles before the report was
+  first offered until its select, and one more if it writes the slot table;
+* one for each KILLED reject stamped from 16 cycles before the report was
+  first offered until its select, for the unwind that may follow it;
+* 4 for each order table command and each KILLED replace or cancel that
+  names the report's handle, over the same spans begun 4 cycles earlier;
+* 4 for each replace or cancel on the report's handle whose last beat was
+  accepted by the select and which, when the model places the report, has no
+  response yet or has a KILLED reject stamped no earlier than 4 cycles before
+  the report was first offered;
+* 4 while a mass-cancel walk runs.
 
 The report's window then runs from the decision the quiet lane gives to the
 decision of the record, and the wheel model goes on from the cycle the
@@ -373,7 +394,9 @@ slot of a replace or cancel only once its response has arrived. It therefore
 runs at least 64 cycles behind the simulation, and a report that would need
 an input it learns later counts as a late input in the run summary. A
 replace or cancel that passes the lane and is then killed on egress shows
-only its KILLED reject, so its lane slot is covered by the allowance above.
+only its KILLED reject, which can come long after the report. Its lane slot
+is covered by the allowance above, which counts every replace or cancel on
+the report's handle that is still unanswered when the report is placed.
 
 The specification does not say in which cycle a strategy heartbeat counts
 for its port watchdog. The model counts it 2 cycles after its beat is
