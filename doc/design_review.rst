@@ -514,6 +514,6 @@ names the test or run that covers each row.
        operations. One on the report's handle, selected from 4 cycles before
        the report is first offered, adds up to 4 eligible cycles. A new order
        marked dead names no handle at select and delays no report.
-     - test-top-ack-deadline and the deadline-burst tests, only where the
-       KILLED reject is stamped before the report is selected. The failing
-       case, marked after the report, has no test
+     - test-top-ack-deadline and the deadline-burst tests. The model counts
+       a replace or cancel on the report's handle until its response, so a
+       marking after the report is allowed for, but no test makes one
