@@ -631,6 +631,7 @@ std::vector<ScenarioEntry> all_scenarios() {
   std::vector<ScenarioEntry> list(std::begin(kScenarios), std::end(kScenarios));
   directed_scenarios(list);
   kill_scenarios(list);
+  smp_scenarios(list);
   return list;
 }
 

@@ -81,5 +81,6 @@ struct ScenarioEntry {
 };
 void directed_scenarios(std::vector<ScenarioEntry>& list);
 void kill_scenarios(std::vector<ScenarioEntry>& list);
+void smp_scenarios(std::vector<ScenarioEntry>& list);
 
 }  // namespace pl

@@ -93,7 +93,17 @@ TOP_TESTS := \
   ring-overflow@--scenario=ring-overflow~--seed=71~+verilator+seed+71 \
   reset-during-walk@--scenario=reset-during-walk~--seed=72~+verilator+seed+72 \
   reset-during-walk-timeout@--scenario=reset-during-walk~--walk-timeout=3000~--seed=73~+verilator+seed+73 \
-  epoch@--scenario=epoch~--seed=74~+verilator+seed+74
+  epoch@--scenario=epoch~--seed=74~+verilator+seed+74 \
+  smp-cross@--scenario=smp-cross~--seed=81~+verilator+seed+81 \
+  smp-nonparticipant@--scenario=smp-nonparticipant~--seed=82~+verilator+seed+82 \
+  smp-replace@--scenario=smp-replace~--seed=83~+verilator+seed+83 \
+  smp-finish@--scenario=smp-finish~--seed=84~+verilator+seed+84 \
+  smp-distance@--scenario=smp-distance~--seed=85~+verilator+seed+85 \
+  smp-depth@--scenario=smp-depth~--seed=86~+verilator+seed+86 \
+  smp-participation@--scenario=smp-participation~--seed=87~+verilator+seed+87 \
+  smp-table-full@--scenario=smp-table-full~--seed=88~+verilator+seed+88 \
+  smp-kill@--scenario=smp-kill~--seed=89~+verilator+seed+89 \
+  smp-reset@--scenario=smp-reset~--seed=90~--cycles=20000~+verilator+seed+90
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
