@@ -33,6 +33,7 @@ constexpr int kInflightDepth = 64;
 constexpr int kRingDepth = 256;
 constexpr int kKillBound = 8;
 constexpr uint64_t kTokenMask = (1ULL << 48) - 1;
+constexpr int kSmpLevelsMax = 8;
 
 enum MsgType { MSG_NONE = 0, MSG_NEW = 1, MSG_REPLACE = 2, MSG_CANCEL = 3, MSG_HEARTBEAT = 4, MSG_GATE_CANCEL = 5 };
 enum RspKind { RSP_ACK = 1, RSP_REJECT = 2 };
@@ -67,7 +68,9 @@ enum Reason {
   RSN_PORT_RATE = 0x27,
   RSN_ACCOUNT_RATE = 0x28,
   RSN_QUOTA = 0x29,
-  RSN_TABLE_FULL = 0x2A
+  RSN_TABLE_FULL = 0x2A,
+  RSN_SELF_MATCH = 0x2B,
+  RSN_SELF_MATCH_DEPTH = 0x2C
 };
 
 enum DcType {
@@ -119,6 +122,7 @@ constexpr uint32_t ACK_TIMEOUT = 0x002C;
 constexpr uint32_t WALK_TIMEOUT = 0x0030;
 constexpr uint32_t ERROR_ADDR = 0x0034;
 constexpr uint32_t EPOCH = PL_REG_EPOCH;
+constexpr uint32_t SMP_ACCOUNTS = 0x003C;
 constexpr uint32_t SESSION_MODE = 0x0040;
 constexpr uint32_t KILL_ACTION = 0x0060;
 constexpr uint32_t SCOPE_STATE = 0x0070;
@@ -139,6 +143,7 @@ constexpr uint32_t RING_LOST = PL_REG_RING_LOST;
 constexpr uint32_t TENANT_BASE = 0x4000;
 constexpr uint32_t TENANT_STRIDE = 0x0800;
 constexpr uint32_t BLOCK_ID = 0x504C5054;
+constexpr uint32_t BLOCK_VERSION = 0x00010001;
 
 // STATUS fields
 constexpr uint32_t STATUS_INIT_DONE = PL_STATUS_INIT_DONE;
@@ -148,7 +153,7 @@ constexpr uint32_t STATUS_RING_OVERFLOW = PL_STATUS_RING_OVERFLOW;
 constexpr uint32_t STATUS_EPOCH_SET = PL_STATUS_EPOCH_SET;
 }  // namespace reg
 
-enum Table { TABLE_SLOT = 0, TABLE_SYMBOL = 1, TABLE_ORDER = 2 };
+enum Table { TABLE_SLOT = 0, TABLE_SYMBOL = 1, TABLE_ORDER = 2, TABLE_SMP = 3 };
 enum CtlPort { DESK = 0, SAFETY = 1 };
 
 // Run options
@@ -174,6 +179,8 @@ struct Options {
   uint32_t walk_timeout = 0;
   double load = 0.04;
   bool targets = false;
+  bool smp = false;
+  int smp_levels = kSmpLevelsMax;
   uint64_t tod_offset = 0x1000;
 };
 

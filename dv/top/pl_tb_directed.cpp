@@ -990,6 +990,7 @@ void scenario_fairness(Env& env) {
               100 * worst, worst_port, s.weight[worst_port]);
   if (worst > 0.02) report.fail(env.cycle, "fairness: share error %.2f%% exceeds 2%% (Targets)", 100 * worst);
   print_latency(env);
+  if (env.opt.smp) readback_ladders(env, {slot_symbol(0), slot_symbol(7), slot_symbol(15)});
 }
 
 // Missed ack deadlines, a late answer, and the release command
@@ -1204,9 +1205,9 @@ void scenario_registers(Env& env) {
       report.info("[%8llu] %-44s 0x%08x %s", (unsigned long long)env.cycle, what, got, resp ? "SLVERR" : "OKAY");
   };
   check_read(DESK, reg::STATUS, reg::STATUS_INIT_DONE | reg::STATUS_EPOCH_SET, 0, "STATUS after bring-up");
-  check_read(SAFETY, reg::VERSION, 0x00010000, 0, "VERSION");
-  check_read(DESK, 0x003C, 0, 2, "unmapped read");
-  check_read(DESK, reg::ERROR_ADDR, 0x003C, 0, "ERROR_ADDR after it");
+  check_read(SAFETY, reg::VERSION, reg::BLOCK_VERSION, 0, "VERSION");
+  check_read(DESK, 0x000C, 0, 2, "unmapped read");
+  check_read(DESK, reg::ERROR_ADDR, 0x000C, 0, "ERROR_ADDR after it");
   check_read(SAFETY, reg::ERROR_ADDR, 0, 0, "ERROR_ADDR of the other port");
   env.write(SAFETY, 0x3000, 1);
   check_read(SAFETY, reg::ERROR_ADDR, 0x3000, 0, "ERROR_ADDR after an unmapped write");
@@ -1230,6 +1231,12 @@ void scenario_registers(Env& env) {
   env.write(DESK, reg::KILL_ACTION + 4, 0xFFFFFFFF);
   check_read(DESK, reg::KILL_ACTION + 4, 0x1FFFFF, 0, "KILL_ACTION1 keeps [20:0]");
   env.write(DESK, reg::KILL_ACTION + 4, 0);
+  check_read(SAFETY, reg::SMP_ACCOUNTS, 0, 0, "SMP_ACCOUNTS after reset");
+  env.write(SAFETY, reg::SMP_ACCOUNTS, 0x5);
+  check_read(DESK, reg::SMP_ACCOUNTS, 0, 0, "SMP_ACCOUNTS after a safety write");
+  write_smp_accounts(env, 0xFFFFFFFF);
+  check_read(SAFETY, reg::SMP_ACCOUNTS, 0xFFFFFFFF, 0, "SMP_ACCOUNTS keeps all 32 bits");
+  write_smp_accounts(env, 0);
   env.write(DESK, reg::SESSION_MODE + 4, 3);
   check_read(DESK, reg::SESSION_MODE + 4, 3, 0, "SESSION_MODE 3 reads back");
   expect(env, 1, new_order(1, 0, 5, 1), RSN_SESSION_MODE, "mode 3 acts as inhibited");

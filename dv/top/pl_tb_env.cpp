@@ -146,13 +146,15 @@ void AxilMaster::sample(Env& env, int port, bool awready, bool wready, bool bval
     if (awvalid && awready) aw_done = true;
     if (wvalid && wready) w_done = true;
     if (aw_done && w_done && current->accept_cycle == 0 && (awvalid || wvalid)) current->accept_cycle = cycle;
+    if (bvalid && current->bvalid_cycle == 0) current->bvalid_cycle = cycle;
     if (rvalid) report.fail(cycle, "%s: read data during a write", name.c_str());
     if (bvalid && bready) {
       if (!(aw_done && w_done)) report.fail(cycle, "%s: write response before address and data", name.c_str());
       current->resp = bresp;
       current->done = true;
       current->done_cycle = cycle;
-      env.model->on_reg_write(port, current->addr, current->data, bresp, current->accept_cycle, current->strb);
+      env.model->on_reg_write(port, current->addr, current->data, bresp, current->accept_cycle, current->strb,
+                              current->bvalid_cycle);
       current.reset();
     }
   } else {
@@ -668,13 +670,19 @@ bool Env::table_write(int port, int table, uint32_t index, const uint32_t data[8
   return !error;
 }
 
-bool Env::table_read(int port, int table, uint32_t index, uint32_t data[8]) {
+bool Env::table_read(int port, int table, uint32_t index, uint32_t data[8], uint64_t* go_cycle,
+                     uint64_t* done_cycle) {
   write(port, reg::TABLE_INDEX, index);
-  write(port, reg::TABLE_CMD, uint32_t(table) | (1u << 8));
+  auto go = post_write(port, reg::TABLE_CMD, uint32_t(table) | (1u << 8));
+  run_until([&] { return go->done; }, 2000, "table command");
+  if (go_cycle) *go_cycle = go->accept_cycle;
   uint32_t cmd = 0;
   uint64_t start = cycle;
   do {
-    cmd = read(port, reg::TABLE_CMD);
+    auto poll = post_read(port, reg::TABLE_CMD);
+    run_until([&] { return poll->done; }, 2000, "table command status");
+    cmd = poll->rdata;
+    if (done_cycle) *done_cycle = poll->done_cycle;
     if (hung || cycle - start > 4000) {
       report.fail(cycle, "table %d read of entry %u never finished", table, index);
       return false;
@@ -819,6 +827,7 @@ void Env::traffic_step() {
         m.price = o->price + int(pick(rng, 0, 4)) - 2;
         m.qty = o->qty + int(pick(rng, 0, 20)) - 8;
         if (int(m.qty) <= 0) m.qty = 1;
+        if (t.price) m.price = t.price(m, rng);
       }
       m.client_id = (uint32_t(st.port) << 24) | st.client_counter++;
       send(st.port, m);
@@ -831,6 +840,7 @@ void Env::traffic_step() {
     m.side = pick(rng, 0, 1);
     m.client_id = (uint32_t(st.port) << 24) | st.client_counter++;
     model->fill_from_slot(&m, rng);
+    if (t.price) m.price = t.price(m, rng);
     send(st.port, m);
   }
 }
@@ -950,7 +960,8 @@ void Env::exchange_on_egress(int session, const std::vector<uint64_t>& beats) {
     return;
   }
   if (m.type == MSG_REPLACE) {
-    if (it == exchange.book.end() || it->second.done || m.qty <= it->second.filled) {
+    if (it == exchange.book.end() || it->second.done || m.qty <= it->second.filled ||
+        (p.replace_reject_prob > 0 && uniform(rng) < p.replace_reject_prob)) {
       r.type = DC_REPLACE_REJECT;
       if (it != exchange.book.end()) {
         r.side = it->second.side;

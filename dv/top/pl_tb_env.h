@@ -70,6 +70,7 @@ struct AxilMaster {
     uint64_t aw_at = 0;
     uint64_t w_at = 0;
     uint64_t accept_cycle = 0;
+    uint64_t bvalid_cycle = 0;
     uint64_t done_cycle = 0;
   };
   std::string name;
@@ -104,6 +105,8 @@ struct Traffic {
   std::vector<int> sessions{0, 1, 2, 3};
   std::vector<int> slots;
   int max_queue = 2;
+  // Sets the price of each new order and replace when given
+  std::function<uint32_t(const Msg&, Rng&)> price;
 };
 
 struct Strategy {
@@ -145,6 +148,7 @@ struct ExchangePolicy {
   double overfill_prob = 0.0;
   double unknown_token_prob = 0.0;
   double gap_prob = 0.0;
+  double replace_reject_prob = 0.0;
   uint32_t silent_sessions = 0;
 };
 
@@ -232,7 +236,9 @@ class Env {
   int write(int port, uint32_t addr, uint32_t data);
   uint32_t read(int port, uint32_t addr, int* resp = nullptr);
   bool table_write(int port, int table, uint32_t index, const uint32_t data[8]);
-  bool table_read(int port, int table, uint32_t index, uint32_t data[8]);
+  // go_cycle and done_cycle bound the cycle the command reached the lane
+  bool table_read(int port, int table, uint32_t index, uint32_t data[8], uint64_t* go_cycle = nullptr,
+                  uint64_t* done_cycle = nullptr);
 
   // Traffic
   int send(int port, Msg m);

@@ -34,6 +34,8 @@ void usage() {
       "  --load=R            random: messages per cycle offered by each port\n"
       "  --targets           random: fail when a port's 99th-percentile gate latency is above 96\n"
       "  --no-backpressure   keep every ready high\n"
+      "  --smp               turn self-match prevention on where the scenario allows\n"
+      "  --smp-levels=N      ladder levels per symbol and side of the build (8)\n"
       "  --verbose           print every model event\n");
 }
 
@@ -71,6 +73,8 @@ int main(int argc, char** argv) {
     else if (option(a, "--load", &value)) opt.load = std::strtod(value.c_str(), nullptr);
     else if (!std::strcmp(a, "--targets")) opt.targets = true;
     else if (!std::strcmp(a, "--no-backpressure")) opt.backpressure = false;
+    else if (!std::strcmp(a, "--smp")) opt.smp = true;
+    else if (option(a, "--smp-levels", &value)) opt.smp_levels = std::atoi(value.c_str());
     else if (!std::strcmp(a, "--verbose")) opt.verbose = true;
     else if (!std::strcmp(a, "--help")) {
       usage();
@@ -96,6 +100,10 @@ int main(int argc, char** argv) {
   }
   if (opt.action != "inhibit" && opt.action != "cancel-on-kill") {
     std::printf("--action must be inhibit or cancel-on-kill\n");
+    return 2;
+  }
+  if (opt.smp_levels < 1 || opt.smp_levels > kSmpLevelsMax) {
+    std::printf("--smp-levels must be 1 to %d\n", kSmpLevelsMax);
     return 2;
   }
   if (opt.dc_latency < 0) opt.dc_latency = kDcLaneLatency;
@@ -125,6 +133,13 @@ int main(int argc, char** argv) {
     std::printf("ring watch: %llu trip records lost, %llu reports placed from the responses, %llu answers that may "
                 "have come after a report\n", (unsigned long long)m.watch_lost, (unsigned long long)m.deadline_inferred,
                 (unsigned long long)m.deadline_ambiguous);
+  if (m.smp.participation_writes)
+    std::printf("self-match: %llu decisions checked, %llu SELF_MATCH and %llu SELF_MATCH_DEPTH rejects, %llu prices "
+                "tracked and %llu removed, %llu ladder reads (%llu left to killed messages), %llu outcomes explained by "
+                "messages killed on egress\n", (unsigned long long)m.smp.checked, (unsigned long long)m.smp.self_match,
+                (unsigned long long)m.smp.depth, (unsigned long long)m.smp.inserts,
+                (unsigned long long)m.smp.removals, (unsigned long long)m.smp.reads,
+                (unsigned long long)m.smp.reads_skipped, (unsigned long long)m.smp.uncertain);
   if (!m.reason_count.empty()) {
     std::printf("rejects by reason:");
     for (const auto& kv : m.reason_count) std::printf(" %s %llu", reason_name(kv.first), (unsigned long long)kv.second);

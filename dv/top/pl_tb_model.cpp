@@ -52,6 +52,9 @@ Model::Model(const Options& options) : opt(options) {
   slots.resize(kSlots);
   symbols.resize(kSymbols);
   orders.resize(kHandles);
+  ladders.resize(2 * kSymbols);
+  tracked_handles.resize(2 * kSymbols);
+  ladder_states.resize(2 * kSymbols);
   dc_latency = options.dc_latency >= 0 ? options.dc_latency : 0;
   reset(0);
 }
@@ -143,6 +146,15 @@ void Model::reset(uint64_t cycle) {
   symbol_changed.assign(kSymbols, 0);
   prices_cleared_at = 0;
   expected_ring.clear();
+
+  // Every ladder is empty and no account participates
+  smp_history.assign(1, SmpValue{cycle, 0});
+  smp_used = false;
+  for (auto& l : ladders) l.clear();
+  for (auto& t : tracked_handles) t.clear();
+  for (auto& h : ladder_states) h.clear();
+  smp_killed.clear();
+  smp_doubts.clear();
 }
 
 void Model::release(uint64_t cycle) {
@@ -220,6 +232,7 @@ void Model::process(const Event& e) {
     case EV_DROPCOPY: apply_dropcopy(e.beats, e.cycle); break;
     case EV_DECISION: decide(sent[e.id], e.cycle); break;
     case EV_WALK_IDLE: walk_idle(e.cycle); break;
+    case EV_LADDER_READ: apply_ladder_read(e); break;
     default: break;
   }
 }
@@ -333,6 +346,8 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
   if (r.kind == RSP_ACK && r.reason != 0) report.fail(cycle, "response %d: ack with reason 0x%02x", port, r.reason);
   stats.port[port][r.kind == RSP_ACK ? 1 : 2]++;
   if (r.kind == RSP_REJECT && r.reason == RSN_KILLED) stats.port[port][3]++;
+  if (r.kind == RSP_REJECT && r.reason == RSN_SELF_MATCH) stats.port[port][4]++;
+  if (r.kind == RSP_REJECT && r.reason == RSN_SELF_MATCH_DEPTH) stats.port[port][5]++;
 
   // Framer rejects come in message order
   if (r.kind == RSP_REJECT && r.reason < RSN_KILLED) {
@@ -408,6 +423,8 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
                   r.seq);
     last_lane_reject[port] = decision;
   }
+  if (r.kind == RSP_REJECT && r.reason == RSN_KILLED && (s.intent.type == MSG_NEW || s.intent.type == MSG_REPLACE))
+    smp_killed.push_back(s.id);
   Event e;
   e.id = s.id;
   push_event(decision, EV_DECISION, e);
@@ -670,7 +687,7 @@ bool Model::expected_write_resp(int port, uint32_t addr, uint32_t data, int* res
     *resp = 2;
     return true;
   }
-  if (addr == reg::KILL_ACTION || addr == reg::KILL_ACTION + 4) return rw();
+  if (addr == reg::KILL_ACTION || addr == reg::KILL_ACTION + 4 || addr == reg::SMP_ACCOUNTS) return rw();
   if (addr >= reg::SCOPE_STATE && addr < reg::SCOPE_STATE + 16) { *resp = 2; return true; }
   if (addr >= reg::PORT_BASE && addr < reg::PORT_BASE + kPorts * reg::PORT_STRIDE) {
     if ((addr & 0x1F) <= 0x14) return rw();
@@ -687,7 +704,8 @@ bool Model::expected_write_resp(int port, uint32_t addr, uint32_t data, int* res
   return false;
 }
 
-void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle, uint8_t strb) {
+void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle, uint8_t strb,
+                         uint64_t bvalid_cycle) {
   int expected = 2;
   bool known = expected_write_resp(port, addr, data, &expected);
   if (strb != 0xF) known = true, expected = 2;
@@ -710,6 +728,25 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
     epoch = data & 0xFFFFFF;
   }
   if (addr == reg::ECHO_TIMEOUT && port == DESK) echo_timeout = data;
+
+  // Decisions from the cycle bvalid rises see the new participation
+  if (addr == reg::SMP_ACCOUNTS && port == DESK) {
+    uint64_t from = cycle + 2;
+    if (bvalid_cycle && bvalid_cycle != from)
+      report.fail(bvalid_cycle, "SMP_ACCOUNTS write accepted in cycle %llu raised bvalid in cycle %llu, expected %llu "
+                  "(Access rules)", (unsigned long long)cycle, (unsigned long long)bvalid_cycle,
+                  (unsigned long long)from);
+    if (bvalid_cycle) from = bvalid_cycle;
+    if (from < processed_until)
+      report.fail(cycle, "model: SMP_ACCOUNTS write for cycle %llu arrived after the model passed cycle %llu",
+                  (unsigned long long)from, (unsigned long long)processed_until);
+    while (smp_history.size() > 1 && smp_history.back().from >= from) smp_history.pop_back();
+    smp_history.push_back(SmpValue{from, data});
+    if (data) smp_used = true;
+    smp.participation_writes++;
+    report.debug("[%8llu] model: SMP_ACCOUNTS 0x%08x from cycle %llu", (unsigned long long)cycle, data,
+                 (unsigned long long)from);
+  }
   Event e;
   e.port = port;
   e.addr = addr;
@@ -743,8 +780,21 @@ void Model::on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64
   }
   if (addr == reg::ID && (data != reg::BLOCK_ID || resp))
     report.fail(cycle, "%s read of ID gave 0x%08x resp %d", port == DESK ? "desk" : "safety", data, resp);
-  if (addr == reg::VERSION && (data != 0x00010000 || resp))
-    report.fail(cycle, "%s read of VERSION gave 0x%08x", port == DESK ? "desk" : "safety", data);
+  if (addr == reg::VERSION && (data != reg::BLOCK_VERSION || resp))
+    report.fail(cycle, "%s read of VERSION gave 0x%08x, expected 0x%08x (Common registers)",
+                port == DESK ? "desk" : "safety", data, reg::BLOCK_VERSION);
+
+  // The register may change while the read is on its way
+  if ((addr & 0xFFFC) == reg::SMP_ACCOUNTS && !resp) {
+    bool seen = false;
+    for (size_t i = 0; i < smp_history.size(); i++) {
+      uint64_t until = i + 1 < smp_history.size() ? smp_history[i + 1].from : UINT64_MAX;
+      if (smp_history[i].mask == data && until + 8 >= cycle && smp_history[i].from <= cycle + 1) seen = true;
+    }
+    if (!seen)
+      report.fail(cycle, "%s read of SMP_ACCOUNTS gave 0x%08x, the model has 0x%08x (Common registers)",
+                  port == DESK ? "desk" : "safety", data, smp_history.back().mask);
+  }
 }
 
 // A pass in cycle T leaves min(level + rate, cap) - 65536 at the start of T + 1
@@ -1122,7 +1172,7 @@ int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* un
     if (port_held[s.port] >= int(pc.quota)) return RSN_QUOTA;
     if (allocated >= kHandles) return RSN_TABLE_FULL;
   }
-  return RSN_NONE;
+  return smp_predict(s, cycle).exact;
 }
 
 void Model::compute_held(Order& o) const {
@@ -1195,6 +1245,37 @@ void Model::decide(Sent& s, uint64_t cycle) {
   if (!ok && upx && (expected == RSN_NO_PRICE || expected == RSN_COLLAR || observed == RSN_NO_PRICE ||
                      observed == RSN_COLLAR))
     ok = true;
+
+  // Self-match outcomes that a message killed on egress after an unseen lane pass can explain
+  while (!smp_killed.empty() && sent[smp_killed.front()].decision_cycle + 1024 < cycle)
+    smp_killed.erase(smp_killed.begin());
+  SmpPrediction smp_case = smp_predict(s, cycle);
+  auto smp_stage = [](int r) { return r == RSN_NONE || r == RSN_SELF_MATCH || r == RSN_SELF_MATCH_DEPTH; };
+  if (smp_case.applies && expected == smp_case.exact) smp.checked++;
+  if (!ok && smp_case.applies && expected == smp_case.exact && smp_stage(observed) && smp_case.allows(observed)) {
+    ok = true;
+    SmpDoubt doubt;
+    doubt.id = s.id;
+    doubt.cycle = cycle;
+    doubt.ghosts = smp_case.ghosts;
+    char what[160];
+    std::snprintf(what, sizeof what, "port %d %s seq %u got %s, model expects %s", s.port, type_name(m.type), m.seq,
+                  observed ? reason_name(observed) : "ack", expected ? reason_name(expected) : "ack");
+    doubt.what = what;
+    smp_doubt(doubt);
+  }
+  if (ok && observed != expected && (observed == RSN_SELF_MATCH || observed == RSN_SELF_MATCH_DEPTH) &&
+      !smp_case.allows(observed)) {
+    mismatches++;
+    report.fail(cycle, "lane decision: port %d %s seq %u (account %d symbol %d side %d price %u) got %s, but no "
+                "tracked price explains it (Self-match prevention)", s.port, type_name(m.type), m.seq, m.account,
+                m.symbol, m.side, m.price, reason_name(observed));
+  }
+  if (observed == RSN_SELF_MATCH || observed == RSN_SELF_MATCH_DEPTH) {
+    if (observed == RSN_SELF_MATCH) smp.self_match++;
+    else smp.depth++;
+    smp_attribute(s, observed);
+  }
   if (observed == RSN_KILLED && m.type != MSG_CANCEL) {
     // A KILLED reject may come from egress after an earlier lane pass, which took a handle and rate tokens
     port_bucket[s.port].uncertain = true;
@@ -1242,6 +1323,7 @@ void Model::decide(Sent& s, uint64_t cycle) {
     }
   }
   resolve_hidden_pass(s, cycle);
+  smp_resolve(s, cycle);
   if (!ok) {
     mismatches++;
     report.fail(cycle, "lane decision: port %d %s seq %u (session %d account %d slot %d price %u qty %u) got %s, "
@@ -1249,6 +1331,16 @@ void Model::decide(Sent& s, uint64_t cycle) {
                 s.port, type_name(m.type), m.seq, m.session, m.account, m.slot, m.price, m.qty,
                 observed == RSN_NONE ? "ack" : reason_name(observed),
                 expected == RSN_NONE ? "ack" : reason_name(expected));
+    if (smp_case.applies) {
+      auto print = [&](int side) {
+        std::string text;
+        for (const auto& level : smp_ladder(m.symbol, side))
+          text += " " + std::to_string(level.price) + "x" + std::to_string(level.count);
+        return text;
+      };
+      report.info("  participating, price %u; buy ladder:%s; sell ladder:%s", m.price, print(0).c_str(),
+                  print(1).c_str());
+    }
     if (m.type != MSG_CANCEL) {
       const SlotState& sl = slots[m.slot];
       report.info("  side %d; slot %d: position %d open buy %lld open sell %lld limits %u/%u; account %d open "
@@ -1311,6 +1403,12 @@ void Model::decide(Sent& s, uint64_t cycle) {
     o.price = m.price;
     o.qty = m.qty;
     o.request_start = s.egress_start;
+    o.price_tracked = smp_participates(m.account, cycle);
+    if (o.price_tracked && ladder_crosses(ladders[2 * m.symbol + 1 - m.side], m.side, m.price))
+      report.fail(cycle, "self-match: new order of participating account %d (port %d seq %u, symbol %d side %d "
+                  "price %u) was admitted across a tracked price (Self-match prevention)", m.account, s.port, m.seq,
+                  m.symbol, m.side, m.price);
+    smp_apply(o, h, false, false, 0, 0, cycle);
     set_held(o);
     port_held[s.port]++;
     allocated++;
@@ -1328,10 +1426,19 @@ void Model::decide(Sent& s, uint64_t cycle) {
       o.cancel_expired = false;
       o.cancel_start = s.egress_start;
     } else {
+      bool price_tracked = o.price_tracked, new_price_tracked = o.new_price_tracked;
+      uint32_t old_new_price = o.new_price;
       o.request = REQ_REPLACE;
       o.request_start = s.egress_start;
       o.new_price = m.price;
       o.new_qty = m.qty;
+      bool participates = smp_participates(m.account, cycle);
+      o.new_price_tracked = participates && !(o.price_tracked && m.price == o.price);
+      if (participates && ladder_crosses(ladders[2 * m.symbol + 1 - m.side], m.side, m.price))
+        report.fail(cycle, "self-match: replace of participating account %d (port %d seq %u, handle %u, side %d price "
+                    "%u) was admitted across a tracked price (Self-match prevention)", m.account, s.port, m.seq,
+                    token_handle(m.token), m.side, m.price);
+      smp_apply(o, token_handle(m.token), price_tracked, new_price_tracked, o.price, old_new_price, cycle);
       set_held(o);
       take_token(port_bucket[s.port], ports[s.port].rate, ports[s.port].depth, cycle);
       take_token(account_bucket[m.account], accounts[m.account].rate, accounts[m.account].depth, cycle);
@@ -1453,6 +1560,8 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     return;
   }
   dropcopy_applied++;
+  bool price_tracked = o.price_tracked, new_price_tracked = o.new_price_tracked;
+  uint32_t old_price = o.price, old_new_price = o.new_price;
   switch (r.type) {
     case DC_ACK: o.request = REQ_NONE; o.request_expired = false; break;
     case DC_EXCH_REJECT: o.request = REQ_NONE; o.request_expired = false; o.state = ORDER_FINISHED; break;
@@ -1480,6 +1589,14 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
       if (o.filled >= o.qty) o.state = ORDER_FINISHED;
       break;
   }
+
+  // The confirmed replace keeps the new price tracked, and an answered replace no longer holds one
+  if (r.type == DC_REPLACED) {
+    o.price_tracked = new_price_tracked || (price_tracked && old_new_price == old_price);
+    o.new_price_tracked = false;
+  }
+  if (r.type == DC_REPLACE_REJECT) o.new_price_tracked = false;
+  smp_apply(o, h, price_tracked, new_price_tracked, old_price, old_new_price, cycle);
   set_held(o);
   free_if_done(o, h, cycle);
   close_timers(h, cycle);
@@ -1498,6 +1615,7 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
   if (!ok) return;
   o.request = REQ_NONE;
   o.cancel_pending = false;
+  smp_apply(o, handle, o.price_tracked, o.new_price_tracked, o.price, o.new_price, cycle);
   free_if_done(o, handle, cycle);
   close_timers(handle, cycle);
 }
@@ -2040,6 +2158,8 @@ void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bo
     const Order& o = orders[index];
     if (!o.allocated || o.state == ORDER_FREE) {
       expect("state", field(216, 2), ORDER_FREE);
+      expect("price_tracked", field(213, 1), 0);
+      expect("new_price_tracked", field(214, 1), 0);
       if (!handle_uncertain) expect("generation", field(224, 10), o.generation);
       return;
     }
@@ -2056,6 +2176,8 @@ void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bo
     expect("port", field(200, 4), o.port);
     expect("session", field(208, 2), o.session);
     expect("side", field(212, 1), o.side);
+    expect("price_tracked", field(213, 1), o.price_tracked);
+    expect("new_price_tracked", field(214, 1), o.new_price_tracked);
     expect("state", field(216, 2), o.state);
     expect("request", field(218, 2), o.request);
     expect("cancel", field(220, 1), o.cancel_pending);
@@ -2076,13 +2198,14 @@ void Model::check_account_notional(int account, uint64_t buy, uint64_t sell, uin
 
 // Statistics counters
 
-void Model::check_stats(const uint32_t port_stats[][4], const uint32_t session_stats[][4], const uint32_t feed[4],
+void Model::check_stats(const uint32_t port_stats[][6], const uint32_t session_stats[][4], const uint32_t feed[4],
                         uint64_t cycle) {
-  static const char* port_names[] = {"messages", "acks", "rejects", "KILLED rejects"};
+  static const char* port_names[] = {"messages",   "acks", "rejects", "KILLED rejects", "SELF_MATCH rejects",
+                                     "SELF_MATCH_DEPTH rejects"};
   static const char* session_names[] = {"messages sent", "echoes that matched the head", "echo trips",
                                         "gate cancels"};
   for (int p = 0; p < kPorts; p++)
-    for (int i = 0; i < 4; i++)
+    for (int i = 0; i < 6; i++)
       if (port_stats[p][i] != stats.port[p][i])
         report.fail(cycle, "statistics: port %d %s reads %u, model counts %u (Statistics)", p, port_names[i],
                     port_stats[p][i], stats.port[p][i]);
@@ -2486,6 +2609,331 @@ void Model::final_check(uint64_t now) {
     last[rec.session] = s.decision_cycle;
   }
   check_kill_bound(UINT64_MAX);
+  smp_final_check(now);
+}
+
+// Self-match prevention
+
+uint32_t Model::smp_accounts_at(uint64_t cycle) const {
+  uint32_t mask = 0;
+  for (const auto& v : smp_history) {
+    if (v.from > cycle) break;
+    mask = v.mask;
+  }
+  return mask;
+}
+
+std::vector<LadderLevel> Model::smp_ladder(int symbol, int side) const {
+  std::vector<LadderLevel> levels;
+  const auto& ladder = ladders[2 * symbol + side];
+  if (side == 0) {
+    for (auto it = ladder.rbegin(); it != ladder.rend(); ++it) levels.push_back({it->first, it->second});
+  } else {
+    for (const auto& kv : ladder) levels.push_back({kv.first, kv.second});
+  }
+  return levels;
+}
+
+// A buy at price crosses a sell at or below it, a sell a buy at or above it
+bool Model::ladder_crosses(const std::map<uint32_t, uint32_t>& opposite, int side, uint32_t price) const {
+  if (opposite.empty()) return false;
+  return side == 0 ? opposite.begin()->first <= price : opposite.rbegin()->first >= price;
+}
+
+// Prices that new orders and replaces killed on egress, or still unanswered, may hold in the block's ladders of
+// one symbol at some cycle from..to. Such a message passed the lane between its last beat and its KILLED stamp,
+// and its unwind comes some cycles after the stamp. A killed replace may also have kept its order's price
+// tracked past a fill that finished the order in the model.
+std::vector<Model::SmpGhost> Model::smp_ghosts(uint64_t from, uint64_t to, int symbol, int exclude) const {
+  std::vector<SmpGhost> ghosts;
+  auto participated = [&](int account, uint64_t low, uint64_t high) {
+    for (size_t i = 0; i < smp_history.size(); i++) {
+      uint64_t until = i + 1 < smp_history.size() ? smp_history[i + 1].from : UINT64_MAX;
+      if (until > low && smp_history[i].from <= high && ((smp_history[i].mask >> account) & 1)) return true;
+    }
+    return false;
+  };
+  auto consider = [&](const Sent& g, uint64_t end) {
+    const Msg& m = g.intent;
+    if (g.id == exclude || m.symbol != symbol || g.before_reset) return;
+    uint64_t begin = g.last_cycle + 8;
+    if (begin > to || end < from) return;
+    if (!participated(m.account, begin, std::min(end, to))) return;
+    SmpGhost ghost;
+    ghost.id = g.id;
+    ghost.symbol = m.symbol;
+    ghost.side = m.side;
+    ghost.prices.push_back(m.price);
+    if (m.type == MSG_REPLACE) {
+      const Order& o = orders[token_handle(m.token)];
+      if (o.allocated && o.token == m.token) ghost.prices.push_back(o.price);
+    }
+    ghosts.push_back(ghost);
+  };
+  for (int id : smp_killed) consider(sent[id], sent[id].decision_cycle + 64);
+  for (int p = 0; p < kPorts; p++)
+    for (const auto& kv : lane_pending[p]) {
+      const Sent& g = sent[kv.second];
+      if (g.intent.type == MSG_NEW || g.intent.type == MSG_REPLACE) consider(g, UINT64_MAX);
+    }
+  return ghosts;
+}
+
+Model::SmpPrediction Model::smp_predict(const Sent& s, uint64_t cycle) const {
+  SmpPrediction r;
+  const Msg& m = s.intent;
+  if ((m.type != MSG_NEW && m.type != MSG_REPLACE) || !smp_participates(m.account, cycle)) return r;
+  const Order* entry = nullptr;
+  if (m.type == MSG_REPLACE) {
+    const Order& o = orders[token_handle(m.token)];
+    bool current = epoch_written && token_epoch(m.token) == epoch && o.allocated && o.state != ORDER_FREE &&
+                   o.generation == token_generation(m.token);
+    if (!current) return r;
+    entry = &o;
+  }
+  r.applies = true;
+  r.adds = !entry || !(entry->price_tracked && entry->price == m.price);
+  const auto& own = ladders[2 * m.symbol + m.side];
+  const auto& opposite = ladders[2 * m.symbol + 1 - m.side];
+  bool cross = ladder_crosses(opposite, m.side, m.price);
+  bool full = r.adds && !own.count(m.price) && int(own.size()) >= opt.smp_levels;
+  r.exact = cross ? RSN_SELF_MATCH : full ? RSN_SELF_MATCH_DEPTH : RSN_NONE;
+
+  // Any subset of the unseen prices may have been in the ladders at the decision
+  std::vector<SmpGhost> ghosts = smp_ghosts(cycle, cycle, m.symbol, s.id);
+  if (ghosts.empty()) return r;
+  std::map<uint32_t, uint32_t> own_all = own, opposite_all = opposite;
+  for (const auto& g : ghosts) {
+    r.ghosts.push_back(g.id);
+    for (uint32_t price : g.prices) (g.side == m.side ? own_all : opposite_all)[price]++;
+  }
+  r.allow_cross = ladder_crosses(opposite_all, m.side, m.price);
+  own_all.erase(m.price);
+  r.allow_depth = !cross && r.adds && !own.count(m.price) && int(own_all.size()) >= opt.smp_levels;
+  return r;
+}
+
+// Applies the difference between an entry's tracked prices before an operation and after it
+void Model::smp_apply(Order& o, uint32_t handle, bool price_tracked, bool new_price_tracked, uint32_t price,
+                      uint32_t new_price, uint64_t cycle) {
+  if (o.state != ORDER_LIVE) o.price_tracked = o.new_price_tracked = false;
+  if (o.price_tracked && o.new_price_tracked && o.price == o.new_price)
+    report.fail(cycle, "model: handle %u tracks its price %u twice", handle, o.price);
+  std::map<uint32_t, int> delta;
+  if (price_tracked) delta[price]--;
+  if (new_price_tracked) delta[new_price]--;
+  if (o.price_tracked) delta[o.price]++;
+  if (o.new_price_tracked) delta[o.new_price]++;
+  bool changed = false;
+  for (const auto& kv : delta) {
+    if (!kv.second) continue;
+    ladder_change(o.symbol, o.side, kv.first, kv.second, cycle);
+    changed = true;
+  }
+  int key = 2 * o.symbol + o.side;
+  if (o.price_tracked || o.new_price_tracked) tracked_handles[key].insert(handle);
+  else tracked_handles[key].erase(handle);
+  if (!changed) return;
+
+  // More distinct prices than levels means the block admitted a price its ladder had no room for
+  if (int(ladders[key].size()) > opt.smp_levels)
+    report.fail(cycle, "self-match: the %s ladder of symbol %d holds %zu distinct prices after handle %u, more than "
+                "SMP_LEVELS %d (Ladders)", o.side ? "sell" : "buy", o.symbol, ladders[key].size(), handle,
+                opt.smp_levels);
+
+  // Keep the states a readback in flight may see
+  auto& states = ladder_states[key];
+  states.push_back(LadderState{cycle, smp_ladder(o.symbol, o.side)});
+  while (states.size() > 2 && states[1].cycle + 8192 < processed_until) states.pop_front();
+}
+
+void Model::ladder_change(int symbol, int side, uint32_t price, int delta, uint64_t cycle) {
+  auto& ladder = ladders[2 * symbol + side];
+  uint32_t& count = ladder[price];
+  if (delta < 0 && count < uint32_t(-delta)) {
+    report.fail(cycle, "model: removal of price %u from the %s ladder of symbol %d, which holds it %u times", price,
+                side ? "sell" : "buy", symbol, count);
+    ladder.erase(price);
+    return;
+  }
+  count += delta;
+  if (count > uint32_t(kHandles))
+    report.fail(cycle, "model: price %u of the %s ladder of symbol %d counts %u entries, more than HANDLE_DEPTH",
+                price, side ? "sell" : "buy", symbol, count);
+  if (delta > 0) smp.inserts += delta;
+  else smp.removals += -delta;
+  if (count == 0) ladder.erase(price);
+}
+
+// Counts a self-match reject of an in-contract port that another port's tracked order caused
+void Model::smp_attribute(const Sent& s, int reason) {
+  const Msg& m = s.intent;
+  int side = reason == RSN_SELF_MATCH ? 1 - m.side : m.side;
+  for (uint32_t h : tracked_handles[2 * m.symbol + side]) {
+    const Order& o = orders[h];
+    if (o.port == s.port) continue;
+    if (reason == RSN_SELF_MATCH) {
+      auto crosses = [&](uint32_t price) { return m.side == 0 ? price <= m.price : price >= m.price; };
+      if (!((o.price_tracked && crosses(o.price)) || (o.new_price_tracked && crosses(o.new_price)))) continue;
+    }
+    smp.foreign[s.port]++;
+    return;
+  }
+}
+
+// A message named by a doubt is decided. Only a KILLED reject stamped when a scope of the message has just closed
+// can come from egress after a lane pass: marking is stamped in the cycle the lane first sees the scope closed, a
+// drop at the FIFO write at most one cycle later, and the lane rejects everything of a scope closed before that.
+bool Model::killed_after_pass(const Sent& s) const {
+  uint64_t cycle = s.decision_cycle;
+  if (!s.decided || s.rsp.kind != RSP_REJECT || s.rsp.reason != RSN_KILLED || cycle < 2) return false;
+  const Msg& m = s.intent;
+  bool uncertain = false;
+  bool open = true;
+  for (int scope : {scope_of_port(s.port), scope_of_session(m.session), kScopeGlobal, scope_of_account(m.account)})
+    if (scope_state_at(scope, cycle - 2, &uncertain) != SCOPE_ARMED) open = false;
+  return open || uncertain;
+}
+
+// Keeps a doubt until one of its messages is decided, settling it at once by those decided already
+void Model::smp_doubt(SmpDoubt doubt) {
+  std::vector<int> open;
+  for (int id : doubt.ghosts) {
+    if (!sent[id].decided) {
+      open.push_back(id);
+      continue;
+    }
+    if (killed_after_pass(sent[id])) {
+      smp.uncertain++;
+      report.debug("[%8llu] model: %s, explained by port %d seq %u killed on egress", (unsigned long long)doubt.cycle,
+                   doubt.what.c_str(), sent[id].port, sent[id].intent.seq);
+      return;
+    }
+  }
+  if (open.empty()) {
+    if (doubt.id >= 0) mismatches++;
+    report.fail(doubt.cycle, "self-match: %s, and no message that could have held a price then was killed on egress "
+                "(Self-match prevention)", doubt.what.c_str());
+    return;
+  }
+  doubt.ghosts = open;
+  smp_doubts.push_back(doubt);
+}
+
+void Model::smp_resolve(const Sent& s, uint64_t cycle) {
+  if (smp_doubts.empty()) return;
+  bool possible = killed_after_pass(s);
+  for (size_t i = 0; i < smp_doubts.size();) {
+    SmpDoubt& d = smp_doubts[i];
+    auto it = std::find(d.ghosts.begin(), d.ghosts.end(), s.id);
+    if (it == d.ghosts.end()) {
+      i++;
+      continue;
+    }
+    d.ghosts.erase(it);
+    if (possible) {
+      smp.uncertain++;
+      report.debug("[%8llu] model: %s, explained by port %d seq %u killed on egress", (unsigned long long)cycle,
+                   d.what.c_str(), s.port, s.intent.seq);
+      smp_doubts.erase(smp_doubts.begin() + i);
+      continue;
+    }
+    if (d.ghosts.empty()) {
+      if (d.id >= 0) mismatches++;
+      report.fail(d.cycle, "self-match: %s, and no message that could have held a price then was killed on egress "
+                  "(Self-match prevention)", d.what.c_str());
+      smp_doubts.erase(smp_doubts.begin() + i);
+      continue;
+    }
+    i++;
+  }
+}
+
+void Model::check_ladder_read(uint32_t index, const uint32_t data[8], bool error, uint64_t go_cycle,
+                              uint64_t done_cycle) {
+  Event e;
+  e.addr = index;
+  e.id = error;
+  for (int i = 0; i < 8; i++) e.data[i] = data[i];
+  e.beats = {go_cycle, done_cycle};
+  push_event(std::max(done_cycle, processed_until), EV_LADDER_READ, e);
+}
+
+// A table 3 read may have reached the lane in any cycle from its go write to the read that found it done
+void Model::apply_ladder_read(const Event& e) {
+  smp.reads++;
+  uint32_t index = e.addr;
+  int symbol = index & 0xFFF;
+  int side = (index >> 12) & 1;
+  bool counts = (index >> 13) & 1;
+  bool want_error = symbol >= kSymbols;
+  if (bool(e.id) != want_error)
+    report.fail(e.cycle, "table 3 read of index 0x%04x ended with error %d, expected %d (Table access)", index, e.id,
+                want_error);
+  if (e.id) return;
+  uint64_t go = e.beats[0], done = e.beats[1];
+  const auto& states = ladder_states[2 * symbol + side];
+  std::vector<std::vector<LadderLevel>> candidates;
+  candidates.push_back({});
+  for (const auto& st : states) {
+    if (st.cycle <= go) candidates[0] = st.levels;
+    else if (st.cycle < done) candidates.push_back(st.levels);
+  }
+  auto matches = [&](const std::vector<LadderLevel>& levels) {
+    for (int i = 0; i < kSmpLevelsMax; i++) {
+      uint32_t want = 0;
+      if (i < int(levels.size()) && i < opt.smp_levels) want = counts ? levels[i].count : levels[i].price;
+      if (e.data[i] != want) return false;
+    }
+    return true;
+  };
+  for (const auto& c : candidates)
+    if (matches(c)) return;
+
+  std::string got;
+  for (int i = 0; i < kSmpLevelsMax; i++) got += " " + std::to_string(e.data[i]);
+
+  // The block's ladder may also have held the price of a message killed on egress
+  std::vector<SmpGhost> ghosts = smp_ghosts(go, done, symbol, -1);
+  if (!ghosts.empty()) {
+    smp.reads_skipped++;
+    SmpDoubt doubt;
+    doubt.cycle = e.cycle;
+    doubt.what = std::string("table 3 read of the ") + (side ? "sell" : "buy") + " ladder of symbol " +
+                 std::to_string(symbol) + (counts ? " counts" : " prices") + got;
+    for (const auto& g : ghosts) doubt.ghosts.push_back(g.id);
+    smp_doubt(doubt);
+    return;
+  }
+  report.fail(e.cycle, "table 3: %s ladder of symbol %d reads %s%s, which matches no state of the model from cycle "
+              "%llu to %llu (Reading the ladders)", side ? "sell" : "buy", symbol, counts ? "counts" : "prices",
+              got.c_str(), (unsigned long long)go, (unsigned long long)done);
+  for (const auto& c : candidates) {
+    std::string text;
+    for (const auto& level : c) text += " " + std::to_string(level.price) + "x" + std::to_string(level.count);
+    report.info("  model state:%s", text.empty() ? " empty" : text.c_str());
+  }
+}
+
+// Rebuilds every ladder from the order entries and compares it with the one kept along the way
+void Model::smp_final_check(uint64_t now) {
+  for (const auto& d : smp_doubts)
+    report.fail(d.cycle, "self-match: %s, and the messages that could explain it were never decided", d.what.c_str());
+  std::vector<std::map<uint32_t, uint32_t>> rebuilt(2 * kSymbols);
+  int errors = 0;
+  for (uint32_t h = 0; h < uint32_t(kHandles); h++) {
+    const Order& o = orders[h];
+    if (!o.allocated) continue;
+    if (o.state != ORDER_LIVE && (o.price_tracked || o.new_price_tracked) && errors++ < 8)
+      report.fail(now, "model: handle %u is %s with a tracked price", h, o.state == ORDER_FREE ? "free" : "finished");
+    if (o.state != ORDER_LIVE) continue;
+    if (o.price_tracked) rebuilt[2 * o.symbol + o.side][o.price]++;
+    if (o.new_price_tracked) rebuilt[2 * o.symbol + o.side][o.new_price]++;
+  }
+  for (int key = 0; key < 2 * kSymbols; key++)
+    if (rebuilt[key] != ladders[key] && errors++ < 8)
+      report.fail(now, "model: the %s ladder of symbol %d differs from the tracked prices of its entries",
+                  key % 2 ? "sell" : "buy", key / 2);
 }
 
 // Helpers for traffic

@@ -102,6 +102,15 @@ struct Order {
   uint64_t cancel_start = 0;
   int64_t held_qty = 0;
   uint64_t held_notional = 0;
+  bool price_tracked = false;
+  bool new_price_tracked = false;
+};
+
+// One level of a self-match ladder
+struct LadderLevel {
+  uint32_t price = 0;
+  uint32_t count = 0;
+  bool operator==(const LadderLevel& other) const { return price == other.price && count == other.count; }
 };
 
 struct Bucket {
@@ -195,7 +204,9 @@ class Model {
   void on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cycle);
   void on_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle);
   void on_price(const std::vector<uint64_t>& beats, uint64_t cycle);
-  void on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle, uint8_t strb = 0xF);
+  // cycle is the later of the address and data handshakes, bvalid_cycle the cycle bvalid rose (0 when not seen)
+  void on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle, uint8_t strb = 0xF,
+                    uint64_t bvalid_cycle = 0);
   void on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);
   void on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle);
   void on_inhibit(int session, bool level, uint64_t cycle);
@@ -225,12 +236,41 @@ class Model {
                            std::vector<uint64_t>* tokens = nullptr) const;
   void check_inhibit(uint64_t init_done, uint64_t now);
 
-  void check_stats(const uint32_t port_stats[][4], const uint32_t session_stats[][4], const uint32_t feed[4],
+  void check_stats(const uint32_t port_stats[][6], const uint32_t session_stats[][4], const uint32_t feed[4],
                    uint64_t cycle);
+
+  // Self-match prevention
+  //
+  // smp_accounts_at() gives SMP_ACCOUNTS as a lane decision in that cycle samples it, so a write counts from the
+  // cycle its bvalid rose. smp_ladder() gives the ladder of one symbol and side (0 buy, 1 sell) as the model holds
+  // it after the events it has run, most aggressive level first, so call settle() first. check_ladder_read()
+  // checks one table 3 read against every state the ladder had from the go write's handshake to the TABLE_CMD
+  // read that found the command done, once the model has passed that cycle. Order entries carry price_tracked and
+  // new_price_tracked, and order table reads are checked against them.
+  uint32_t smp_accounts_at(uint64_t cycle) const;
+  bool smp_participates(int account, uint64_t cycle) const { return (smp_accounts_at(cycle) >> account) & 1; }
+  std::vector<LadderLevel> smp_ladder(int symbol, int side) const;
+  int smp_levels() const { return opt.smp_levels; }
+  void check_ladder_read(uint32_t index, const uint32_t data[8], bool error, uint64_t go_cycle, uint64_t done_cycle);
+
+  // Self-match results since the start of the run. Foreign counts a port's self-match rejects in which another
+  // port's tracked order takes part.
+  struct SmpCounts {
+    uint64_t checked = 0;
+    uint64_t self_match = 0;
+    uint64_t depth = 0;
+    uint64_t uncertain = 0;
+    uint64_t inserts = 0;
+    uint64_t removals = 0;
+    uint64_t reads = 0;
+    uint64_t reads_skipped = 0;
+    uint64_t participation_writes = 0;
+    uint64_t foreign[kPorts] = {};
+  } smp;
 
   // Statistics as the specification counts them, since the last reset
   struct Stats {
-    uint32_t port[kPorts][4] = {};
+    uint32_t port[kPorts][6] = {};
     uint32_t session[kSessions][4] = {};
     uint32_t dc_applied = 0;
     uint32_t dc_heartbeats = 0;
@@ -303,7 +343,18 @@ class Model {
     uint32_t data[8] = {};
   };
   // Same-cycle events are applied in this order
-  enum EventKind { EV_TRIP, EV_CONFIG, EV_TABLE, EV_PRICE, EV_DROPCOPY, EV_GATE, EV_DECISION, EV_DEADLINE, EV_WALK_IDLE };
+  enum EventKind {
+    EV_TRIP,
+    EV_CONFIG,
+    EV_TABLE,
+    EV_PRICE,
+    EV_DROPCOPY,
+    EV_GATE,
+    EV_DECISION,
+    EV_DEADLINE,
+    EV_WALK_IDLE,
+    EV_LADDER_READ
+  };
   std::multimap<std::tuple<uint64_t, int, int, int>, Event> events;
   uint64_t processed_until = 0;
   int event_serial = 0;
@@ -436,6 +487,67 @@ class Model {
   std::deque<std::pair<uint32_t, uint64_t>> inflight[kSessions];
   uint64_t echo_hold_until[kSessions] = {};
   bool echo_flush_pending[kSessions] = {};
+
+  // Self-match state: SMP_ACCOUNTS by the first decision cycle that sees each value, one ladder per symbol and
+  // side (price to count), the entries that track a price there, and the ladder's recent states for readbacks
+  struct SmpValue {
+    uint64_t from = 0;
+    uint32_t mask = 0;
+  };
+  std::vector<SmpValue> smp_history;
+  bool smp_used = false;
+  std::vector<std::map<uint32_t, uint32_t>> ladders;
+  std::vector<std::set<uint32_t>> tracked_handles;
+  struct LadderState {
+    uint64_t cycle = 0;
+    std::vector<LadderLevel> levels;
+  };
+  std::vector<std::deque<LadderState>> ladder_states;
+  std::vector<int> smp_killed;
+
+  // Outcome of the self-match check for one strategy message. A message that passed the lane unseen and was
+  // killed on egress held its price in the block's ladder from its decision until its unwind, so near such a
+  // message the other outcomes it can cause are allowed too.
+  struct SmpPrediction {
+    bool applies = false;
+    bool adds = false;
+    int exact = RSN_NONE;
+    bool allow_cross = false;
+    bool allow_depth = false;
+    std::vector<int> ghosts;
+    bool allows(int reason) const {
+      return reason == exact || (reason == RSN_SELF_MATCH && allow_cross) ||
+             (reason == RSN_SELF_MATCH_DEPTH && allow_depth);
+    }
+  };
+  SmpPrediction smp_predict(const Sent& s, uint64_t cycle) const;
+  bool ladder_crosses(const std::map<uint32_t, uint32_t>& opposite, int side, uint32_t price) const;
+  struct SmpGhost {
+    int id = 0;
+    int symbol = 0;
+    int side = 0;
+    std::vector<uint32_t> prices;
+  };
+  std::vector<SmpGhost> smp_ghosts(uint64_t from, uint64_t to, int symbol, int exclude) const;
+  void smp_apply(Order& o, uint32_t handle, bool price_tracked, bool new_price_tracked, uint32_t price,
+                 uint32_t new_price, uint64_t cycle);
+  void ladder_change(int symbol, int side, uint32_t price, int delta, uint64_t cycle);
+  void smp_attribute(const Sent& s, int reason);
+
+  // Outcomes that only a message killed on egress explains, until the decisions of those messages show whether
+  // one of them passed the lane before its kill
+  struct SmpDoubt {
+    int id = -1;
+    uint64_t cycle = 0;
+    std::string what;
+    std::vector<int> ghosts;
+  };
+  std::vector<SmpDoubt> smp_doubts;
+  void smp_resolve(const Sent& s, uint64_t cycle);
+  void smp_doubt(SmpDoubt doubt);
+  bool killed_after_pass(const Sent& s) const;
+  void apply_ladder_read(const Event& e);
+  void smp_final_check(uint64_t now);
 
   void decide(Sent& s, uint64_t cycle);
   int predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* uncertain_rate, bool* uncertain_price);

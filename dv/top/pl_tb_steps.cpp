@@ -233,11 +233,11 @@ void check_stats(Env& env) {
   env.wait_quiet(20000);
   env.run(32);
   env.model->settle(env.cycle);
-  uint32_t port_stats[kPorts][4];
+  uint32_t port_stats[kPorts][6];
   uint32_t session_stats[kSessions][4];
   uint32_t feed[4];
   for (int p = 0; p < kPorts; p++)
-    for (int i = 0; i < 4; i++) port_stats[p][i] = env.read(SAFETY, reg::PORT_STATS_BASE + p * reg::PORT_STATS_STRIDE + 4 * i);
+    for (int i = 0; i < 6; i++) port_stats[p][i] = env.read(SAFETY, reg::PORT_STATS_BASE + p * reg::PORT_STATS_STRIDE + 4 * i);
   for (int s = 0; s < kSessions; s++)
     for (int i = 0; i < 4; i++)
       session_stats[s][i] = env.read(SAFETY, reg::SESSION_STATS_BASE + s * reg::SESSION_STATS_STRIDE + 4 * i);
@@ -368,6 +368,29 @@ void readback_order(Env& env, uint32_t handle) {
 
 void readback_orders(Env& env, const std::vector<uint64_t>& tokens) {
   for (uint64_t t : tokens) readback_order(env, token_handle(t));
+}
+
+int write_smp_accounts(Env& env, uint32_t mask) {
+  auto op = env.post_write(DESK, reg::SMP_ACCOUNTS, mask);
+  env.run_until([&] { return op->done; }, 2000, "SMP_ACCOUNTS write");
+  report.info("[%8llu] SMP_ACCOUNTS 0x%08x, seen by decisions from cycle %llu", (unsigned long long)env.cycle, mask,
+              (unsigned long long)op->bvalid_cycle);
+  return op->resp;
+}
+
+void readback_ladder(Env& env, int symbol, int side) {
+  for (int half = 0; half < 2; half++) {
+    uint32_t index = uint32_t(symbol) | uint32_t(side) << 12 | uint32_t(half) << 13;
+    uint32_t data[8];
+    uint64_t go = 0, done = 0;
+    bool ok = env.table_read(DESK, TABLE_SMP, index, data, &go, &done);
+    env.model->check_ladder_read(index, data, !ok, go, done);
+  }
+}
+
+void readback_ladders(Env& env, const std::vector<int>& symbols) {
+  for (int symbol : symbols)
+    for (int side = 0; side < 2; side++) readback_ladder(env, symbol, side);
 }
 
 }  // namespace pl

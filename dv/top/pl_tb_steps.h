@@ -74,6 +74,12 @@ void readback_slots(Env& env, int count);
 void readback_order(Env& env, uint32_t handle);
 void readback_orders(Env& env, const std::vector<uint64_t>& tokens);
 
+// Self-match prevention: SMP_ACCOUNTS from the desk, and table 3 reads of both halves of one side or of both sides
+// of a list of symbols, each checked once the model has passed it
+int write_smp_accounts(Env& env, uint32_t mask);
+void readback_ladder(Env& env, int symbol, int side);
+void readback_ladders(Env& env, const std::vector<int>& symbols);
+
 
 struct ScenarioEntry {
   const char* name;

@@ -173,6 +173,8 @@ const char* reason_name(int reason) {
     case RSN_ACCOUNT_RATE: return "ACCOUNT_RATE";
     case RSN_QUOTA: return "QUOTA";
     case RSN_TABLE_FULL: return "TABLE_FULL";
+    case RSN_SELF_MATCH: return "SELF_MATCH";
+    case RSN_SELF_MATCH_DEPTH: return "SELF_MATCH_DEPTH";
     default: return "?";
   }
 }
