@@ -55,6 +55,11 @@ Option                 Meaning
 ``--targets``          Random scenario: fail when a port's 99th-percentile gate
                        latency is above 96 cycles
 ``--no-backpressure``  Keep every ready high and every source continuous
+``--smp``              Flood, random, idle-latency and fairness scenarios: set
+                       every account's bit in SMP_ACCOUNTS at bring-up
+``--smp-levels=N``     Ladder levels per symbol and side of the build under
+                       test (8 by default). It must match the design's
+                       ``SMP_LEVELS``
 ``--dc-latency=N``     Cycles from a drop-copy record's last beat to its lane
                        decision (9 by default)
 ``--watchdog=N``       End the run as failed after N cycles
@@ -167,6 +172,8 @@ epoch                SESSION_MODE live and cancel-only refused before EPOCH,
                      same ``tod[23:0]`` as the first. A fill naming the order
                      from before it must be an unknown token, although the
                      same order after it has the same handle and generation
+smp-random           Self-match prevention under random traffic, described
+                     below
 ==================== ==========================================================
 
 The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults
@@ -189,6 +196,45 @@ the session at the wanted offset from the predicted report. The offset
 reached is measured from the report's cycle as the event ring gives it. Each
 offset from -8 to 12 is tried up to three times, and the run fails if one is
 never reached.
+
+Self-match runs
+---------------
+
+The smp-random scenario gives accounts 0 to 9 a shared book: each has a slot
+on symbols 100, 101 and 102 (slots 64 to 93). Ports 0 to 11 trade two
+accounts each at the ``--load`` rate, with buys from 9 ticks below the
+reference price to 2 above it and sells the other way round, so that crosses
+are frequent and a side often has all its levels taken. Accounts 0 to 6
+participate at first. The exchange fills, cancels unsolicited, rejects new
+orders and refuses replaces at random.
+
+Each round of about 4,000 cycles flips one account's participation bit under
+traffic, holds one session's egress for 180 cycles, trips a random account of
+the book in the middle of the hold and flips another bit. The account's
+messages queued on the held session are killed on egress and unwound, and
+every second round the trip is cancel-on-kill, so the walk cancels the
+account's orders. A ladder of a random symbol and side is read back every
+400 cycles during traffic. At the end of each round the traffic stops, all six
+ladders are read back at rest, and every tripped scope is reset and armed.
+The run reads back the slots, every order entry used, the event ring and the
+counters, and it fails unless it saw at least one SELF_MATCH and one
+SELF_MATCH_DEPTH reject.
+
+The tests smp-random-1 to smp-random-3 run it on three seeds, the last without
+backpressure. The tests whose names end in ``-smp`` run the isolation,
+fairness, idle-latency and random-ack tests with ``--smp``:
+
+* In the flood scenario every account participates. Each port trades only its
+  own symbols, so a port's self-match rejects can come only from its own
+  orders, which it would also get alone. The run fails if an in-contract
+  port gets a SELF_MATCH or SELF_MATCH_DEPTH reject that a tracked order of
+  another port takes part in, and it prints each port's self-match rejects.
+* In the fairness scenario every buy is placed a tick below the reference and
+  every sell a tick above it. Every order is checked and tracked, none crosses
+  and each side holds one level, so the shares are unchanged.
+* The idle-latency scenario also measures a SELF_MATCH reject, a sell that
+  crosses its own account's resting buy, against the 32-cycle limit.
+* The random scenario reads back the ladders of its 64 symbols at the end.
 
 What the model checks
 =====================
@@ -217,7 +263,8 @@ It checks:
   message;
 * the kill bound, from the cause cycle of every trip to every later start of
   a message of the closed scope;
-* the event ring, the scope states, the nonce and the statistics counters.
+* the event ring, the scope states, the nonce and the statistics counters;
+* the self-match ladders and tracked flags, as described below.
 
 Missed ack deadlines
 --------------------
@@ -282,6 +329,37 @@ The final ring check matches a record of such a timer by handle and span,
 and a placed report by account and span. When a record read later shows that
 a placed report was another timer's, the placement moves to that timer and
 the record is checked as usual.
+
+Self-match prevention
+---------------------
+
+The model keeps SMP_ACCOUNTS with the first decision cycle that sees each
+value, which is the cycle in which ``bvalid`` rose for its write, and samples
+it at each decision stamp. It keeps the two tracked flags of every order
+entry and, for every symbol and side, the multiset of tracked prices. Each
+admission, drop-copy record and release changes the flags as the
+specification's table of tracked prices gives, and the ladder by the
+difference between the entry's tracked prices before and after. From these it
+predicts SELF_MATCH and SELF_MATCH_DEPTH at their place in the reject order.
+
+Independently of the prediction, it fails the run when a participating new
+order or replace is admitted across a tracked price on the other side, when a
+ladder would hold more than ``--smp-levels`` distinct prices, or when a count
+leaves 0 to HANDLE_DEPTH. At the end it rebuilds every ladder from the entries
+and checks that no finished or free entry tracks a price.
+
+A table 3 read is checked against every state its ladder had between the
+handshake of the go write and the TABLE_CMD read that found the command done.
+The check waits until the model has passed that cycle, because a decision is
+known only from its response. Order table reads also check bits 213 and 214.
+
+A new order or replace that is killed on egress held its price in the block's
+ladder from its unseen lane pass until its unwind. When a decision or a ladder
+read can only be explained by such a message, the model waits for the
+message's own KILLED reject and accepts the outcome only if that reject is
+stamped in the cycle a scope of the message had just closed, because only then
+can it come from egress. The run prints how many outcomes were explained in
+this way.
 
 Event ring
 ----------

@@ -935,6 +935,10 @@ void scenario_fairness(Env& env) {
   for (int p = 0; p < kPorts; p++) s.weight[p] = 1 + p % 8;
   if (!bring_up(env, s)) return;
   disable_exchange(env);
+
+  // Every order is checked and tracked, buys a tick below the reference and sells a tick above it, so none crosses
+  // and each side of a symbol holds one level
+  if (env.opt.smp) write_smp_accounts(env, 0xFFFFFFFF);
   for (int p = 0; p < kPorts; p++) {
     start_traffic(env, p, 1.0, {0});
     Traffic& t = env.strategies[p].traffic;
@@ -942,6 +946,8 @@ void scenario_fairness(Env& env) {
     t.replace_frac = 0;
     t.heartbeat_frac = 0;
     t.max_queue = 4;
+    if (env.opt.smp)
+      t.price = [](const Msg& m, Rng&) { return symbol_price(m.symbol) + (m.side ? 1 : -1); };
   }
   uint64_t cycles = env.opt.cycles < 20000 ? 40000 : env.opt.cycles;
   env.run(cycles / 2);
@@ -1265,10 +1271,8 @@ void scenario_registers(Env& env) {
 
   // Table command errors
   uint32_t data[8] = {};
-  env.write(DESK, reg::TABLE_INDEX, 0);
-  env.write(DESK, reg::TABLE_CMD, 3 | (1u << 8));
-  env.run(60);
-  if (!(env.read(DESK, reg::TABLE_CMD) & (1u << 9))) report.fail(env.cycle, "table 3 did not set the error bit");
+  if (env.table_write(DESK, TABLE_SMP, 100, data)) report.fail(env.cycle, "table 3 write without error");
+  readback_ladders(env, {100, 4095});
   if (env.table_read(DESK, TABLE_SLOT, kSlots, data)) report.fail(env.cycle, "slot index 8192 read without error");
   if (env.table_write(SAFETY, TABLE_SYMBOL, 5, data)) report.fail(env.cycle, "safety table write without error");
   bool ok = env.table_read(SAFETY, TABLE_SLOT, 11, data);

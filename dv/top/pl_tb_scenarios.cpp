@@ -20,6 +20,7 @@ void scenario_idle_latency(Env& env) {
   disable_exchange(env);
   env.wait_quiet(2000);
 
+  if (env.opt.smp) write_smp_accounts(env, 0xFFFFFFFF);
   const Sent& pass = transact(env, 0, new_order(0, 0, 10));
   expect_reason(env, pass, RSN_NONE, "new order on an idle gate");
   env.wait_quiet(2000);
@@ -39,6 +40,21 @@ void scenario_idle_latency(Env& env) {
     report.info("idle latency, first ingress beat to first response beat of a lane reject: %llu cycles (limit 32)",
                 (unsigned long long)latency);
     if (latency > 32) report.fail(env.cycle, "lane reject latency %llu cycles exceeds 32 (Targets)", (unsigned long long)latency);
+  }
+
+  // A sell of the same account at the resting buy's price crosses it
+  if (env.opt.smp) {
+    env.wait_quiet(2000);
+    const Sent& cross = transact(env, 3, new_order(0, 1, 5));
+    expect_reason(env, cross, RSN_SELF_MATCH, "crossing sell on an idle gate");
+    if (cross.responded && !env.model->reject_latency[3].empty()) {
+      uint64_t latency = env.model->reject_latency[3].back();
+      report.info("idle latency, first ingress beat to first response beat of a SELF_MATCH reject: %llu cycles "
+                  "(limit 32)", (unsigned long long)latency);
+      if (latency > 32)
+        report.fail(env.cycle, "SELF_MATCH reject latency %llu cycles exceeds 32 (Targets)",
+                    (unsigned long long)latency);
+    }
   }
 
   Msg bad = new_order(2, 0, 5);
@@ -124,6 +140,7 @@ void scenario_random(Env& env) {
   s.long_limit = 400;
   s.short_limit = 400;
   if (!bring_up(env, s)) return;
+  if (env.opt.smp) write_smp_accounts(env, 0xFFFFFFFF);
   set_backpressure(env, env.opt.backpressure);
   env.exchange.policy.lost_ack_prob = 0.01;
   for (auto& se : env.sessions) se.mac_stall_prob = env.opt.backpressure ? 0.0005 : 0.0;
@@ -169,6 +186,11 @@ void scenario_random(Env& env) {
     }
   }
   readback_slots(env, s.slots);
+  if (env.opt.smp) {
+    std::vector<int> symbols;
+    for (int i = 0; i < s.slots; i++) symbols.push_back(slot_symbol(i));
+    readback_ladders(env, symbols);
+  }
 
   // Every handle ever used, live or free, against the model's order table
   env.model->settle(env.cycle);
@@ -364,6 +386,9 @@ void scenario_flood(Env& env) {
   s.cancel_depth = 2;
   if (!bring_up(env, s)) return;
   int flood = env.opt.flood_port;
+
+  // Every account participates. Each port trades its own symbols, so only its own orders can make it reject.
+  if (env.opt.smp) write_smp_accounts(env, 0xFFFFFFFF);
   for (int p = 0; p < kPorts; p++) {
     start_traffic(env, p, p == flood ? 1.0 : 1.0 / 200, {0, 1, 2, 3});
     Traffic& t = env.strategies[p].traffic;
@@ -405,6 +430,19 @@ void scenario_flood(Env& env) {
     uint64_t p99 = percentile(env.model->gate_latency[p], 99);
     if (p99 > 96) report.fail(env.cycle, "port %d: 99th-percentile gate latency %llu cycles above 96 (Targets)", p,
                               (unsigned long long)p99);
+    if (env.model->smp.foreign[p])
+      report.fail(env.cycle, "port %d got %llu self-match rejects caused by another port's orders (Targets)", p,
+                  (unsigned long long)env.model->smp.foreign[p]);
+  }
+  if (env.opt.smp) {
+    report.info("port  SELF_MATCH  SELF_MATCH_DEPTH");
+    for (int p = 0; p < kPorts; p++)
+      report.info("%4d  %10llu  %16llu", p, (unsigned long long)env.model->port_reasons[p][RSN_SELF_MATCH],
+                  (unsigned long long)env.model->port_reasons[p][RSN_SELF_MATCH_DEPTH]);
+    std::vector<int> symbols;
+    for (int k = 0; k < 4; k++) symbols.push_back(slot_symbol(flood + 16 * k));
+    symbols.push_back(slot_symbol((flood + 1) % kPorts));
+    readback_ladders(env, symbols);
   }
   check_ring_now(env);
 }
@@ -615,6 +653,140 @@ void scenario_deadline_burst(Env& env) {
   check_stats(env);
 }
 
+// Self-match prevention under random traffic. Accounts 0 to 9 share symbols 100 to 102 through slots 64 to 93,
+// accounts 0 to 6 participate at first, and prices stay within a few ticks of the reference, so that crosses and
+// full ladders are frequent.
+constexpr int kSmpAccounts = 10;
+constexpr int kSmpSymbols = 3;
+constexpr int kSmpSlotBase = 64;
+constexpr int kSmpPorts = 12;
+
+int smp_slot(int account, int k) { return kSmpSlotBase + account * kSmpSymbols + k; }
+
+void scenario_smp_random(Env& env) {
+  env.reset(8);
+  Setup s;
+  s.port_rate = 16384;
+  s.port_depth = 8;
+  if (!bring_up(env, s)) return;
+  std::vector<int> symbols;
+  for (int k = 0; k < kSmpSymbols; k++) symbols.push_back(slot_symbol(k));
+  for (int a = 0; a < kSmpAccounts; a++)
+    for (int k = 0; k < kSmpSymbols; k++) write_slot(env, smp_slot(a, k), a, symbols[k], s.long_limit, s.short_limit, 0);
+
+  // The traffic takes each order's account and symbol from the model's slots
+  env.model->settle(env.cycle);
+  uint32_t mask = 0x7F;
+  write_smp_accounts(env, mask);
+  set_backpressure(env, env.opt.backpressure);
+  ExchangePolicy& x = env.exchange.policy;
+  x.fill_prob = 0.25;
+  x.partial_prob = 0.6;
+  x.unsolicited_prob = 0.04;
+  x.exch_reject_prob = 0.02;
+  x.replace_reject_prob = 0.15;
+
+  // Buys from 9 ticks below the reference to 2 above it, sells the other way round. A replace moves its order
+  // by up to 2 ticks, or keeps the price.
+  auto price = [](const Msg& m, Rng& rng) -> uint32_t {
+    if (m.type == MSG_REPLACE) return m.price;
+    uint32_t ref = symbol_price(m.symbol);
+    int offset = std::uniform_int_distribution<int>(-2, 9)(rng);
+    return m.side == 0 ? ref - offset : ref + offset;
+  };
+  auto start = [&] {
+    for (int p = 0; p < kSmpPorts; p++) {
+      start_traffic(env, p, env.opt.load);
+      Traffic& t = env.strategies[p].traffic;
+      t.slots.clear();
+      for (int a : {p % kSmpAccounts, (p + 5) % kSmpAccounts})
+        for (int k = 0; k < kSmpSymbols; k++) t.slots.push_back(smp_slot(a, k));
+      t.cancel_frac = 0.15;
+      t.replace_frac = 0.2;
+      t.malformed_frac = 0.01;
+      t.price = price;
+    }
+  };
+  auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(env.rng); };
+  auto run_with_reads = [&](uint64_t cycles) {
+    uint64_t until = env.cycle + cycles;
+    while (env.cycle < until && !env.hung) {
+      env.run(400);
+      readback_ladder(env, symbols[pick(0, kSmpSymbols - 1)], pick(0, 1));
+    }
+  };
+
+  uint64_t end = env.cycle + env.opt.cycles;
+  int round = 0;
+  while (env.cycle < end && !env.hung) {
+    round++;
+    start();
+    run_with_reads(1200);
+
+    // Flip one account's participation under traffic
+    mask ^= 1u << pick(0, kSmpAccounts - 1);
+    write_smp_accounts(env, mask);
+    run_with_reads(800);
+
+    // Hold one session, so that messages queue there, and trip a trading account. Its queued messages are killed
+    // on egress and unwound. Every other round the trip is cancel-on-kill, and the walk cancels its orders.
+    int account = pick(0, kSmpAccounts - 1);
+    int session = pick(0, kSessions - 1);
+    bool walk = round % 2 == 0;
+    int scope = scope_of_account(account);
+    if (walk) env.write(DESK, reg::KILL_ACTION, 1u << scope);
+    env.sessions[session].egress.hold = true;
+    env.run(150);
+    auto trip = env.post_write(DESK, reg::TRIP, scope);
+    env.run_until([&] { return trip->done; }, 1000, "TRIP write");
+    env.run(30);
+    env.sessions[session].egress.hold = false;
+    report.info("[%8llu] round %d: account %d tripped%s with session %d held", (unsigned long long)env.cycle, round,
+                account, walk ? " with cancel-on-kill" : "", session);
+    mask ^= 1u << pick(0, kSmpAccounts - 1);
+    write_smp_accounts(env, mask);
+    run_with_reads(1500);
+
+    // Ladders at rest, then every scope back to service
+    stop_traffic(env);
+    env.wait_quiet(40000);
+    env.model->settle(env.cycle);
+    readback_ladders(env, symbols);
+    if (walk) wait_walk(env, 200000);
+    reconcile_scopes(env);
+    for (int sc = 0; sc < kScopes; sc++) {
+      if (env.model->scope_state(sc) == SCOPE_ARMED) continue;
+      if (env.model->scope_state(sc) == SCOPE_TRIPPED) two_key_reset(env, sc);
+      arm(env, sc);
+    }
+    if (walk) env.write(DESK, reg::KILL_ACTION, 0);
+    report.info("[%8llu] round %d done: %llu responses, %llu SELF_MATCH, %llu SELF_MATCH_DEPTH, %d errors",
+                (unsigned long long)env.cycle, round, (unsigned long long)env.model->responses,
+                (unsigned long long)env.model->smp.self_match, (unsigned long long)env.model->smp.depth,
+                report.errors);
+  }
+  set_backpressure(env, false);
+  env.wait_quiet(40000);
+  readback_ladders(env, symbols);
+  readback_slots(env, kSmpSlotBase + kSmpAccounts * kSmpSymbols);
+  env.model->settle(env.cycle);
+  int high = std::min(env.model->handles_high(), 2048);
+  for (int h = 0; h < high; h++) readback_order(env, h);
+  report.info("[%8llu] read back %d order entries, %d in use", (unsigned long long)env.cycle, high,
+              env.model->handles_in_use());
+  check_ring(env);
+  check_stats(env);
+
+  // The run must have reached both new rejects
+  env.model->settle(env.cycle);
+  if (!env.model->smp.self_match) report.fail(env.cycle, "no SELF_MATCH reject in the whole run");
+  if (!env.model->smp.depth) report.fail(env.cycle, "no SELF_MATCH_DEPTH reject in the whole run");
+  report.info("[%8llu] %llu participating messages checked, %llu SELF_MATCH and %llu SELF_MATCH_DEPTH rejects, %llu "
+              "ladder reads", (unsigned long long)env.cycle, (unsigned long long)env.model->smp.checked,
+              (unsigned long long)env.model->smp.self_match, (unsigned long long)env.model->smp.depth,
+              (unsigned long long)env.model->smp.reads);
+}
+
 const ScenarioEntry kScenarios[] = {
     {"idle-latency", scenario_idle_latency},
     {"one-port", scenario_one_port},
@@ -625,6 +797,7 @@ const ScenarioEntry kScenarios[] = {
     {"flood", scenario_flood},
     {"kill", scenario_kill},
     {"deadline-burst", scenario_deadline_burst},
+    {"smp-random", scenario_smp_random},
 };
 
 std::vector<ScenarioEntry> all_scenarios() {

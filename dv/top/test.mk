@@ -93,7 +93,16 @@ TOP_TESTS := \
   ring-overflow@--scenario=ring-overflow~--seed=71~+verilator+seed+71 \
   reset-during-walk@--scenario=reset-during-walk~--seed=72~+verilator+seed+72 \
   reset-during-walk-timeout@--scenario=reset-during-walk~--walk-timeout=3000~--seed=73~+verilator+seed+73 \
-  epoch@--scenario=epoch~--seed=74~+verilator+seed+74
+  epoch@--scenario=epoch~--seed=74~+verilator+seed+74 \
+  smp-random-1@--scenario=smp-random~--seed=81~--cycles=24000~--load=0.03~+verilator+seed+81 \
+  smp-random-2@--scenario=smp-random~--seed=82~--cycles=24000~--load=0.03~+verilator+seed+82 \
+  smp-random-3@--scenario=smp-random~--seed=83~--cycles=24000~--load=0.03~+verilator+seed+83~--no-backpressure \
+  idle-latency-smp@--scenario=idle-latency~--smp \
+  isolation-smp@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--smp \
+  isolation-walk-smp@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--trip-flood~--smp \
+  isolation-ack-smp@--scenario=flood~--flood-port=0~--seed=12~--cycles=40000~--ack-timeout=533000~--smp \
+  random-ack-smp@--scenario=random~--seed=1~--cycles=40000~+verilator+seed+1~--no-backpressure~--targets~--ack-timeout=533000~--smp \
+  fairness-smp@--scenario=fairness~--seed=13~--cycles=40000~--smp
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
