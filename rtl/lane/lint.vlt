@@ -15,6 +15,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_exposure.sv" -match "*'entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'command_s0'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'command_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'before_s6'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'msg_s1'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'command_s1'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'msg_s6'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'command_s7'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_decision.sv" -match "*'lane_op_s6'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_decision.sv" -match "*'lane_before_s6'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_decision.sv" -match "*'msg'*"
@@ -53,3 +57,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_ack_wheel*.sv" -match "*Bits of 
 
 // The handle scoreboard in the order table checker holds one bit per handle.
 lint_off -rule WIDTHCONCAT -file "*rtl/lane/checkers/pl_order_table_checker.sv"
+
+// The self-match check takes the checked operation's whole update, of which it reads the
+// side, the insert flag and the price.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_smp_check.sv" -match "*'update'*"
