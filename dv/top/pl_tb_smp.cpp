@@ -10,20 +10,12 @@ namespace pl {
 
 namespace {
 
-constexpr uint32_t kSmpAccounts = 0x003C;
-constexpr int kSelfMatch = 0x2B;
-constexpr int kSelfMatchDepth = 0x2C;
-constexpr int kLadderTable = 3;
-constexpr int kLevels = 8;
+// The depth test lays out the default of 8 levels
+constexpr int kLevels = kSmpLevelsMax;
 constexpr int kBuy = 0;
 constexpr int kSell = 1;
 
-const char* outcome_name(int reason) {
-  if (reason == RSN_NONE) return "ack";
-  if (reason == kSelfMatch) return "SELF_MATCH";
-  if (reason == kSelfMatchDepth) return "SELF_MATCH_DEPTH";
-  return reason_name(reason);
-}
+const char* outcome_name(int reason) { return reason == RSN_NONE ? "ack" : reason_name(reason); }
 
 // One account's slot on a symbol, and the port and session it trades from
 struct Trader {
@@ -70,9 +62,9 @@ Msg order_of(const Trader& t, int side, uint32_t price, uint32_t qty = 10) {
 uint32_t bit(int account) { return 1u << account; }
 
 void set_participants(Env& env, uint32_t mask) {
-  int resp = env.write(DESK, kSmpAccounts, mask);
+  int resp = env.write(DESK, reg::SMP_ACCOUNTS, mask);
   if (resp) report.fail(env.cycle, "SMP_ACCOUNTS write of 0x%08x answered SLVERR (Common registers)", mask);
-  uint32_t got = env.read(DESK, kSmpAccounts, &resp);
+  uint32_t got = env.read(DESK, reg::SMP_ACCOUNTS, &resp);
   if (resp || got != mask)
     report.fail(env.cycle, "SMP_ACCOUNTS reads 0x%08x%s after a write of 0x%08x (Common registers)", got,
                 resp ? " with SLVERR" : "", mask);
@@ -151,16 +143,15 @@ void replaced(Env& env, Live& o, uint32_t price, uint32_t qty) {
   o.msg.qty = qty;
 }
 
-bool read_table(Env& env, int table, uint32_t index, uint32_t data[8], const Order* before = nullptr) {
+// Reads an order entry or one half of a ladder side and has the model check it
+bool read_table(Env& env, int table, uint32_t index, uint32_t data[8]) {
   env.model->settle(env.cycle);
-  Order entry;
-  if (table == TABLE_ORDER && !before) {
-    entry = env.model->order_entry(index);
-    before = &entry;
-  }
-  bool ok = env.table_read(DESK, table, index, data);
+  Order before = table == TABLE_ORDER ? env.model->order_entry(index) : Order();
+  uint64_t go = 0, done = 0;
+  bool ok = env.table_read(DESK, table, index, data, &go, &done);
   env.model->settle(env.cycle);
-  env.model->check_table_read(table, index, data, !ok, env.cycle, before);
+  if (table == TABLE_SMP) env.model->check_ladder_read(index, data, !ok, go, done);
+  else env.model->check_table_read(table, index, data, !ok, env.cycle, &before);
   return ok;
 }
 
@@ -183,11 +174,11 @@ void expect_ladder(Env& env, int symbol, int side, Levels want, const char* what
   uint32_t prices[8] = {}, counts[8] = {};
   bool ok = true;
   if (model_check) {
-    ok = read_table(env, kLadderTable, ladder_index(symbol, side, false), prices);
-    ok = read_table(env, kLadderTable, ladder_index(symbol, side, true), counts) && ok;
+    ok = read_table(env, TABLE_SMP, ladder_index(symbol, side, false), prices);
+    ok = read_table(env, TABLE_SMP, ladder_index(symbol, side, true), counts) && ok;
   } else {
-    ok = env.table_read(DESK, kLadderTable, ladder_index(symbol, side, false), prices);
-    ok = env.table_read(DESK, kLadderTable, ladder_index(symbol, side, true), counts) && ok;
+    ok = env.table_read(DESK, TABLE_SMP, ladder_index(symbol, side, false), prices);
+    ok = env.table_read(DESK, TABLE_SMP, ladder_index(symbol, side, true), counts) && ok;
   }
   const char* side_name = side == kBuy ? "buy" : "sell";
   if (!ok) {
@@ -247,8 +238,8 @@ void check_smp_counters(Env& env) {
   uint32_t want[kPorts][2] = {};
   for (const auto& s : env.model->sent) {
     if (s.before_reset || !s.responded || s.framer_reject || s.rsp.kind != RSP_REJECT) continue;
-    if (s.rsp.reason == kSelfMatch) want[s.port][0]++;
-    if (s.rsp.reason == kSelfMatchDepth) want[s.port][1]++;
+    if (s.rsp.reason == RSN_SELF_MATCH) want[s.port][0]++;
+    if (s.rsp.reason == RSN_SELF_MATCH_DEPTH) want[s.port][1]++;
   }
   uint32_t total[2] = {};
   for (int p = 0; p < kPorts; p++) {
@@ -295,30 +286,30 @@ void scenario_smp_cross(Env& env) {
   Live sell = rest(env, a, kSell, p, "account 10 sells at p");
   expect_entry(env, sell, ORDER_LIVE, REQ_NONE, 1, 0, "resting sell");
   expect_ladder(env, symbol, kSell, {{p, 1}}, "resting sell");
-  decide(env, b.port, order_of(b, kBuy, p), kSelfMatch, "account 11 buys at p");
-  decide(env, b.port, order_of(b, kBuy, p + 7), kSelfMatch, "account 11 buys above p");
+  decide(env, b.port, order_of(b, kBuy, p), RSN_SELF_MATCH, "account 11 buys at p");
+  decide(env, b.port, order_of(b, kBuy, p + 7), RSN_SELF_MATCH, "account 11 buys above p");
   expect_ladder(env, symbol, kBuy, {}, "after the rejected buys");
 
   report.info("sell onto a resting buy at the same price");
   Live buy = rest(env, b, kBuy, p - 1, "account 11 buys one tick under the sell");
-  decide(env, a.port, order_of(a, kSell, p - 1), kSelfMatch, "account 10 sells at the buy's price");
-  decide(env, a.port, order_of(a, kSell, p - 5), kSelfMatch, "account 10 sells under the buy");
+  decide(env, a.port, order_of(a, kSell, p - 1), RSN_SELF_MATCH, "account 10 sells at the buy's price");
+  decide(env, a.port, order_of(a, kSell, p - 5), RSN_SELF_MATCH, "account 10 sells under the buy");
   Live second = rest(env, a, kSell, p, "account 10 sells again at p", false);
   expect_ladder(env, symbol, kSell, {{p, 2}}, "two sells at p");
   expect_ladder(env, symbol, kBuy, {{p - 1, 1}}, "one buy under them");
 
   report.info("account crossing itself");
-  decide(env, a.port, order_of(a, kBuy, p), kSelfMatch, "account 10 buys onto its own sell");
-  decide(env, b.port, order_of(b, kSell, p - 1), kSelfMatch, "account 11 sells onto its own buy");
+  decide(env, a.port, order_of(a, kBuy, p), RSN_SELF_MATCH, "account 10 buys onto its own sell");
+  decide(env, b.port, order_of(b, kSell, p - 1), RSN_SELF_MATCH, "account 11 sells onto its own buy");
 
   report.info("the best level decides after levels come and go");
   Live high = rest(env, a, kSell, p + 4, "account 10 sells at p + 4", false);
-  decide(env, b.port, order_of(b, kBuy, p + 3), kSelfMatch, "buy at p + 3 meets the sells at p");
+  decide(env, b.port, order_of(b, kBuy, p + 3), RSN_SELF_MATCH, "buy at p + 3 meets the sells at p");
   exchange_reject(env, second);
   answer(env, DC_CANCELLED, sell, p, sell.msg.qty);
   expect_ladder(env, symbol, kSell, {{p + 4, 1}}, "sells at p gone");
   Live between = rest(env, b, kBuy, p + 3, "buy at p + 3 once the sells at p are gone", false);
-  decide(env, b.port, order_of(b, kBuy, p + 4), kSelfMatch, "buy at p + 4");
+  decide(env, b.port, order_of(b, kBuy, p + 4), RSN_SELF_MATCH, "buy at p + 4");
   expect_ladder(env, symbol, kBuy, {{p + 3, 1}, {p - 1, 1}}, "two buys");
 
   report.info("cancels are never checked and remove nothing until the exchange answers");
@@ -374,7 +365,7 @@ void scenario_smp_nonparticipant(Env& env) {
 
   report.info("participating orders cross account 13's prices freely");
   Live b_buy2 = rest(env, b, kBuy, p - 2, "account 11 buys at account 13's sell price", false);
-  decide(env, b.port, order_of(b, kSell, p), kSelfMatch, "account 11 sells onto account 10's buy");
+  decide(env, b.port, order_of(b, kSell, p), RSN_SELF_MATCH, "account 11 sells onto account 10's buy");
   answer(env, DC_FILL, n_sell, p - 2, 10, 10);
   expect_entry(env, n_sell, ORDER_FREE, REQ_NONE, 0, 0, "non-participating order filled");
   expect_ladder(env, symbol, kBuy, {{p, 1}, {p - 2, 1}}, "after account 13's fill");
@@ -399,14 +390,14 @@ void scenario_smp_replace(Env& env) {
   Live sell = rest(env, b, kSell, p + 5, "account 11 sells at p + 5");
 
   report.info("replaces that would cross");
-  const Sent& up = replace(env, buy, p + 5, 10, kSelfMatch, "buy replaced to the sell's price");
+  const Sent& up = replace(env, buy, p + 5, 10, RSN_SELF_MATCH, "buy replaced to the sell's price");
   if (up.responded && up.rsp.token != buy.token)
     report.fail(env.cycle, "SELF_MATCH reject of a replace carries token 0x%012llx, expected 0x%012llx",
                 (unsigned long long)up.rsp.token, (unsigned long long)buy.token);
-  replace(env, buy, p + 9, 12, kSelfMatch, "buy replaced above the sell");
+  replace(env, buy, p + 9, 12, RSN_SELF_MATCH, "buy replaced above the sell");
   expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 1, 0, "original after the rejected replaces");
   expect_ladder(env, symbol, kBuy, {{p, 1}}, "original after the rejected replaces");
-  replace(env, sell, p, 10, kSelfMatch, "sell replaced to the buy's price");
+  replace(env, sell, p, 10, RSN_SELF_MATCH, "sell replaced to the buy's price");
   expect_entry(env, sell, ORDER_LIVE, REQ_NONE, 1, 0, "sell after its rejected replace");
   expect_ladder(env, symbol, kSell, {{p + 5, 1}}, "sell after its rejected replace");
 
@@ -414,11 +405,11 @@ void scenario_smp_replace(Env& env) {
   replace(env, buy, p + 4, 10, RSN_NONE, "buy replaced to p + 4");
   expect_entry(env, buy, ORDER_LIVE, REQ_REPLACE, 1, 1, "replace pending");
   expect_ladder(env, symbol, kBuy, {{p + 4, 1}, {p, 1}}, "replace pending");
-  decide(env, b.port, order_of(b, kSell, p + 2), kSelfMatch, "sell at p + 2 meets the pending price");
+  decide(env, b.port, order_of(b, kSell, p + 2), RSN_SELF_MATCH, "sell at p + 2 meets the pending price");
   replaced(env, buy, p + 4, 10);
   expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 1, 0, "replace confirmed");
   expect_ladder(env, symbol, kBuy, {{p + 4, 1}}, "replace confirmed");
-  decide(env, b.port, order_of(b, kSell, p + 3), kSelfMatch, "sell at p + 3 meets the new price");
+  decide(env, b.port, order_of(b, kSell, p + 3), RSN_SELF_MATCH, "sell at p + 3 meets the new price");
 
   report.info("a replace at the price already tracked adds nothing");
   replace(env, buy, p + 4, 20, RSN_NONE, "buy replaced to 20 lots at p + 4");
@@ -660,7 +651,7 @@ void scenario_smp_distance(Env& env) {
                      pair.second = order_of(b[0], kBuy, prices[0]);
                      return pair;
                    },
-                   RSN_NONE, kSelfMatch, [&](const Sent* first, const Sent&) {
+                   RSN_NONE, RSN_SELF_MATCH, [&](const Sent* first, const Sent&) {
                      expect_ladder(env, symbols[0], kSell, {{prices[0], 1}}, "sell inserted");
                      expect_ladder(env, symbols[0], kBuy, {}, "buy rejected");
                      Live z;
@@ -678,7 +669,7 @@ void scenario_smp_distance(Env& env) {
                      pair.second = order_of(b[1], kBuy, prices[1]);
                      return pair;
                    },
-                   RSN_NONE, kSelfMatch, [&](const Sent* first, const Sent&) {
+                   RSN_NONE, RSN_SELF_MATCH, [&](const Sent* first, const Sent&) {
                      expect_ladder(env, symbols[1], kSell, {{prices[1], 1}, {prices[1] + 20, 1}}, "replace pending");
                      if (outcome(*first) == RSN_NONE) answer(env, DC_REPLACE_REJECT, resting_replace, prices[1], 10);
                      expect_ladder(env, symbols[1], kSell, {{prices[1] + 20, 1}}, "cleaned up");
@@ -715,7 +706,7 @@ void scenario_smp_distance(Env& env) {
                      pair.second = order_of(b[3], kBuy, prices[3]);
                      return pair;
                    },
-                   kSelfMatch, RSN_NONE, [&](const Sent*, const Sent& second) {
+                   RSN_SELF_MATCH, RSN_NONE, [&](const Sent*, const Sent& second) {
                      expect_ladder(env, symbols[3], kSell, {}, "rejected sell added nothing");
                      expect_ladder(env, symbols[3], kBuy, {{prices[3], 2}}, "second buy at p");
                      Live buy;
@@ -733,7 +724,7 @@ void scenario_smp_distance(Env& env) {
                      pair.second = order_of(a2[4], kSell, prices[4] + 41);
                      return pair;
                    },
-                   RSN_NONE, kSelfMatchDepth, [&](const Sent* first, const Sent&) {
+                   RSN_NONE, RSN_SELF_MATCH_DEPTH, [&](const Sent* first, const Sent&) {
                      Levels eight = seven;
                      eight.push_back({prices[4] + 40, 1});
                      expect_ladder(env, symbols[4], kSell, eight, "eighth level taken");
@@ -841,14 +832,14 @@ void scenario_smp_depth(Env& env) {
     sells.push_back({p + i, 1});
   }
   expect_ladder(env, symbol, kSell, sells, "eight levels");
-  decide(env, a.port, order_of(a, kSell, p + 9), kSelfMatchDepth, "ninth sell price");
+  decide(env, a.port, order_of(a, kSell, p + 9), RSN_SELF_MATCH_DEPTH, "ninth sell price");
   Live extra = rest(env, a, kSell, p + 8, "sell at a price that has a level", false);
   expect_ladder(env, symbol, kSell, {{p + 1, 1}, {p + 2, 1}, {p + 3, 1}, {p + 4, 1}, {p + 5, 1}, {p + 6, 1},
                                      {p + 7, 1}, {p + 8, 2}}, "second order at p + 8");
   exchange_reject(env, extra);
   Live b_low = rest(env, b, kBuy, p, "buy at p with the sell side full", false);
-  decide(env, b.port, order_of(b, kBuy, p + 1), kSelfMatch, "buy at the best sell");
-  replace(env, quotes[0], p + 9, 10, kSelfMatchDepth, "replace to a ninth price while the old one is held");
+  decide(env, b.port, order_of(b, kBuy, p + 1), RSN_SELF_MATCH, "buy at the best sell");
+  replace(env, quotes[0], p + 9, 10, RSN_SELF_MATCH_DEPTH, "replace to a ninth price while the old one is held");
   expect_entry(env, quotes[0], ORDER_LIVE, REQ_NONE, 1, 0, "quote after the depth reject");
 
   report.info("each quote replaced seven ticks away from the market");
@@ -862,7 +853,7 @@ void scenario_smp_depth(Env& env) {
     if (i == 1) {
       expect_ladder(env, symbol, kSell, {{p + 2, 1}, {p + 3, 1}, {p + 4, 1}, {p + 5, 1}, {p + 6, 1}, {p + 7, 1},
                                          {p + 8, 2}, {p + 9, 1}}, "old and new price both held");
-      decide(env, b.port, order_of(b, kBuy, p + 2), kSelfMatch, "buy at a price still held");
+      decide(env, b.port, order_of(b, kBuy, p + 2), RSN_SELF_MATCH, "buy at a price still held");
     }
     replaced(env, quotes[i], from + 7, 10);
   }
@@ -873,8 +864,8 @@ void scenario_smp_depth(Env& env) {
   report.info("buys cross-checked against the moved quotes");
   Live b5 = rest(env, b, kBuy, p + 5, "buy at an old quote price", false);
   Live b7 = rest(env, b, kBuy, p + 7, "buy just under the moved quotes", false);
-  decide(env, b.port, order_of(b, kBuy, p + 8), kSelfMatch, "buy at the best moved quote");
-  decide(env, a.port, order_of(a, kSell, p + 16), kSelfMatchDepth, "ninth sell price after the moves");
+  decide(env, b.port, order_of(b, kBuy, p + 8), RSN_SELF_MATCH, "buy at the best moved quote");
+  decide(env, a.port, order_of(a, kSell, p + 16), RSN_SELF_MATCH_DEPTH, "ninth sell price after the moves");
   Live s12 = rest(env, a, kSell, p + 12, "sell at a level that exists", false);
 
   report.info("a full buy side rejects only buys");
@@ -882,10 +873,10 @@ void scenario_smp_depth(Env& env) {
   for (int i = 1; i <= 5; i++) buys.push_back(rest(env, b, kBuy, p - i, "buy level", false));
   expect_ladder(env, symbol, kBuy, {{p + 7, 1}, {p + 5, 1}, {p, 1}, {p - 1, 1}, {p - 2, 1}, {p - 3, 1}, {p - 4, 1},
                                     {p - 5, 1}}, "eight buy levels");
-  decide(env, b.port, order_of(b, kBuy, p - 6), kSelfMatchDepth, "ninth buy price");
-  decide(env, b.port, order_of(b, kBuy, p + 9), kSelfMatch, "buy that crosses and needs a level");
-  decide(env, a.port, order_of(a, kSell, p + 7), kSelfMatch, "sell that crosses with both sides full");
-  decide(env, a.port, order_of(a, kSell, p + 6), kSelfMatch, "sell under the best buy");
+  decide(env, b.port, order_of(b, kBuy, p - 6), RSN_SELF_MATCH_DEPTH, "ninth buy price");
+  decide(env, b.port, order_of(b, kBuy, p + 9), RSN_SELF_MATCH, "buy that crosses and needs a level");
+  decide(env, a.port, order_of(a, kSell, p + 7), RSN_SELF_MATCH, "sell that crosses with both sides full");
+  decide(env, a.port, order_of(a, kSell, p + 6), RSN_SELF_MATCH, "sell under the best buy");
   Live s13 = rest(env, a, kSell, p + 13, "sell at an existing level with both sides full", false);
 
   report.info("levels freed by the exchange are taken again");
@@ -916,9 +907,9 @@ void scenario_smp_participation(Env& env) {
   Latency lat = measure_latency(env, 15);
 
   // Measure the cycles from a write's issue to its bvalid on an idle desk port
-  auto probe = env.post_write(DESK, kSmpAccounts, others);
+  auto probe = env.post_write(DESK, reg::SMP_ACCOUNTS, others);
   env.run_until([&] { return probe->done; }, 200, "SMP_ACCOUNTS write");
-  uint64_t write_lead = probe->done_cycle - probe->issue_cycle;
+  uint64_t write_lead = probe->bvalid_cycle - probe->issue_cycle;
   report.info("[%8llu] bvalid %llu cycles after the write is issued", (unsigned long long)env.cycle,
               (unsigned long long)write_lead);
 
@@ -933,13 +924,13 @@ void scenario_smp_participation(Env& env) {
       *id = message_at(env, a.port, m, decision, lat);
       uint64_t issue = decision + offset - write_lead + shift;
       env.run_until([&] { return env.cycle >= issue; }, 200, "the write's issue cycle");
-      auto op = env.post_write(DESK, kSmpAccounts, value);
+      auto op = env.post_write(DESK, reg::SMP_ACCOUNTS, value);
       env.run_until([&] { return op->done && env.model->sent[*id].responded; }, 4000, "the order and the write");
       env.wait_quiet(4000);
-      int got = int(int64_t(op->done_cycle) - int64_t(env.model->sent[*id].decision_cycle));
+      int got = int(int64_t(op->bvalid_cycle) - int64_t(env.model->sent[*id].decision_cycle));
       report.info("[%8llu] order decided in cycle %llu, bvalid in cycle %llu (offset %d, wanted %d)",
                   (unsigned long long)env.cycle, (unsigned long long)env.model->sent[*id].decision_cycle,
-                  (unsigned long long)op->done_cycle, got, offset);
+                  (unsigned long long)op->bvalid_cycle, got, offset);
       if (op->resp) report.fail(env.cycle, "SMP_ACCOUNTS write answered SLVERR");
       if (got == offset) return true;
       shift += offset - got;
@@ -977,7 +968,7 @@ void scenario_smp_participation(Env& env) {
       check(env, env.model->sent[id], RSN_NONE, "sell of account 10");
       expect_entry(env, sell, ORDER_LIVE, REQ_NEW, participates, 0, "sell read back");
       expect_ladder(env, symbol, kSell, participates ? Levels{{p, 1}} : Levels{}, "sell read back");
-      const Sent& cross = decide(env, b.port, order_of(b, kBuy, p), participates ? kSelfMatch : RSN_NONE,
+      const Sent& cross = decide(env, b.port, order_of(b, kBuy, p), participates ? RSN_SELF_MATCH : RSN_NONE,
                                  "account 11 buys at the sell's price");
       if (outcome(cross) == RSN_NONE) {
         Live o;
@@ -994,7 +985,7 @@ void scenario_smp_participation(Env& env) {
         exchange_reject(env, resting);
         continue;
       }
-      check(env, env.model->sent[id], participates ? kSelfMatch : RSN_NONE, "account 10 buys at p + 3");
+      check(env, env.model->sent[id], participates ? RSN_SELF_MATCH : RSN_NONE, "account 10 buys at p + 3");
       if (outcome(env.model->sent[id]) == RSN_NONE) {
         Live buy;
         buy.msg = env.model->sent[id].intent;
@@ -1011,7 +1002,7 @@ void scenario_smp_participation(Env& env) {
   set_participants(env, others | bit(a.account));
   Live kept = rest(env, a, kSell, p, "account 10 sells at p while participating");
   set_participants(env, others);
-  decide(env, b.port, order_of(b, kBuy, p), kSelfMatch, "account 11 buys onto the kept price");
+  decide(env, b.port, order_of(b, kBuy, p), RSN_SELF_MATCH, "account 11 buys onto the kept price");
   Live own = rest(env, a, kBuy, p, "account 10, no longer participating, buys at p");
   expect_entry(env, own, ORDER_LIVE, REQ_NONE, 0, 0, "untracked buy");
   set_participants(env, others | bit(a.account));
@@ -1108,7 +1099,7 @@ void scenario_smp_table_full(Env& env) {
     if (i < orders.size()) expect_entry(env, orders[i], ORDER_LIVE, REQ_REPLACE, 1, 0, "buy with a replace pending");
 
   report.info("cross-checks against the full level");
-  replace(env, sell, p, 10, kSelfMatch, "sell replaced to p");
+  replace(env, sell, p, 10, RSN_SELF_MATCH, "sell replaced to p");
   replace(env, sell, p + 1, 10, RSN_NONE, "sell replaced to p + 1");
   expect_entry(env, sell, ORDER_LIVE, REQ_REPLACE, 1, 1, "sell with its replace pending");
   expect_ladder(env, symbol, kSell, {{p + 1, 1}, {p + 5, 1}}, "sell with its replace pending");
@@ -1119,7 +1110,7 @@ void scenario_smp_table_full(Env& env) {
   expect_ladder(env, symbol, kBuy, {{p, count - 1}}, "one buy cancelled");
   answer(env, DC_REPLACE_REJECT, gone, p, 2);
   env.run(16);
-  decide(env, seller.port, order_of(seller, kSell, p, 1), kSelfMatch, "sell at p with a handle free");
+  decide(env, seller.port, order_of(seller, kSell, p, 1), RSN_SELF_MATCH, "sell at p with a handle free");
   rest(env, buyers[1], kBuy, p, "buy at p takes the free handle", false, 1);
   expect_ladder(env, symbol, kBuy, {{p, count}}, "level full again");
   env.run(16);
@@ -1211,7 +1202,7 @@ void scenario_smp_reset(Env& env) {
   for (int i = 0; i < 4; i++) rest(env, a, kBuy, p - i, "buy level");
   for (int i = 5; i < 5 + kLevels; i++) rest(env, b, kSell, p + i, "sell level");
   expect_ladder(env, symbol, kBuy, {{p, 1}, {p - 1, 1}, {p - 2, 1}, {p - 3, 1}}, "before the reset");
-  decide(env, b.port, order_of(b, kSell, p + 20), kSelfMatchDepth, "ninth sell price before the reset");
+  decide(env, b.port, order_of(b, kSell, p + 20), RSN_SELF_MATCH_DEPTH, "ninth sell price before the reset");
 
   report.info("random traffic of participating accounts 8 to 15 on ports 8 to 15");
   env.exchange.policy = ExchangePolicy();
@@ -1238,7 +1229,7 @@ void scenario_smp_reset(Env& env) {
   Setup s;
   env.post_write(DESK, reg::EPOCH, env.epoch_value());
   env.post_write(DESK, reg::SESSION_MODE, MODE_LIVE);
-  env.post_write(DESK, kSmpAccounts, mask | bit(0));
+  env.post_write(DESK, reg::SMP_ACCOUNTS, mask | bit(0));
   uint32_t port0 = reg::PORT_BASE;
   env.post_write(DESK, port0 + 0x04, s.port_rate);
   env.post_write(DESK, port0 + 0x08, s.port_depth);
@@ -1250,7 +1241,7 @@ void scenario_smp_reset(Env& env) {
   env.post_write(DESK, account0 + 0x1C, s.account_rate);
   auto last_config = env.post_write(DESK, account0 + 0x20, s.account_depth);
   auto index = env.post_write(SAFETY, reg::TABLE_INDEX, ladder_index(symbol, kSell, false));
-  auto go = env.post_write(SAFETY, reg::TABLE_CMD, uint32_t(kLadderTable) | (1u << 8));
+  auto go = env.post_write(SAFETY, reg::TABLE_CMD, uint32_t(TABLE_SMP) | (1u << 8));
   env.run_until([&] { return go->done && last_config->done; }, 400, "writes in the first cycles after reset");
   report.info("[%8llu] configuration and a ladder read issued from cycle %llu after release",
               (unsigned long long)env.cycle, (unsigned long long)(index->issue_cycle - env.reset_release_cycle));
@@ -1264,10 +1255,11 @@ void scenario_smp_reset(Env& env) {
     env.run(64);
     cmd = env.read(SAFETY, reg::TABLE_CMD);
   }
+  uint64_t done = env.cycle;
   uint32_t data[8];
   for (int i = 0; i < 8; i++) data[i] = env.read(SAFETY, reg::TABLE_DATA + 4 * i);
   env.model->settle(env.cycle);
-  env.model->check_table_read(kLadderTable, ladder_index(symbol, kSell, false), data, (cmd >> 9) & 1, env.cycle);
+  env.model->check_ladder_read(ladder_index(symbol, kSell, false), data, (cmd >> 9) & 1, go->accept_cycle, done);
   bool empty = !(cmd & (3u << 8));
   for (int i = 0; i < 8; i++) empty = empty && !data[i];
   if (!empty) report.fail(env.cycle, "ladder read issued during initialization: TABLE_CMD 0x%x, level 0 0x%08x", cmd,
