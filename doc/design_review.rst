@@ -14,8 +14,9 @@ controller's ring overflow, walk timeout, walked-scope refusal and written
 epoch. Row DR-34 was found in the synthesis of the wheel, and row DR-35 in
 the lane testbench's readback of freed handles. Rows DR-36 to DR-39 come
 from a review of that fix by concrete cases. Row DR-39 is still open, and its
-fix column gives the change proposed. The last column names the test or run
-that covers each row.
+fix column gives the change proposed. Rows SM-1 to SM-5 come from a review of
+the plan for self-match prevention, before its RTL was written. The last
+column names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -483,3 +484,70 @@ that covers each row.
        command's gap and handle clear, a few cycles outside a burst of
        records on its order, so the walk loses at most a few of its reads.
      - Reasoned, no test
+   * - SM-1
+     - Buy 10 at 100 is admitted and tracked, its replace to 101 is admitted
+       and tracked, and a fill of 10 arrives. The too-late reject of the
+       replace then finishes the order, but each operation removed at most
+       one price, so 100 or 101 stayed in the ladder and every crossing sell
+       of a participating account was rejected for the rest of the day. The
+       same happened with REPLACED at full fill, with the unwind of a killed
+       replace after a full fill and with the desk's release of a handle.
+     - High
+     - An operation that leaves an entry finished or free clears both of its
+       tracked flags and removes both prices, which lie on one side and so
+       in one ladder word. A finished entry never tracks a price, and the
+       release command removes what its entry still tracks.
+     - test-top-smp-finish (all four sequences, each followed by sells at
+       both prices from another participating account and the ladders read
+       back empty), test-top-smp-kill
+   * - SM-2
+     - A sell at 100 on one symbol, a cancel on another symbol and a buy at
+       100 on the first symbol are selected back to back. The buy's
+       compares were prepared a stage early and saw neither the sell's
+       commit nor, through the cases of the operation one ahead, anything
+       but the cancel, so the buy passed and self-matched. Feeding the
+       commit straight in put two 32-bit compares in series.
+     - High
+     - The compares are made in the decision stage, in parallel, against the
+       registered ladder that the commit stage left after the operation two
+       ahead, once for each case the operation one ahead can leave, and that
+       operation's registered decision selects the result.
+     - test-top-smp-distance (inserts, removals of one and two prices and a
+       rejected operation ahead, on opposite and same sides, at every
+       distance from 1 to 6), test-top-smp-random-1 to test-top-smp-random-3.
+       The lane's timing at the slow corner needs a synthesis run, which was
+       not made for this row
+   * - SM-3
+     - With a 4-level ladder and a spill bound, a desk quoting sells at 101 to
+       105 that moved each quote up five ticks by replace left a bound of
+       105 for the rest of the day, so a buy at 105 from another desk was
+       rejected although nothing crossed.
+     - Medium
+     - No spill. The ladder is exact with SMP_LEVELS distinct prices per
+       symbol and side (8 by default), and a message that would need a level
+       on a full side is rejected SELF_MATCH_DEPTH, on that side only. A
+       replace to a new price needs a free level while its old price is held.
+     - test-top-smp-depth
+   * - SM-4
+     - A participation bit written in the cycle of a sell's decision left it
+       unknown whether the sell was tracked, so a buy hours later was
+       rejected or not by a choice nothing showed. The check and the tracking
+       could even read the bit in different stages.
+     - Medium
+     - SMP_ACCOUNTS is sampled once per operation, in its decision cycle, for
+       both the check and the flags. A decision in the cycle in which
+       ``bvalid`` rises for the write, or later, uses the new value. The
+       tracked flags of each entry are readable in the order table.
+     - test-top-smp-participation (bvalid in the decision cycle and in the
+       cycle after, joining and leaving, with the entries read back and then
+       crossed)
+   * - SM-5
+     - With emptiness shown by a zero count, 15-bit counts wrapped to zero
+       when 16,384 handles each held two tracked prices at one level.
+     - Low
+     - A replace at the price already tracked adds nothing, so a level counts
+       at most one per handle. Counts are sized for every handle, with an
+       assertion against overflow.
+     - test-top-smp-table-full (the order table filled to its full 16,384
+       handles on one symbol, 16,383 buys at one price each with a
+       same-price replace pending, then cross-checks)

@@ -174,6 +174,27 @@ epoch                SESSION_MODE live and cancel-only refused before EPOCH,
                      same order after it has the same handle and generation
 smp-random           Self-match prevention under random traffic, described
                      below
+smp-cross            Crosses at an equal price in both directions, an account
+                     crossing itself, the best level as levels come and go,
+                     and a cancel that removes nothing until it is answered
+smp-nonparticipant   No account participating, then a non-participating
+                     account that is neither checked nor tracked
+smp-replace          Replaces that would cross, a replace pending, a replace
+                     at the tracked price and a refused replace
+smp-finish           The four ways an order with two tracked prices is
+                     finished, each followed by sells at both prices
+smp-distance         Same-symbol operations at lane distances 1 to 6,
+                     described below
+smp-depth            Eight sell levels moved away from the market by replace,
+                     and SELF_MATCH_DEPTH on a full side only
+smp-participation    SMP_ACCOUNTS written with ``bvalid`` in an order's
+                     decision cycle and in the cycle after, described below
+smp-table-full       The order table filled with buys at one price on one
+                     symbol, each with a same-price replace pending
+smp-kill             Messages of a cancel-on-kill account queued on a held
+                     session, then the trip, the flush and the walk
+smp-reset            Reset in mid-traffic with tracked orders, an order and a
+                     ladder read in the first cycles after release
 ==================== ==========================================================
 
 The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults
@@ -235,6 +256,21 @@ fairness, idle-latency and random-ack tests with ``--smp``:
 * The idle-latency scenario also measures a SELF_MATCH reject, a sell that
   crosses its own account's resting buy, against the 32-cycle limit.
 * The random scenario reads back the ladders of its 64 symbols at the end.
+
+The directed self-match tests check each response, ladder and entry flag
+against the values the specification gives, as well as through the model.
+The tests cannot place operations in lane slots, so smp-distance and
+smp-participation time them on an idle gate. Each first measures the cycles
+from a message's first ingress beat to its lane decision, for a four-beat and
+a two-beat message, and holds each message's first beat back so that it is
+decided in the cycle wanted. A drop-copy record is decided 9 cycles after its
+last beat. In smp-distance the two operations of a pair are decided 1 to 6
+cycles apart, and cancels of unknown tokens on other symbols fill every lane
+cycle between them. In smp-participation the SMP_ACCOUNTS write is issued so
+that its ``bvalid`` rises in the order's decision cycle or in the next,
+measured from a first write on the idle desk port. Both tests take the
+distance reached from the decision stamps and the ``bvalid`` cycle, try a
+case up to three times, and fail when a distance or offset is never reached.
 
 What the model checks
 =====================

@@ -294,6 +294,22 @@ Exposure unit boundary and forwarding           test-exposure-directed, test-exp
 Arbiter boundary and finish tag lead range      test-arbiter-directed, test-arbiter-random
 Ack-deadline timers longer than the wheel span  test-wheel-long
 Starts due at or before the walk position       test-wheel-behind
+Self-match at an equal price, both directions   test-top-smp-cross
+An account crossing its own order               test-top-smp-cross
+Cancels unchecked, prices kept until answered   test-top-smp-cross
+Non-participating account unchecked, untracked  test-top-smp-nonparticipant
+Crossing replace rejected, order kept tracked   test-top-smp-replace
+Replace at the tracked price adds nothing       test-top-smp-replace, test-top-smp-table-full
+Both prices removed when an order finishes      test-top-smp-finish, test-top-smp-kill
+Ladder forwarding at distances 1 to 6           test-top-smp-distance
+SELF_MATCH_DEPTH on the full side only          test-top-smp-depth
+SELF_MATCH ranked ahead of SELF_MATCH_DEPTH     test-top-smp-depth
+TABLE_FULL ranked ahead of SELF_MATCH           test-top-smp-table-full
+Participation written in the decision cycle     test-top-smp-participation
+Ladder count of a level with every handle       test-top-smp-table-full
+Kill flush and walk over tracked orders         test-top-smp-kill
+Ladders empty after reset in mid-traffic        test-top-smp-reset
+Self-match reject counters                      test-top-smp-cross, test-top-smp-depth
 =============================================== ==========================================
 
 Status
