@@ -229,6 +229,9 @@ fairness, idle-latency and random-ack tests with ``--smp``:
   orders, which it would also get alone. The run fails if an in-contract
   port gets a SELF_MATCH or SELF_MATCH_DEPTH reject that a tracked order of
   another port takes part in, and it prints each port's self-match rejects.
+  The flooding port quotes a tick below the reference for buys and a tick
+  above it for sells, so none of its orders is rejected for self-match and
+  its load on the sessions is the same as without participation.
 * In the fairness scenario every buy is placed a tick below the reference and
   every sell a tick above it. Every order is checked and tracked, none crosses
   and each side holds one level, so the shares are unchanged.

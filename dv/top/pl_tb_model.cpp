@@ -789,7 +789,8 @@ void Model::on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64
     bool seen = false;
     for (size_t i = 0; i < smp_history.size(); i++) {
       uint64_t until = i + 1 < smp_history.size() ? smp_history[i + 1].from : UINT64_MAX;
-      if (smp_history[i].mask == data && until + 8 >= cycle && smp_history[i].from <= cycle + 1) seen = true;
+      bool recent = until == UINT64_MAX || until + 8 >= cycle;
+      if (smp_history[i].mask == data && recent && smp_history[i].from <= cycle + 1) seen = true;
     }
     if (!seen)
       report.fail(cycle, "%s read of SMP_ACCOUNTS gave 0x%08x, the model has 0x%08x (Common registers)",

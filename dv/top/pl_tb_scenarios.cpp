@@ -387,8 +387,15 @@ void scenario_flood(Env& env) {
   if (!bring_up(env, s)) return;
   int flood = env.opt.flood_port;
 
-  // Every account participates. Each port trades its own symbols, so only its own orders can make it reject.
-  if (env.opt.smp) write_smp_accounts(env, 0xFFFFFFFF);
+  // Every account participates. Each port trades its own symbols, so only its own orders can make it reject. The
+  // flood quotes a tick either side of the reference, so none of its orders crosses or needs a second level and
+  // its load on the sessions stays at line rate.
+  if (env.opt.smp) {
+    write_smp_accounts(env, 0xFFFFFFFF);
+    env.strategies[flood].traffic.price = [](const Msg& m, Rng&) {
+      return symbol_price(m.symbol) + (m.side ? 1 : -1);
+    };
+  }
   for (int p = 0; p < kPorts; p++) {
     start_traffic(env, p, p == flood ? 1.0 : 1.0 / 200, {0, 1, 2, 3});
     Traffic& t = env.strategies[p].traffic;
@@ -728,21 +735,34 @@ void scenario_smp_random(Env& env) {
     write_smp_accounts(env, mask);
     run_with_reads(800);
 
-    // Hold one session, so that messages queue there, and trip a trading account. Its queued messages are killed
-    // on egress and unwound. Every other round the trip is cancel-on-kill, and the walk cancels its orders.
-    int account = pick(0, kSmpAccounts - 1);
+    // Hold one session, so that messages queue there, and trip the account with the most new orders and
+    // replaces waiting for it. Those are killed on egress and unwound. Every other round the trip is
+    // cancel-on-kill, and the walk cancels the account's orders.
     int session = pick(0, kSessions - 1);
     bool walk = round % 2 == 0;
-    int scope = scope_of_account(account);
-    if (walk) env.write(DESK, reg::KILL_ACTION, 1u << scope);
     env.sessions[session].egress.hold = true;
     env.run(150);
+    int waiting[kSmpAccounts] = {};
+    for (auto it = env.model->sent.rbegin(); it != env.model->sent.rend() && it - env.model->sent.rbegin() < 400;
+         ++it) {
+      const Msg& m = it->intent;
+      bool order = m.type == MSG_NEW || m.type == MSG_REPLACE;
+      if (order && it->accepted && !it->framer_reject && !it->responded && m.session == session &&
+          m.account < kSmpAccounts)
+        waiting[m.account]++;
+    }
+    int account = pick(0, kSmpAccounts - 1);
+    for (int a = 0; a < kSmpAccounts; a++)
+      if (waiting[a] > waiting[account]) account = a;
+    int scope = scope_of_account(account);
+    if (walk) env.write(DESK, reg::KILL_ACTION, 1u << scope);
     auto trip = env.post_write(DESK, reg::TRIP, scope);
     env.run_until([&] { return trip->done; }, 1000, "TRIP write");
     env.run(30);
     env.sessions[session].egress.hold = false;
-    report.info("[%8llu] round %d: account %d tripped%s with session %d held", (unsigned long long)env.cycle, round,
-                account, walk ? " with cancel-on-kill" : "", session);
+    report.info("[%8llu] round %d: account %d tripped%s with session %d held and %d of its messages waiting there",
+                (unsigned long long)env.cycle, round, account, walk ? " with cancel-on-kill" : "", session,
+                waiting[account]);
     mask ^= 1u << pick(0, kSmpAccounts - 1);
     write_smp_accounts(env, mask);
     run_with_reads(1500);
