@@ -455,6 +455,23 @@ void scenario_smp_finish(Env& env) {
   }
   set_participants(env, bit(10) | bit(11));
 
+  report.info("partial and full fills with no replace pending");
+  {
+    int symbol = slot_symbol(28);
+    uint32_t p = symbol_price(symbol);
+    Trader buyer = trader(env, 10, 248, symbol, 1);
+    Trader seller = trader(env, 11, 249, symbol, 5, 1);
+    Live o = rest(env, buyer, kBuy, p, "buy 10 at p");
+    answer(env, DC_FILL, o, p, 4, 4);
+    expect_entry(env, o, ORDER_LIVE, REQ_NONE, 1, 0, "partly filled");
+    expect_ladder(env, symbol, kBuy, {{p, 1}}, "partly filled");
+    answer(env, DC_FILL, o, p, 6, 10);
+    expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "filled");
+    Live sell = rest(env, seller, kSell, p, "sell at the filled buy's price", false);
+    exchange_reject(env, sell);
+    expect_empty(env, symbol, "filled");
+  }
+
   report.info("too-late replace reject after a full fill");
   {
     uint32_t p = symbol_price(symbols[0]);
