@@ -192,16 +192,16 @@ the previous order decision of the same account.
 ============================================= ============================= ==============================================
 Removal or change                             Test                          Cover point in ``pl_lane_cover``
 ============================================= ============================= ==============================================
-EXCH_REJECT removes the price                 test-top-smp-lifecycle        cover_smp_remove_exch_reject
-A FILL that finishes removes the price        test-top-smp-lifecycle        cover_smp_remove_fill_finished
-CANCELLED removes the price                   test-top-smp-lifecycle        cover_smp_remove_cancelled
+EXCH_REJECT removes the price                 test-top-smp-cross            cover_smp_remove_exch_reject
+A FILL that finishes removes the price        test-top-smp-finish           cover_smp_remove_fill_finished
+CANCELLED removes the price                   test-top-smp-cross            cover_smp_remove_cancelled
 REPLACED removes the old price                test-top-smp-replace          cover_smp_remove_replaced_old
-REPLACED at full fill removes both prices     test-top-smp-replace          cover_smp_remove_replaced_both
+REPLACED at full fill removes both prices     test-top-smp-finish           cover_smp_remove_replaced_both
 REPLACE_REJECT removes the new price          test-top-smp-replace          cover_smp_remove_replace_reject_new
-REPLACE_REJECT that finishes removes both     test-top-smp-replace          cover_smp_remove_replace_reject_both
-A new order unwound removes its price         test-top-smp-unwind           cover_smp_remove_unwind_new
-A replace unwound removes the new price       test-top-smp-unwind           cover_smp_remove_unwind_replace
-A replace unwound that finishes removes both  test-top-smp-unwind           cover_smp_remove_unwind_replace_both
+REPLACE_REJECT that finishes removes both     test-top-smp-finish           cover_smp_remove_replace_reject_both
+A new order unwound removes its price         test-top-smp-kill             cover_smp_remove_unwind_new
+A replace unwound removes the new price       test-top-smp-kill             cover_smp_remove_unwind_replace
+A replace unwound that finishes removes both  test-top-smp-finish           cover_smp_remove_unwind_replace_both
 Participation changes between two decisions   test-top-smp-participation    cover_smp_participation_change
 ============================================= ============================= ==============================================
 
@@ -337,6 +337,10 @@ Self-match reject counters                      test-top-smp-cross, test-top-smp
 
 Status
 ======
+
+The self-match rows name the directed test that drives each case, and the
+test checks the outcome itself. They have not yet been read from coverage
+data, so a cover point in them may still be hit first by another test.
 
 The test and cover point of each row were read from the coverage data of
 every top-level test in ``dv/top/test.mk``, run on a build of the harness with
