@@ -264,6 +264,29 @@ void finish(Env& env) {
   check_stats(env);
 }
 
+// Holds a session's egress. A message starts as soon as its first beat is presented, so a held stream alone
+// does not keep one from starting. A buy of account 3 on its own symbol is therefore sent first, and it starts
+// and waits at the head, so the messages behind it stay queued and unstarted.
+int hold_session(Env& env, int session) {
+  env.sessions[session].egress.hold = true;
+  int id = env.send(3, new_order(3, kBuy, 1, session));
+  env.run(60);
+  return id;
+}
+
+void release_session(Env& env, int session, int blocker) {
+  env.sessions[session].egress.hold = false;
+  env.wait_quiet(20000);
+  const Sent& s = env.model->sent[blocker];
+  check(env, s, RSN_NONE, "buy at the head of the held session");
+  if (outcome(s) == RSN_NONE) {
+    Live o;
+    o.msg = s.intent;
+    o.token = s.rsp.token;
+    exchange_reject(env, o);
+  }
+}
+
 // Brings the gate up with the exchange silent, so every record in these tests is sent by hand
 bool start(Env& env, Setup s = Setup()) {
   env.reset(8);
@@ -503,7 +526,7 @@ void scenario_smp_finish(Env& env) {
     Live o = rest(env, t, kBuy, p, "buy 10 at p on session 2");
     uint64_t lag = env.model->lag;
     env.model->lag = ~0ULL >> 2;
-    env.sessions[2].egress.hold = true;
+    int blocker = hold_session(env, 2);
     int id = env.send(t.port, replace_of(o.msg, o.token, p + 1, 10));
     env.run(100);
     report.info("[%8llu] replace held in session 2's egress FIFO, now the full fill", (unsigned long long)env.cycle);
@@ -512,8 +535,7 @@ void scenario_smp_finish(Env& env) {
     auto trip = env.post_write(DESK, reg::TRIP, scope_of_port(t.port));
     env.run_until([&] { return trip->done; }, 1000, "TRIP write");
     env.run(40);
-    env.sessions[2].egress.hold = false;
-    env.wait_quiet(8000);
+    release_session(env, 2, blocker);
     env.model->lag = lag;
     check(env, env.model->sent[id], RSN_KILLED, "replace marked dead in the FIFO");
     expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "replace unwound");
@@ -613,7 +635,11 @@ int run_pair(Env& env, const Pair& pair, int distance, const Latency& lat, int* 
   else *first_id = message_at(env, pair.first_port, pair.first, base, lat);
   for (int k = 1; k < distance; k++) message_at(env, 7 + k, cancel_of(0x123, 1), base + k, lat);
   *second_id = message_at(env, pair.second_port, pair.second, base + distance + offset, lat);
-  env.run_until([&] { return env.model->sent[*second_id].responded; }, 4000, "the second message of a pair");
+
+  // An ack comes only when its message starts, after the lane reject of a message decided later
+  env.run_until([&] {
+    return env.model->sent[*second_id].responded && (*first_id < 0 || env.model->sent[*first_id].responded);
+  }, 4000, "both responses of a pair");
   uint64_t first_decision = pair.first_is_record ? env.last_dropcopy_cycle + env.model->dc_latency
                                                  : env.model->sent[*first_id].decision_cycle;
   env.wait_quiet(4000);
@@ -1060,8 +1086,10 @@ void scenario_smp_table_full(Env& env) {
   while (int(ids.size()) < target && !env.hung) {
     for (int port = 0; port < 15 && int(ids.size()) < target; port++) {
       if (env.strategies[port].ingress.depth() >= 2) continue;
+      // Ports that share an account and session send the same fields, so the client id tells them apart
       Msg m = order_of(buyers[port % 4], kBuy, p, 1);
       m.session = port % kSessions;
+      m.client_id = (uint32_t(port) << 24) | uint32_t(ids.size());
       ids.push_back(env.send(port, m));
     }
     env.tick();
@@ -1160,7 +1188,7 @@ void scenario_smp_kill(Env& env) {
   report.info("session 2 held with a new order and a replace of account 10 queued");
   uint64_t lag = env.model->lag;
   env.model->lag = ~0ULL >> 2;
-  env.sessions[2].egress.hold = true;
+  int blocker = hold_session(env, 2);
   int queued_new = env.send(a.port, order_of(a, kBuy, p - 3));
   int queued_replace = env.send(a.port, replace_of(third.msg, third.token, p - 5, 10));
   env.run(120);
@@ -1171,8 +1199,7 @@ void scenario_smp_kill(Env& env) {
   auto trip = env.post_write(DESK, reg::TRIP, scope);
   env.run_until([&] { return trip->done; }, 1000, "TRIP write");
   env.run(40);
-  env.sessions[2].egress.hold = false;
-  env.wait_quiet(20000);
+  release_session(env, 2, blocker);
   env.model->lag = lag;
   env.run(2000);
   env.wait_quiet(20000);
