@@ -623,8 +623,10 @@ struct Pair {
   Msg second;
 };
 
-// Runs the pair with cancels of unknown tokens on other symbols in every lane cycle between them, as in the
-// review's case, and returns the distance reached between the two decisions (negative when it failed)
+// Runs the pair and returns the distance reached between its two decisions. Lane slots cannot be placed
+// directly, so the distance is reached by timing on an idle gate: each message's first beat is held back by its
+// measured latency, and a record's last beat comes 9 cycles ahead of its decision. Cancels of unknown tokens on
+// other symbols fill every lane cycle between the two, so an unrelated operation is always one ahead.
 int run_pair(Env& env, const Pair& pair, int distance, const Latency& lat, int* first_id, int* second_id,
              int offset) {
   env.wait_quiet(4000);
@@ -647,8 +649,8 @@ int run_pair(Env& env, const Pair& pair, int distance, const Latency& lat, int* 
   return int(int64_t(env.model->sent[*second_id].decision_cycle) - int64_t(first_decision));
 }
 
-// Each case sets its state up, runs its pair, checks and cleans up; the ladders of its symbol are back as they
-// were afterwards
+// Each case sets its state up, runs its pair, checks the outcome and cleans up, leaving the ladders of its
+// symbol as they were
 struct DistanceCase {
   const char* name;
   std::function<Pair()> setup;
@@ -819,7 +821,7 @@ void scenario_smp_distance(Env& env) {
                      expect_ladder(env, symbols[4], kSell, seven, "cleaned up");
                    }});
 
-  // Every case at every distance, with a second try when the idle timing was missed
+  // Run every case at every distance, with up to three tries each
   int missed = 0;
   for (int distance = 1; distance <= 6; distance++) {
     for (auto& c : cases) {
