@@ -208,9 +208,15 @@ are frequent and a side often has all its levels taken. Accounts 0 to 6
 participate at first. The exchange fills, cancels unsolicited, rejects new
 orders and refuses replaces at random.
 
+The run starts with a buy of account 0 that passes the lane but waits on a held
+session behind a message that has started. A sell of account 1 at the buy's
+price must be rejected SELF_MATCH, the account is then tripped, which kills
+the buy on egress and unwinds it, and the same sell must then be acked.
+
 Each round of about 4,000 cycles flips one account's participation bit under
-traffic, holds one session's egress for 180 cycles, trips a random account of
-the book in the middle of the hold and flips another bit. The account's
+traffic, holds one session's egress for 180 cycles, trips the account of the
+book with the most new orders and replaces waiting for that session in the
+middle of the hold, and flips another bit. The account's
 messages queued on the held session are killed on egress and unwound, and
 every second round the trip is cancel-on-kill, so the walk cancels the
 account's orders. A ladder of a random symbol and side is read back every

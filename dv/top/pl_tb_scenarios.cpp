@@ -715,6 +715,48 @@ void scenario_smp_random(Env& env) {
     }
   };
   auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(env.rng); };
+
+  // A buy held on a stopped session is tracked from its decision, so a sell of another account at its price is
+  // rejected. Killing the buy on egress unwinds it, and the same sell then passes. A message of another symbol
+  // goes first, because the head of a held session has already started and can no longer be killed.
+  {
+    int symbol = symbols[0];
+    uint32_t at = symbol_price(symbol) + 1;
+    env.sessions[1].egress.hold = true;
+    Msg head = new_order(smp_slot(9, 1), 0, 5, 1);
+    head.account = 9;
+    head.symbol = symbols[1];
+    head.price = symbol_price(symbols[1]) - 20;
+    env.send(9, head);
+    env.run(40);
+    Msg buy = new_order(smp_slot(0, 0), 0, 5, 1);
+    buy.account = 0;
+    buy.symbol = symbol;
+    buy.price = at;
+    int held = env.send(0, buy);
+    env.run(80);
+    Msg sell = new_order(smp_slot(1, 0), 1, 5, 0);
+    sell.account = 1;
+    sell.symbol = symbol;
+    sell.price = at;
+    expect_reason(env, transact(env, 1, sell), RSN_SELF_MATCH, "sell across a buy held on egress");
+    readback_ladder(env, symbol, 0);
+    auto trip = env.post_write(DESK, reg::TRIP, scope_of_account(0));
+    env.run_until([&] { return trip->done; }, 1000, "TRIP write");
+    env.run(20);
+    env.sessions[1].egress.hold = false;
+    env.wait_quiet(4000);
+    expect_reason(env, env.model->sent[held], RSN_KILLED, "held buy after its account's trip");
+    readback_ladder(env, symbol, 0);
+    const Sent& again = transact(env, 1, sell);
+    expect_reason(env, again, RSN_NONE, "the same sell after the unwind");
+    env.wait_quiet(4000);
+    two_key_reset(env, scope_of_account(0));
+    arm(env, scope_of_account(0));
+    env.model->settle(env.cycle);
+    report.info("[%8llu] %llu self-match outcomes explained by the killed buy", (unsigned long long)env.cycle,
+                (unsigned long long)env.model->smp.uncertain);
+  }
   auto run_with_reads = [&](uint64_t cycles) {
     uint64_t until = env.cycle + cycles;
     while (env.cycle < until && !env.hung) {
