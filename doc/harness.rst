@@ -422,6 +422,16 @@ is only counted. The ring watch adds control port reads while a timer is
 due, so the timing of other register accesses in those runs shifts by a few
 cycles.
 
+A new order or replace that is killed on egress after its lane pass leaves no
+trace of that pass, so the model does not know when its price entered the
+block's ladder. A self-match outcome or ladder read that only such a message
+explains is accepted as soon as one candidate's KILLED reject is seen to come
+from egress, without working out which candidate held the price. A message
+that is still unanswered 8 cycles after its last beat counts as a candidate
+too, which loosens the check only when the model is settled with traffic in
+flight. The ``-smp`` runs and smp-random print how many outcomes were accepted
+in this way.
+
 The specification does not say in which cycle a strategy heartbeat counts
 for its port watchdog. The model counts it 2 cycles after its beat is
 accepted, where the block's watchdog expiries place it.

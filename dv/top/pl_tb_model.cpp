@@ -149,7 +149,6 @@ void Model::reset(uint64_t cycle) {
 
   // Every ladder is empty and no account participates
   smp_history.assign(1, SmpValue{cycle, 0});
-  smp_used = false;
   for (auto& l : ladders) l.clear();
   for (auto& t : tracked_handles) t.clear();
   for (auto& h : ladder_states) h.clear();
@@ -742,7 +741,6 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
                   (unsigned long long)from, (unsigned long long)processed_until);
     while (smp_history.size() > 1 && smp_history.back().from >= from) smp_history.pop_back();
     smp_history.push_back(SmpValue{from, data});
-    if (data) smp_used = true;
     smp.participation_writes++;
     report.debug("[%8llu] model: SMP_ACCOUNTS 0x%08x from cycle %llu", (unsigned long long)cycle, data,
                  (unsigned long long)from);
@@ -1258,7 +1256,7 @@ void Model::decide(Sent& s, uint64_t cycle) {
     SmpDoubt doubt;
     doubt.id = s.id;
     doubt.cycle = cycle;
-    doubt.ghosts = smp_case.ghosts;
+    doubt.ghosts = observed == RSN_SELF_MATCH ? smp_case.cross_ghosts : smp_case.depth_ghosts;
     char what[160];
     std::snprintf(what, sizeof what, "port %d %s seq %u got %s, model expects %s", s.port, type_name(m.type), m.seq,
                   observed ? reason_name(observed) : "ack", expected ? reason_name(expected) : "ack");
@@ -2705,8 +2703,14 @@ Model::SmpPrediction Model::smp_predict(const Sent& s, uint64_t cycle) const {
   if (ghosts.empty()) return r;
   std::map<uint32_t, uint32_t> own_all = own, opposite_all = opposite;
   for (const auto& g : ghosts) {
-    r.ghosts.push_back(g.id);
-    for (uint32_t price : g.prices) (g.side == m.side ? own_all : opposite_all)[price]++;
+    bool crosses = false, takes_level = false;
+    for (uint32_t price : g.prices) {
+      (g.side == m.side ? own_all : opposite_all)[price]++;
+      if (g.side != m.side && (m.side == 0 ? price <= m.price : price >= m.price)) crosses = true;
+      if (g.side == m.side && price != m.price && !own.count(price)) takes_level = true;
+    }
+    if (crosses) r.cross_ghosts.push_back(g.id);
+    if (takes_level) r.depth_ghosts.push_back(g.id);
   }
   r.allow_cross = ladder_crosses(opposite_all, m.side, m.price);
   own_all.erase(m.price);
@@ -2895,14 +2899,14 @@ void Model::apply_ladder_read(const Event& e) {
   for (int i = 0; i < kSmpLevelsMax; i++) got += " " + std::to_string(e.data[i]);
 
   // The block's ladder may also have held the price of a message killed on egress
-  std::vector<SmpGhost> ghosts = smp_ghosts(go, done, symbol, -1);
-  if (!ghosts.empty()) {
+  SmpDoubt doubt;
+  for (const auto& g : smp_ghosts(go, done, symbol, -1))
+    if (g.side == side) doubt.ghosts.push_back(g.id);
+  if (!doubt.ghosts.empty()) {
     smp.reads_skipped++;
-    SmpDoubt doubt;
     doubt.cycle = e.cycle;
     doubt.what = std::string("table 3 read of the ") + (side ? "sell" : "buy") + " ladder of symbol " +
                  std::to_string(symbol) + (counts ? " counts" : " prices") + got;
-    for (const auto& g : ghosts) doubt.ghosts.push_back(g.id);
     smp_doubt(doubt);
     return;
   }

@@ -495,7 +495,6 @@ class Model {
     uint32_t mask = 0;
   };
   std::vector<SmpValue> smp_history;
-  bool smp_used = false;
   std::vector<std::map<uint32_t, uint32_t>> ladders;
   std::vector<std::set<uint32_t>> tracked_handles;
   struct LadderState {
@@ -514,7 +513,8 @@ class Model {
     int exact = RSN_NONE;
     bool allow_cross = false;
     bool allow_depth = false;
-    std::vector<int> ghosts;
+    std::vector<int> cross_ghosts;
+    std::vector<int> depth_ghosts;
     bool allows(int reason) const {
       return reason == exact || (reason == RSN_SELF_MATCH && allow_cross) ||
              (reason == RSN_SELF_MATCH_DEPTH && allow_depth);
