@@ -187,27 +187,6 @@ Inhibited           test-top-session-modes        cover_mode_inhibited
 Mode 3              test-top-session-modes        cover_mode_three
 =================== ============================= ========================================
 
-Self-match removals are counted at the lane decision of the operation that
-removes a tracked price, when it commits. A participation change is counted
-at an order decision whose participation bit differs from the one sampled at
-the previous order decision of the same account.
-
-============================================= ============================= ==============================================
-Removal or change                             Test                          Cover point in ``pl_lane_cover``
-============================================= ============================= ==============================================
-EXCH_REJECT removes the price                 test-top-smp-cross            cover_smp_remove_exch_reject
-A FILL that finishes removes the price        test-top-smp-finish           cover_smp_remove_fill_finished
-CANCELLED removes the price                   test-top-smp-cross            cover_smp_remove_cancelled
-REPLACED removes the old price                test-top-smp-replace          cover_smp_remove_replaced_old
-REPLACED at full fill removes both prices     test-top-smp-finish           cover_smp_remove_replaced_both
-REPLACE_REJECT removes the new price          test-top-smp-replace          cover_smp_remove_replace_reject_new
-REPLACE_REJECT that finishes removes both     test-top-smp-finish           cover_smp_remove_replace_reject_both
-A new order unwound removes its price         test-top-smp-kill             cover_smp_remove_unwind_new
-A replace unwound removes the new price       test-top-smp-kill             cover_smp_remove_unwind_replace
-A replace unwound that finishes removes both  test-top-smp-finish           cover_smp_remove_unwind_replace_both
-Participation changes between two decisions   test-top-smp-participation    cover_smp_participation_change
-============================================= ============================= ==============================================
-
 Corner cases
 ============
 
@@ -269,14 +248,14 @@ Ladder change reaching an operation 6 apart     test-smp-unit                 pl
 Check with an insert committed one ahead        test-smp-unit                 pl_smp_cover.cover_ahead_insert
 Check with a removal committed one ahead        test-smp-unit                 pl_smp_cover.cover_ahead_removal
 A side with every level taken                   test-top-smp-depth            pl_smp_cover.cover_side_full
-Insert taking a new level                       test-top-smp-directed         pl_smp_cover.cover_insert_new_level
-Insert onto an existing level                   test-top-smp-directed         pl_smp_cover.cover_insert_existing_level
-Removal closing one level                       test-top-smp-directed         pl_smp_cover.cover_removal_closes_one
+Insert taking a new level                       test-top-smp-cross            pl_smp_cover.cover_insert_new_level
+Insert onto an existing level                   test-top-smp-cross            pl_smp_cover.cover_insert_existing_level
+Removal closing one level                       test-top-smp-cross            pl_smp_cover.cover_removal_closes_one
 Removal of both prices of an order, closing     test-top-smp-finish           pl_smp_cover.cover_removal_closes_two
 two levels
-SELF_MATCH answer                               test-top-smp-directed         pl_smp_cover.cover_self_match
+SELF_MATCH answer                               test-top-smp-cross            pl_smp_cover.cover_self_match
 SELF_MATCH_DEPTH answer                         test-top-smp-depth            pl_smp_cover.cover_self_match_depth
-Table 3 readback of the counts                  test-top-smp-directed         pl_smp_cover.cover_readback_counts
+Table 3 readback of the counts                  test-top-smp-cross            pl_smp_cover.cover_readback_counts
 =============================================== ============================= ==========================================
 
 The distance counts lane operations from one that commits a ladder change to
@@ -292,6 +271,27 @@ therefore counts an operation in the commit stage that changes no ladder and
 views the counts of a side that holds a level. It is hit by a table 3 read of
 a symbol with a tracked price. Another operation that changes nothing can
 also hit it if the lane drives the view inputs from its payload.
+
+Self-match removals are counted at the lane decision of the operation that
+removes a tracked price, when it commits. A participation change is counted
+at an order decision whose participation bit differs from the one sampled at
+the previous order decision of the same account.
+
+============================================= ============================= ==============================================
+Removal or change                             Test                          Cover point in ``pl_lane_cover``
+============================================= ============================= ==============================================
+EXCH_REJECT removes the price                 test-top-smp-cross            cover_smp_remove_exch_reject
+A FILL that finishes removes the price        test-top-smp-finish           cover_smp_remove_fill_finished
+CANCELLED removes the price                   test-top-smp-cross            cover_smp_remove_cancelled
+REPLACED removes the old price                test-top-smp-replace          cover_smp_remove_replaced_old
+REPLACED at full fill removes both prices     test-top-smp-finish           cover_smp_remove_replaced_both
+REPLACE_REJECT removes the new price          test-top-smp-replace          cover_smp_remove_replace_reject_new
+REPLACE_REJECT that finishes removes both     test-top-smp-finish           cover_smp_remove_replace_reject_both
+A new order unwound removes its price         test-top-smp-kill             cover_smp_remove_unwind_new
+A replace unwound removes the new price       test-top-smp-kill             cover_smp_remove_unwind_replace
+A replace unwound that finishes removes both  test-top-smp-finish           cover_smp_remove_unwind_replace_both
+Participation changes between two decisions   test-top-smp-participation    cover_smp_participation_change
+============================================= ============================= ==============================================
 
 Error cases
 ===========
