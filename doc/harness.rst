@@ -214,12 +214,12 @@ price must be rejected SELF_MATCH, the account is then tripped, which kills
 the buy on egress and unwinds it, and the same sell must then be acked.
 
 Each round of about 4,000 cycles flips one account's participation bit under
-traffic, holds one session's egress for 180 cycles, trips the account of the
-book with the most new orders and replaces waiting for that session in the
-middle of the hold, and flips another bit. The account's
-messages queued on the held session are killed on egress and unwound, and
-every second round the trip is cancel-on-kill, so the walk cancels the
-account's orders. A ladder of a random symbol and side is read back every
+traffic, holds one session's egress for about 180 cycles, trips the account
+of the book with the most new orders and replaces waiting for that session
+in the middle of the hold, and flips another bit. The account's messages
+queued on the held session are killed on egress and unwound, and every
+second round the trip is cancel-on-kill, so the walk cancels the account's
+orders. A ladder of a random symbol and side is read back every
 400 cycles during traffic. At the end of each round the traffic stops, all six
 ladders are read back at rest, and every tripped scope is reset and armed.
 The run reads back the slots, every order entry used, the event ring and the
