@@ -15,8 +15,11 @@ epoch. Row DR-34 was found in the synthesis of the wheel, and row DR-35 in
 the lane testbench's readback of freed handles. Rows DR-36 to DR-39 come
 from a review of that fix by concrete cases. Row DR-39 is still open, and its
 fix column gives the change proposed. Rows DR-40 and DR-41 come from a review
-of the ack-deadline wheel's report timing by concrete cases. The last column
-names the test or run that covers each row.
+of the ack-deadline wheel's report timing by concrete cases. Rows SM-1 to
+SM-5 come from a review of the plan for self-match prevention, before its
+RTL was written, and rows SM-6 to SM-11 from a review of its specification
+by concrete cases. The last column names the test or run that covers each
+row.
 
 .. list-table::
    :header-rows: 1
@@ -517,3 +520,129 @@ names the test or run that covers each row.
      - test-top-ack-deadline and the deadline-burst tests. The model counts
        a replace or cancel on the report's handle until its response, so a
        marking after the report is allowed for, but no test makes one
+   * - SM-1
+     - Buy 10 at 100 is admitted and tracked, its replace to 101 is admitted
+       and tracked, and a fill of 10 arrives. The too-late reject of the
+       replace then finishes the order, but each operation removed at most
+       one price, so 100 or 101 stayed in the ladder and every crossing sell
+       of a participating account was rejected for the rest of the day. The
+       same happened with REPLACED at full fill, with the unwind of a killed
+       replace after a full fill and with the desk's release of a handle.
+     - High
+     - An operation that leaves an entry finished or free clears both of its
+       tracked flags and removes both prices, which lie on one side and so
+       in one ladder word. A finished entry never tracks a price, and the
+       release command removes what its entry still tracks.
+     - test-top-smp-finish (all four sequences, each followed by sells at
+       both prices from another participating account and the ladders read
+       back empty), test-top-smp-kill
+   * - SM-2
+     - A sell at 100 on one symbol, a cancel on another symbol and a buy at
+       100 on the first symbol are selected back to back. The buy's
+       compares were prepared a stage early and saw neither the sell's
+       commit nor, through the cases of the operation one ahead, anything
+       but the cancel, so the buy passed and self-matched. Feeding the
+       commit straight in put two 32-bit compares in series.
+     - High
+     - The compares are made in the decision stage, in parallel, against the
+       registered ladder that the commit stage left after the operation two
+       ahead, once for each case the operation one ahead can leave, and that
+       operation's registered decision selects the result.
+     - test-top-smp-distance (inserts, removals of one and two prices and a
+       rejected operation ahead, on opposite and same sides, at every
+       distance from 1 to 6), test-top-smp-random-1 to test-top-smp-random-3.
+       The lane's timing at the slow corner needs a synthesis run, which was
+       not made for this row
+   * - SM-3
+     - With a 4-level ladder and a spill bound, a desk quoting sells at 101 to
+       105 that moved each quote up five ticks by replace left a bound of
+       105 for the rest of the day, so a buy at 105 from another desk was
+       rejected although nothing crossed.
+     - Medium
+     - No spill. The ladder is exact with SMP_LEVELS distinct prices per
+       symbol and side (8 by default), and a message that would need a level
+       on a full side is rejected SELF_MATCH_DEPTH, on that side only. A
+       replace to a new price needs a free level while its old price is held.
+     - test-top-smp-depth
+   * - SM-4
+     - A participation bit written in the cycle of a sell's decision left it
+       unknown whether the sell was tracked, so a buy hours later was
+       rejected or not by a choice nothing showed. The check and the tracking
+       could even read the bit in different stages.
+     - Medium
+     - SMP_ACCOUNTS is sampled once per operation, in its decision cycle, for
+       both the check and the flags. A decision in the cycle in which
+       ``bvalid`` rises for the write, or later, uses the new value. The
+       tracked flags of each entry are readable in the order table.
+     - test-top-smp-participation (bvalid in the decision cycle and in the
+       cycle after, joining and leaving, with the entries read back and then
+       crossed)
+   * - SM-5
+     - With emptiness shown by a zero count, 15-bit counts wrapped to zero
+       when 16,384 handles each held two tracked prices at one level.
+     - Low
+     - A replace at the price already tracked adds nothing, so a level counts
+       at most one per handle. Counts are sized for every handle, with an
+       assertion against overflow.
+     - test-top-smp-table-full (the order table filled to its full 16,384
+       handles on one symbol, 16,383 buys at one price each with a
+       same-price replace pending, then cross-checks)
+   * - SM-6
+     - The REPLACED row of the flags table could be read as keeping
+       ``price_tracked`` whenever *p'* = *p*. An order admitted before its
+       account joined is replaced at the same price after the account joins,
+       so the new price is tracked. Read that way, REPLACED then leaves
+       neither flag set, the ladder loses the price while the order rests,
+       and a crossing sell of another participating account is acked.
+     - Medium
+     - The row says that ``price_tracked`` becomes 1 when
+       ``new_price_tracked`` is set, or when ``price_tracked`` is set and
+       *p'* = *p*, and 0 otherwise.
+     - test-top-smp-same-price-join
+   * - SM-7
+     - A buy of 10 at 100 is tracked, a replace to 6 at 101 is tracked, and a
+       fill of 10 arrives. The order stays live while the replace is pending.
+       If the replace's answer is lost, or REPLACED is refused as an
+       overfill, the order never finishes and 100 and 101 stay in the ladder
+       until reset, although nothing of the order can rest at the exchange.
+     - Medium
+     - A FILL that leaves ``f >= max(q, q')`` while a replace is pending
+       clears both flags and removes both prices. The handle itself is still
+       held until the replace is answered or expires and the order finishes,
+       as before.
+     - test-top-smp-fill-replace
+   * - SM-8
+     - A flooding port of a participating account takes every level of a
+       symbol side, or rests orders that other participating accounts cross,
+       so ports within their contract get SELF_MATCH and SELF_MATCH_DEPTH
+       rejects that they would not get alone, against the isolation target.
+     - Medium
+     - Self-match rejects are the purpose of the check and lie outside the
+       isolation target, which holds for a flooding port whose account does
+       not participate or that trades symbols of its own. The isolation runs
+       with participation on are configured so.
+     - test-top-isolation-smp, test-top-isolation-walk-smp
+   * - SM-9
+     - The reject table and the opening paragraph said that SELF_MATCH needs
+       a tracked order of a participating account, while the participation
+       rules keep a price tracked after its account leaves. A buy at 100 is
+       tracked, its account leaves, and a sell at 100 of another
+       participating account passes by one rule and is rejected by the other.
+     - Low
+     - Both places say that the price crosses a tracked price on the
+       opposite side, whichever account's order tracks it.
+     - test-top-smp-leave
+   * - SM-10
+     - The table of requests that meet in one cycle left the order of a
+       configuration write and a lane decision free until the write
+       response, against the exact rule for SMP_ACCOUNTS.
+     - Low
+     - The table has its own row for SMP_ACCOUNTS: a decision in the cycle
+       ``bvalid`` rises or later uses the new value.
+     - test-top-smp-participation
+   * - SM-11
+     - The specification said that with no account participating no price is
+       tracked. After an account leaves, its prices stay tracked and read back.
+     - Low
+     - The sentence now speaks of no account participating since reset.
+     - Specification text, no test

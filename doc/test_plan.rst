@@ -248,14 +248,14 @@ Ladder change reaching an operation 6 apart     test-smp-random               pl
 Check with an insert committed one ahead        test-smp-directed             pl_smp_cover.cover_ahead_insert
 Check with a removal committed one ahead        test-smp-directed             pl_smp_cover.cover_ahead_removal
 A side with every level taken                   test-top-smp-depth            pl_smp_cover.cover_side_full
-Insert taking a new level                       test-top-smp-directed         pl_smp_cover.cover_insert_new_level
-Insert onto an existing level                   test-top-smp-directed         pl_smp_cover.cover_insert_existing_level
-Removal closing one level                       test-top-smp-directed         pl_smp_cover.cover_removal_closes_one
+Insert taking a new level                       test-top-smp-cross            pl_smp_cover.cover_insert_new_level
+Insert onto an existing level                   test-top-smp-cross            pl_smp_cover.cover_insert_existing_level
+Removal closing one level                       test-top-smp-cross            pl_smp_cover.cover_removal_closes_one
 Removal of both prices of an order, closing     test-top-smp-finish           pl_smp_cover.cover_removal_closes_two
 two levels
-SELF_MATCH answer                               test-top-smp-directed         pl_smp_cover.cover_self_match
+SELF_MATCH answer                               test-top-smp-cross            pl_smp_cover.cover_self_match
 SELF_MATCH_DEPTH answer                         test-top-smp-depth            pl_smp_cover.cover_self_match_depth
-Table 3 readback of the counts                  test-top-smp-directed         pl_smp_cover.cover_readback_counts
+Table 3 readback of the counts                  test-top-smp-cross            pl_smp_cover.cover_readback_counts
 =============================================== ============================= ==========================================
 
 The distance counts lane operations from one that commits a ladder change to
@@ -280,18 +280,18 @@ the previous order decision of the same account.
 ============================================= ============================= ==============================================
 Removal or change                             Test                          Cover point in ``pl_lane_cover``
 ============================================= ============================= ==============================================
-EXCH_REJECT removes the price                 test-top-smp-lifecycle        cover_smp_remove_exch_reject
-A FILL that finishes removes the price        test-top-smp-lifecycle        cover_smp_remove_fill_finished
+EXCH_REJECT removes the price                 test-top-smp-cross            cover_smp_remove_exch_reject
+A FILL that finishes removes the price        test-top-smp-finish           cover_smp_remove_fill_finished
 A FILL to the larger quantity with a replace  test-top-smp-fill-replace     cover_smp_remove_fill_replace_pending
 pending removes both prices
-CANCELLED removes the price                   test-top-smp-lifecycle        cover_smp_remove_cancelled
+CANCELLED removes the price                   test-top-smp-cross            cover_smp_remove_cancelled
 REPLACED removes the old price                test-top-smp-replace          cover_smp_remove_replaced_old
-REPLACED at full fill removes both prices     test-top-smp-replace          cover_smp_remove_replaced_both
+REPLACED at full fill removes both prices     test-top-smp-finish           cover_smp_remove_replaced_both
 REPLACE_REJECT removes the new price          test-top-smp-replace          cover_smp_remove_replace_reject_new
-REPLACE_REJECT that finishes removes both     test-top-smp-replace          cover_smp_remove_replace_reject_both
-A new order unwound removes its price         test-top-smp-unwind           cover_smp_remove_unwind_new
-A replace unwound removes the new price       test-top-smp-unwind           cover_smp_remove_unwind_replace
-A replace unwound that finishes removes both  test-top-smp-unwind           cover_smp_remove_unwind_replace_both
+REPLACE_REJECT that finishes removes both     test-top-smp-finish           cover_smp_remove_replace_reject_both
+A new order unwound removes its price         test-top-smp-kill             cover_smp_remove_unwind_new
+A replace unwound removes the new price       test-top-smp-kill             cover_smp_remove_unwind_replace
+A replace unwound that finishes removes both  test-top-smp-finish           cover_smp_remove_unwind_replace_both
 Participation changes between two decisions   test-top-smp-participation    cover_smp_participation_change
 ============================================= ============================= ==============================================
 
@@ -385,6 +385,22 @@ Self-match operations of accounts that do not   test-smp-directed
 participate, and replaces at the tracked price
 Self-match ladder counts up to HANDLE_DEPTH     test-smp-counts
 Self-match ladder readback of prices and counts test-smp-directed, test-smp-random
+Self-match at an equal price, both directions   test-top-smp-cross
+An account crossing its own order               test-top-smp-cross
+Cancels unchecked, prices kept until answered   test-top-smp-cross
+Non-participating account unchecked, untracked  test-top-smp-nonparticipant
+Crossing replace rejected, order kept tracked   test-top-smp-replace
+Replace at the tracked price adds nothing       test-top-smp-replace, test-top-smp-table-full
+Both prices removed when an order finishes      test-top-smp-finish, test-top-smp-kill
+Ladder forwarding at distances 1 to 6           test-top-smp-distance
+SELF_MATCH_DEPTH on the full side only          test-top-smp-depth
+SELF_MATCH ranked ahead of SELF_MATCH_DEPTH     test-top-smp-depth
+TABLE_FULL ranked ahead of SELF_MATCH           test-top-smp-table-full
+Participation written in the decision cycle     test-top-smp-participation
+Ladder count of a level with every handle       test-top-smp-table-full
+Kill flush and walk over tracked orders         test-top-smp-kill
+Ladders empty after reset in mid-traffic        test-top-smp-reset
+Self-match reject counters                      test-top-smp-cross, test-top-smp-depth
 =============================================== ==========================================
 
 The self-match unit testbench drives the unit as the lane does, with one
@@ -409,6 +425,10 @@ bubbles, reads or other symbols between.
 
 Status
 ======
+
+The self-match rows name the directed test that drives each case, and the
+test checks the outcome itself. They have not yet been read from coverage
+data, so a cover point in them may still be hit first by another test.
 
 The test and cover point of each row were read from the coverage data of
 every top-level test in ``dv/top/test.mk``, run on a build of the harness with

@@ -935,6 +935,10 @@ void scenario_fairness(Env& env) {
   for (int p = 0; p < kPorts; p++) s.weight[p] = 1 + p % 8;
   if (!bring_up(env, s)) return;
   disable_exchange(env);
+
+  // Every order is checked and tracked, buys a tick below the reference and sells a tick above it, so none crosses
+  // and each side of a symbol holds one level
+  if (env.opt.smp) write_smp_accounts(env, 0xFFFFFFFF);
   for (int p = 0; p < kPorts; p++) {
     start_traffic(env, p, 1.0, {0});
     Traffic& t = env.strategies[p].traffic;
@@ -942,6 +946,8 @@ void scenario_fairness(Env& env) {
     t.replace_frac = 0;
     t.heartbeat_frac = 0;
     t.max_queue = 4;
+    if (env.opt.smp)
+      t.price = [](const Msg& m, Rng&) { return symbol_price(m.symbol) + (m.side ? 1 : -1); };
   }
   uint64_t cycles = env.opt.cycles < 20000 ? 40000 : env.opt.cycles;
   env.run(cycles / 2);
@@ -990,6 +996,7 @@ void scenario_fairness(Env& env) {
               100 * worst, worst_port, s.weight[worst_port]);
   if (worst > 0.02) report.fail(env.cycle, "fairness: share error %.2f%% exceeds 2%% (Targets)", 100 * worst);
   print_latency(env);
+  if (env.opt.smp) readback_ladders(env, {slot_symbol(0), slot_symbol(7), slot_symbol(15)});
 }
 
 // Missed ack deadlines, a late answer, and the release command
@@ -1204,9 +1211,9 @@ void scenario_registers(Env& env) {
       report.info("[%8llu] %-44s 0x%08x %s", (unsigned long long)env.cycle, what, got, resp ? "SLVERR" : "OKAY");
   };
   check_read(DESK, reg::STATUS, reg::STATUS_INIT_DONE | reg::STATUS_EPOCH_SET, 0, "STATUS after bring-up");
-  check_read(SAFETY, reg::VERSION, 0x00010000, 0, "VERSION");
-  check_read(DESK, 0x003C, 0, 2, "unmapped read");
-  check_read(DESK, reg::ERROR_ADDR, 0x003C, 0, "ERROR_ADDR after it");
+  check_read(SAFETY, reg::VERSION, reg::BLOCK_VERSION, 0, "VERSION");
+  check_read(DESK, 0x000C, 0, 2, "unmapped read");
+  check_read(DESK, reg::ERROR_ADDR, 0x000C, 0, "ERROR_ADDR after it");
   check_read(SAFETY, reg::ERROR_ADDR, 0, 0, "ERROR_ADDR of the other port");
   env.write(SAFETY, 0x3000, 1);
   check_read(SAFETY, reg::ERROR_ADDR, 0x3000, 0, "ERROR_ADDR after an unmapped write");
@@ -1230,6 +1237,12 @@ void scenario_registers(Env& env) {
   env.write(DESK, reg::KILL_ACTION + 4, 0xFFFFFFFF);
   check_read(DESK, reg::KILL_ACTION + 4, 0x1FFFFF, 0, "KILL_ACTION1 keeps [20:0]");
   env.write(DESK, reg::KILL_ACTION + 4, 0);
+  check_read(SAFETY, reg::SMP_ACCOUNTS, 0, 0, "SMP_ACCOUNTS after reset");
+  env.write(SAFETY, reg::SMP_ACCOUNTS, 0x5);
+  check_read(DESK, reg::SMP_ACCOUNTS, 0, 0, "SMP_ACCOUNTS after a safety write");
+  write_smp_accounts(env, 0xFFFFFFFF);
+  check_read(SAFETY, reg::SMP_ACCOUNTS, 0xFFFFFFFF, 0, "SMP_ACCOUNTS keeps all 32 bits");
+  write_smp_accounts(env, 0);
   env.write(DESK, reg::SESSION_MODE + 4, 3);
   check_read(DESK, reg::SESSION_MODE + 4, 3, 0, "SESSION_MODE 3 reads back");
   expect(env, 1, new_order(1, 0, 5, 1), RSN_SESSION_MODE, "mode 3 acts as inhibited");
@@ -1258,10 +1271,8 @@ void scenario_registers(Env& env) {
 
   // Table command errors
   uint32_t data[8] = {};
-  env.write(DESK, reg::TABLE_INDEX, 0);
-  env.write(DESK, reg::TABLE_CMD, 3 | (1u << 8));
-  env.run(60);
-  if (!(env.read(DESK, reg::TABLE_CMD) & (1u << 9))) report.fail(env.cycle, "table 3 did not set the error bit");
+  if (env.table_write(DESK, TABLE_SMP, 100, data)) report.fail(env.cycle, "table 3 write without error");
+  readback_ladders(env, {100, 4095});
   if (env.table_read(DESK, TABLE_SLOT, kSlots, data)) report.fail(env.cycle, "slot index 8192 read without error");
   if (env.table_write(SAFETY, TABLE_SYMBOL, 5, data)) report.fail(env.cycle, "safety table write without error");
   bool ok = env.table_read(SAFETY, TABLE_SLOT, 11, data);
