@@ -21,6 +21,7 @@ module pl_ram_1r1w_banked #(
   localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned BANK_SLOTS = 2 ** BANK_W;
   localparam int unsigned FULL_ADDR_W = ROW_W + BANK_W;
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
@@ -37,11 +38,10 @@ module pl_ram_1r1w_banked #(
 
   logic                   read_pending_q;
   logic                   read_bypass_q;
-  logic [     BANK_W-1:0] read_bank_q;
   logic [      WIDTH-1:0] read_held_q;
   logic [      WIDTH-1:0] bypass_data_q;
   logic [      WIDTH-1:0] fresh_data;
-  logic [   PADDED_W-1:0] bank_data       [BANKS];
+  logic [   PADDED_W-1:0] bank_data       [BANK_SLOTS];
   logic [      WIDTH-1:0] macro_data;
 
   // Split addresses into bank and row
@@ -110,6 +110,11 @@ module pl_ram_1r1w_banked #(
     end
   end
 
+  // Tie off the bank slots past the last bank, so the read select covers its whole range
+  for (genvar slot = BANKS; slot < BANK_SLOTS; slot++) begin : g_unused_bank
+    assign bank_data[slot] = '0;
+  end
+
   // Track the read issued last cycle. Only the bypass flag depends on the read
   // address, which tends to arrive late in the cycle.
   always_ff @(posedge clk) begin
@@ -118,13 +123,22 @@ module pl_ram_1r1w_banked #(
     bypass_data_q  <= pending_data_q;
   end
 
-  always_ff @(posedge clk) begin
-    if (read_enable) begin
-      read_bank_q <= read_bank;
+  // Select the bank of that read. A single bank needs no select, which keeps the
+  // select register and its mux off the macro output.
+  if (BANKS > 1) begin : g_select
+    logic [BANK_W-1:0] read_bank_q;
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_bank_q <= read_bank;
+      end
     end
+
+    assign macro_data = bank_data[read_bank_q][WIDTH-1:0];
+  end else begin : g_single
+    assign macro_data = bank_data[0][WIDTH-1:0];
   end
 
-  assign macro_data = bank_data[read_bank_q][WIDTH-1:0];
   assign fresh_data = read_bypass_q ? bypass_data_q : macro_data;
 
   // Keep the last read, because macro outputs are unknown after an idle cycle
