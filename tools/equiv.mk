@@ -5,14 +5,15 @@ EQUIV_BUDGET ?= 5400
 EQUIV_THREADS ?= 2
 EQUIV_BUILD = $(PNR_BUILD)/equiv
 EQUIV_SIZES = $(or $(PNR_SIZES),$(SYN_PARAMS))
-EQUIV_NETLISTS = synth:$(PNR_BUILD)/syn/$(PNR_TOP).v routed:$(PNR_RESULTS)/6_final.v
+EQUIV_KINDS ?= synth routed
+EQUIV_ALL_NETLISTS = synth:$(PNR_BUILD)/syn/$(PNR_TOP).v routed:$(PNR_RESULTS)/6_final.v
+EQUIV_NETLISTS = $(filter $(addsuffix :%,$(EQUIV_KINDS)),$(EQUIV_ALL_NETLISTS))
 EQUIV_LIBS = $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)
 
-# Kinds of reference finding under which an x of the RTL may take any value in the
-# netlist, as the synthesis does with it
+# Reference findings that name a source of x, listed before each run
 EQUIV_X_FINDINGS = x undriven full_case parallel_case
 
-# Write the job of one netlist. Arguments: job file, netlist name, x setting.
+# Write the job of one netlist. Arguments: job file, netlist name.
 # Registers are free, and the checker then finds no partner of its own for the
 # reset synchronizer that drives every clear, so its rule against pulses on clocks
 # and clears is off. syn/check_controls.py covers those nets instead.
@@ -24,7 +25,7 @@ define EQUIV_JOB
   echo "verilog_design2_top: '$(PNR_TOP)'"; \
   echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(EQUIV_LIBS)))]"; \
   echo "mode: replace"; \
-  echo "golden_x: $(3)"; \
+  echo "golden_x: free"; \
   echo "control_rule: off"; \
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
@@ -43,7 +44,7 @@ space := $(subst ,, )
 
 equiv:
 	@command -v $(EQCHECK) >/dev/null || { echo "equiv: $(EQCHECK) not found" >&2; exit 1; }
-	@test -f $(PNR_BUILD)/syn/files.f || { echo "equiv: run make pnr first" >&2; exit 1; }
+	@test -f $(PNR_BUILD)/syn/files.f || { echo "equiv: run make pnr-netlist or make pnr first" >&2; exit 1; }
 	@test -d $(PNR_BUILD)/syn/stages || { echo "equiv: $(PNR_BUILD)/syn/stages is missing" >&2; exit 1; }
 	@mkdir -p $(EQUIV_BUILD)
 	@echo "equiv: writing the reference of $(PNR_TOP) with sizes '$(EQUIV_SIZES)'"
@@ -53,10 +54,15 @@ equiv:
 	  -f $(PNR_BUILD)/syn/files.f >$(EQUIV_BUILD)/ref.log 2>&1 \
 	  || { tail -n 20 $(EQUIV_BUILD)/ref.log; exit 1; }
 	@test -f $(EQUIV_BUILD)/findings.txt || { echo "equiv: the reference wrote no findings" >&2; exit 1; }
-	@status=0; \
-	x_places=$$(grep -cE '^($(subst $(space),|,$(EQUIV_X_FINDINGS))) ' $(EQUIV_BUILD)/findings.txt); \
-	if [ "$$x_places" -gt 0 ]; then golden_x=dont_care; else golden_x=free; fi; \
-	echo "equiv: the reference holds $$x_places places of x, so golden_x is $$golden_x"; \
+	@if grep -q '\[SV-276\]' $(EQUIV_BUILD)/ref.log; then \
+	  grep '\[SV-276\]' $(EQUIV_BUILD)/ref.log; \
+	  echo "equiv: FAILED: an indexed read of the RTL can pass the end of its array (SV-276)" >&2; exit 1; \
+	fi
+	@test -n "$(EQUIV_NETLISTS)" || { echo "equiv: EQUIV_KINDS names no netlist" >&2; exit 1; }
+	@x_places=$$(grep -cE '^($(subst $(space),|,$(EQUIV_X_FINDINGS))) ' $(EQUIV_BUILD)/findings.txt); \
+	echo "equiv: the reference names $$x_places sources of x, and the netlist must match whatever they hold"; \
+	grep -E '^($(subst $(space),|,$(EQUIV_X_FINDINGS))) ' $(EQUIV_BUILD)/findings.txt | sed 's/^/equiv:   /'; \
+	status=0; \
 	for entry in $(EQUIV_NETLISTS); do \
 	  name=$${entry%%:*}; netlist=$${entry#*:}; work=$(EQUIV_BUILD)/$$name; \
 	  if [ ! -f $$netlist ]; then echo "equiv: $$netlist is missing" >&2; status=1; continue; fi; \
@@ -70,7 +76,7 @@ equiv:
 	  cp $(EQUIV_BUILD)/ref.v $(EQUIV_BUILD)/ref.v.boxes $$work/in/; \
 	  cp $$netlist $$work/in/$$name.v; \
 	  cp -r $(PNR_BUILD)/syn/stages $$work/in/stages; \
-	  $(call EQUIV_JOB,$$work/job.yaml,$$name,$$golden_x); \
+	  $(call EQUIV_JOB,$$work/job.yaml,$$name); \
 	  echo "equiv: proving the $$name netlist with $(EQUIV_THREADS) threads, log in $$work/eqcheck.log"; \
 	  start=$$(date +%s); \
 	  ( cd $$work && $(EQCHECK) --config job.yaml >run.out 2>&1 ); result=$$?; \
