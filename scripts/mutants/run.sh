@@ -3,10 +3,10 @@
 #
 # Usage: run.sh [--units FILE] [--record] [ID...]
 # Each row is applied to its own copy of the tree in build/mutants/<id>/. A mutant is
-# killed when its test fails. A build error, a time-out or a line that no longer reads
-# as the row says is not a kill. Rows whose status begins "equivalent:" were proved equal to
-# the design by prove.sh and are not run. The run fails unless every other row is killed or
-# waived.
+# killed when its test fails there and passes on the clean tree. A build error, a time-out
+# or a line that no longer reads as the row says is not a kill. Rows whose status begins
+# "equivalent:" were proved equal to the design by prove.sh and are not run. The run fails
+# unless every other row is killed or waived.
 set -uo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -23,6 +23,7 @@ while [ $# -gt 0 ]; do
   esac
 done
 jobs=${JOBS:-$(nproc)}
+step_start=$(date +%s)
 export MUTANT_BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1800}
 export MUTANT_RUN_TIMEOUT=${MUTANT_RUN_TIMEOUT:-300}
 # Each copy is removed after its row unless MUTANT_KEEP_COPIES=1, and each log keeps its
@@ -56,7 +57,7 @@ select_rows() {
 # Apply one row to a fresh copy, build, then run its test
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local copy=$OUT/$id log=$OUT/$id.log status rc start
+  local copy=$OUT/$id log=$OUT/$id.log status rc start build_start
   start=$(date +%s)
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -67,8 +68,14 @@ run_row() {
     if ! python3 scripts/mutants/mutate.py apply "$file" "$line" "$old" "$new"; then
       exit 3
     fi
+    # Build one copy of a test at a time, so that the next finds the cache filled
+    exec 9>"$OUT/locks/$test"
+    flock 9
+    build_start=$(date +%s)
     # shellcheck disable=SC2086
     timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory $MUTANT_MAKE_VARS "build-$test" || exit 4
+    echo $(($(date +%s) - build_start)) >"$OUT/$id.build"
+    exec 9>&-
     # shellcheck disable=SC2086
     timeout "$MUTANT_RUN_TIMEOUT" make --no-print-directory $MUTANT_MAKE_VARS "$test"
     rc=$?
@@ -87,15 +94,22 @@ run_row() {
     *) status=error ;;
   esac
   printf '%s\t%s\n' "$id" "$status" >"$OUT/$id.status"
-  printf '  %-5s %-32s %-5s %-12s %4ds  %s\n' "$id" "$file" "$line" "$status" \
-    $(($(date +%s) - start)) "$test"
+  printf '  %-5s %-32s %-5s %-12s %4ds  %-30s build %ss\n' "$id" "$file" "$line" "$status" \
+    $(($(date +%s) - start)) "$test" "$(cat "$OUT/$id.build" 2>/dev/null || echo -)"
 }
 export -f run_row
 export OUT=$out ROOT=$root
 
-# Start the rows of the top-level harness first, because they build and run longest
-select_rows | awk -F'\t' '{ print ($7 ~ /^test-top-/ ? 0 : 1) "\t" NR "\t" $0 }' |
-  sort -t$'\t' -k1,1n -k2,2n | cut -f3- >"$out/rows.tsv"
+# Order the rows so that the first row of each test builds its model while other tests
+# build theirs. Later rows of that test then wait for it and take the unchanged files of
+# the model from the compiler cache. The first rows of the top-level harness start first,
+# because they build and run longest, and its later rows go last.
+select_rows | awk -F'\t' '{
+    seen[$7]++
+    group = seen[$7] > 1 ? 2 : 1
+    if ($7 ~ /^test-top-/) group = seen[$7] > 1 ? 3 : 0
+    print group "\t" NR "\t" $0
+  }' | sort -t$'\t' -k1,1n -k2,2n | cut -f3- >"$out/rows.tsv"
 awk -F'\t' '$8 ~ /^equivalent:/' "$out/rows.tsv" >"$out/equivalent.tsv"
 awk -F'\t' '$8 !~ /^equivalent:/' "$out/rows.tsv" >"$out/selected.tsv"
 total=$(wc -l <"$out/selected.tsv")
@@ -108,28 +122,56 @@ if [ "$total" -eq 0 ]; then
   echo "mutants: no rows selected"
   exit 1
 fi
-rm -f "$out"/*.status
+rm -f "$out"/*.status "$out"/*.build
 
-# Build each test's model once from the unchanged tree, so that the copies find every
-# file but the mutated one in the compiler cache. A failure here decides nothing, because
-# each row still builds its own copy in full. The harness compile may use every job here,
-# since it is the longest and the unit models finish early.
-if command -v ccache >/dev/null; then
-  builds=$(cut -f7 "$out/selected.tsv" | awk '!seen[$0]++ { printf " build-%s", $0 }')
-  echo "mutants: building the unchanged models to fill the compiler cache:$builds"
-  start=$(date +%s)
-  rm -rf "$out/reference"
-  mkdir -p "$out/reference"
-  tar -C "$root" --exclude=./build --exclude=./obj_dir --exclude=./.git -cf - . |
-    tar -C "$out/reference" -xf -
-  # shellcheck disable=SC2086
-  if (cd "$out/reference" && timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory -j "$jobs" \
-      $MUTANT_MAKE_VARS TOP_HARNESS_JOBS="$jobs" $builds) >"$out/reference.log" 2>&1; then
-    echo "mutants: built the unchanged models in $(($(date +%s) - start)) s"
+# Check that each test passes on the clean tree. A test that passed in the last make test,
+# after the last change to the sources, is taken as it is. Any other is built and run
+# here on an unmutated copy, built as the mutant copies are, so that its models also fill
+# the compiler cache for them. A failure there stops the run, because no row of that test
+# could then be counted as killed.
+mkdir -p "$out/locks"
+newest_source=$(find rtl dv scripts tools Makefile coverage.mk -type f -printf '%T@\n' | sort -n | tail -n 1)
+unchecked=()
+for test in $(cut -f7 "$out/selected.tsv" | awk '!seen[$0]++'); do
+  status_file=build/logs/$test.status
+  if [ "$(cat "$status_file" 2>/dev/null)" = passed ] &&
+    awk -v run="$(stat -c %Y "$status_file")" -v newest="$newest_source" 'BEGIN { exit !(run >= newest) }'; then
+    echo "mutants: $test passed on the clean tree in the last make test"
   else
-    echo "mutants: an unchanged model did not build, see build/mutants/reference.log"
+    unchecked+=("$test")
   fi
-  [ "$MUTANT_KEEP_COPIES" = 1 ] || rm -rf "$out/reference"
+done
+if [ ${#unchecked[@]} -gt 0 ]; then
+  echo "mutants: running on an unmutated copy: ${unchecked[*]}"
+  start=$(date +%s)
+  clean=$out/clean
+  rm -rf "$clean"
+  mkdir -p "$clean"
+  tar -C "$root" --exclude=./build --exclude=./obj_dir --exclude=./.git -cf - . | tar -C "$clean" -xf -
+  # shellcheck disable=SC2046,SC2086
+  (cd "$clean" && timeout "$MUTANT_BUILD_TIMEOUT" make --no-print-directory -j "$jobs" $MUTANT_MAKE_VARS \
+    $(printf 'build-%s ' "${unchecked[@]}")) >"$out/clean.log" 2>&1 ||
+    echo "mutants: an unmutated build failed, see build/mutants/clean.log"
+  echo "mutants: built the unmutated models in $(($(date +%s) - start)) s"
+  clean_run() {
+    # shellcheck disable=SC2086
+    if (cd "$OUT/clean" && timeout "${TEST_TIMEOUT:-900}" make --no-print-directory $MUTANT_MAKE_VARS "$1") \
+      >"$OUT/clean-$1.log" 2>&1; then
+      echo "mutants: $1 passed on the unmutated copy"
+    else
+      echo "mutants: $1 FAILED on the unmutated copy, see build/mutants/clean-$1.log"
+      return 1
+    fi
+  }
+  export -f clean_run
+  printf '%s\n' "${unchecked[@]}" | xargs -P "$jobs" -I{} bash -c 'clean_run "$1"' _ {}
+  clean_status=$?
+  [ "$MUTANT_KEEP_COPIES" = 1 ] || rm -rf "$clean"
+  if [ $clean_status -ne 0 ]; then
+    echo "mutants: a test fails on the clean tree, so no row is run"
+    exit 1
+  fi
+  echo "mutants: checked the clean tree in $(($(date +%s) - start)) s"
 fi
 
 cut -f1,3-7 "$out/selected.tsv" |
@@ -170,5 +212,6 @@ if [ "$waivers" -gt 2 ]; then
   bad=$((bad + 1))
 fi
 
-echo "mutants: $killed killed, $equivalent equivalent, $waived waived, $bad not killed"
+echo "mutants: $killed killed, $equivalent equivalent, $waived waived, $bad not killed" \
+  "in $(($(date +%s) - step_start)) s"
 [ $bad -eq 0 ]
