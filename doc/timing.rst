@@ -284,6 +284,8 @@ Equivalence
 
 ``make equiv`` runs after ``make pnr``. It writes a reference of the RTL at the same
 table sizes and proves both the synthesized netlist and the routed netlist equal to it.
+After ``make pnr-netlist`` alone, ``make equiv EQUIV_KINDS=synth`` proves the
+synthesized netlist.
 Registers are matched freely, macros are compared at their pins, and tap, fill and
 decap cells are ignored. The checker climbs the inner stages that the synthesis writes,
 from the reference through each stage to the netlist, so that every step is a small
@@ -292,13 +294,12 @@ are listed in ``tools/README.rst``.
 
 The proof is one-way: every power-up state of the netlist must behave as some power-up
 state of the RTL, and from then on the outputs and the macro pins must agree on every
-cycle. Three things are not proved by it:
+cycle. Where the reference holds an x, the netlist must agree whatever value the x
+takes, so an unknown of the RTL that reaches an output, a register or a macro pin fails
+the proof. No indexed read of the RTL can pass the end of its array, at full size or at
+the layout sizes, and the target fails before any proof when the reference warns of
+one. Two things are not proved:
 
-* Where the RTL simulates to x, the netlist may hold any value. The reference lists
-  these places in its findings, and the target relaxes the proof only when there are
-  any. At the commit below there were five. They come from indexed reads that can pass
-  the end of an array, of which the synthesis warned of seven, in the register
-  read-back, the kill reset and the RAM wrappers.
 * The checker does not look for pulses on clocks and clears, because with registers
   matched freely it gives the reset synchronizer no partner and stops. Instead,
   ``syn/check_controls.py`` checks each netlist first: every clock pin must be driven
@@ -308,23 +309,41 @@ cycle. Three things are not proved by it:
 * Macros are compared at their pins, so their contents are taken from their Liberty
   models.
 
-The table gives the run on the layout of commit ``8eda088e0a35`` at ``SLOT_DEPTH=64
-SYMBOL_DEPTH=256 HANDLE_DEPTH=64``, with ``EQUIV_THREADS=4`` on a shared eight-core
-machine. The whole ``make equiv`` took 18 minutes, and the report of each proof says
-that the stage hints served.
+In the run below, ``make equiv`` listed one source of x in the reference at the layout
+sizes, and none from an indexed read. It is the unused default that the reference
+writes into the enable logic of three registers loaded by an ``if``/``else if`` chain
+(``sweep_q`` and ``dirty_q`` of the wheel's engine and the prefetch buffer of the
+order table). The register keeps its value whenever that default is selected, so the x
+never reaches it.
 
-===========  =========  ==================  ==========  ===========
-Netlist      Cells      Registers           Proof time  Result
-===========  =========  ==================  ==========  ===========
-Synthesized  544,020    133,685             468 s       Equivalent
-Routed       611,424    133,683             507 s       Equivalent
-===========  =========  ==================  ==========  ===========
+The table gives the run of ``make equiv EQUIV_KINDS=synth`` on the netlist of ``make
+pnr-netlist`` at ``SLOT_DEPTH=64 SYMBOL_DEPTH=256 HANDLE_DEPTH=64``, on this tree with
+two threads, on a shared machine of 8 cores that other builds kept at a load of 12 to
+19. The whole target took 30 minutes, and the report says that the stage hints served.
+The routed netlist of this tree has not been proved, because ``make pnr`` was not run
+on it. The earlier runs on the layout of commit ``8eda088e0a35`` treated x as don't
+care and are given for comparison.
 
-The reference holds 137,959 register bits, and the synthesis removed or merged the
-rest as constant, unread or equal. The layout removed two more unread registers. The
-reference has two places of x, so the proof ran with x as don't care. The control check
-took about a minute for each netlist. An earlier run on the layout of commit
-``91a4d28``, with two threads, proved both netlists in 946 s and 689 s.
+=============================  =========  =========  ==========  ===========
+Netlist                        Cells      Registers  Proof time  Result
+=============================  =========  =========  ==========  ===========
+Synthesized, this tree         549,869    133,717    1,691 s     Equivalent
+Synthesized, ``8eda088e0a35``  544,020    133,685    468 s       Equivalent
+Routed, ``8eda088e0a35``       611,424    133,683    507 s       Equivalent
+=============================  =========  =========  ==========  ===========
+
+The reference of this tree holds 137,993 register bits, and the synthesis removed or
+merged the rest as constant, unread or equal. The layout of ``8eda088e0a35`` removed
+two more unread registers. The runs of ``8eda088e0a35`` used four threads, and the
+control check took about a minute for each netlist.
+
+The reference check was tried on a copy of the tree that held the earlier two-port
+wrapper, synthesized as ``pl_ram_1r1w`` with ``WIDTH=128 DEPTH=64``, where the wrapper
+has a single bank. ``make equiv`` stopped on the warning of its bank select before the
+proof. The proof alone passed on that netlist, because the select register holds 0
+after the first read, and a power-up state with 0 serves. A small module whose
+register loads an x that reaches its output passed with x as don't care and ended
+without an answer with x free, which fails the target.
 
 With the pulse rule on, the climb ends at the reset synchronizer and the checker falls
 back to a search that gave no answer on the synthesized netlist in 90 minutes.
@@ -380,18 +399,19 @@ the netlist of commit ``943c20e96c2c``, with control outputs unknown on all 2,00
 never ready.
 
 At these sizes the slot and handle tables have 64 entries, so their two-port wrappers
-hold a single bank of macros, and synthesis warns that the bank select of the read data
-can index past that bank. The select is loaded from the bank of each read, which is
-always 0, and the macro data is only taken in the cycle after a read, so the netlist
-behaves as the RTL. The warning does not occur at full size, where ``make elab`` checks
-the design.
+hold a single bank of macros. Such a wrapper takes the macro data without a bank
+select, and a wrapper whose bank count is not a power of two reads zeros from the
+slots past its last bank, so no read of the bank data passes its end. ``make
+pnr-netlist`` on this tree gave no warning of an indexed read past the end.
 
 Known issues
 ------------
 
 * The layout was measured at the reduced table sizes only (see Layout).
-* The equivalence proof treats the RTL's x values as don't care and leaves pulses on
-  clocks and clears to a structural check (see Equivalence).
+* The equivalence proof leaves pulses on clocks and clears to a structural check (see
+  Equivalence).
+* The routed netlist of this tree has not been proved equal to its RTL (see
+  Equivalence).
 * Narrow two-port tables (the free list) use a quarter of each macro word.
 * The ``fakeregfile`` macros route clean only with the M5 blockage at their pin edge.
   A routable macro view would make the hook unnecessary.
