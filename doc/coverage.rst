@@ -66,13 +66,8 @@ that other builds shared, the harness built in 30 minutes joined and in 15 minut
 file by file. Where ccache is installed, every model compiles through it, and its
 cache is kept in ``build/ccache``.
 
-``make mutants`` first builds the model of each listed test once from an unchanged
-copy of the tree, to fill the cache. Each mutant copy is then built without
-Verilator's data-flow optimization (``scripts/mutants/verilator.sh``), whose
-temporaries are numbered across the whole model, so a one-line change alters only a
-few C++ files and the cache supplies the rest. The copy is still built and run in
-full, so a build error or a time-out is reported as before. The rows of the
-top-level harness start first, because they take longest.
+``make mutants`` compiles its copies through the same cache, as described under
+Mutant runs below.
 
 The four-state runs (the ``-4state`` tests) and the formal proof of the reset
 machine run in other tools and add no counts. They are left out of the list of
@@ -271,3 +266,59 @@ File                          Lines   Reason
                                       set a localparam, so it runs at
                                       elaboration and never in simulation
 ============================= ======= =========================================
+
+Mutant runs
+===========
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of
+the tree in ``build/mutants/``, builds the row's test there and runs it. A row is
+killed when its test fails on the copy and passes on the clean tree. A build error, a
+time-out or a line that no longer reads as the row says is not a kill, but the stop
+of a testbench's own cycle watchdog is. Each row names the cheapest test that kills
+it, which is a test of the unit's own testbench where the unit has one. The two rows
+of the framer, which has no testbench of its own, use ``test-top-flood``.
+
+The clean-tree run is taken from the last ``make test`` when that run passed the test
+after the last change to the sources, as it does in ``make ci``. Any other test is
+first built and run on an unmutated copy, built as the mutant copies are, and a
+failure there stops the step.
+
+Each copy is built without coverage counters and without Verilator's data-flow
+optimization (``scripts/mutants/verilator.sh``), whose temporaries are numbered
+across the whole model. A one-line change then alters only a few C++ files of the
+model, and the cache supplies the rest. The first row of each test builds the whole
+model, and later rows of the same test wait for that build. No separate build of the
+unchanged models is made. The first row of the top-level harness starts first,
+because it builds and runs longest, and its second row goes last.
+
+The table gives one run of ``make mutants JOBS=2`` on this tree, on a shared machine
+of 8 cores that other builds kept at a load average of 5 to 10, with an empty cache
+and no ``make test`` before it. Every test was therefore run on an unmutated copy
+first. The run killed 29 rows, and the 2 waived rows survived as expected. The
+kill ring's row (``M018``) still named ``test-control-kill-seed1`` in this run. It
+now names ``test-control-seed1``, whose build the other control rows share, and a
+copy with that fault failed that test on its first ring record.
+
+====================================================  =========
+Part of ``make mutants JOBS=2``                       Time (s)
+====================================================  =========
+Build of the unmutated models, cold cache             1,197
+Clean-tree runs of the 14 tests                       32
+31 rows, with ``M025`` (exposure) alone taking 501    593
+Whole step                                            1,822
+====================================================  =========
+
+The egress row (``M035``) used to name a top-level test. On the cache that this run
+left, a copy with that fault took 135 s to build the harness and fail
+``test-top-kill-queued-account``, against 11 s for ``test-output-egress``.
+
+In ``make ci`` the clean-tree runs come from ``make test``, so the first row of each
+test builds its model instead of the unmutated copy. That build is the work that the
+step did before these changes only to fill the cache, and it is the larger part of the
+step's time with two jobs. The whole step was not timed before the change on this
+machine, and ``make ci`` was not timed after it.
+
+A copy's one-line change alters 2 of the 37 C++ files of the top-level harness
+without the data-flow optimization, but 16 of 35 with it. The builds of ``make test``
+keep the optimization and add coverage counters, so the copies cannot take their
+files from the cache.
