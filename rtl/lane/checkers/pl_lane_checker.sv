@@ -21,6 +21,10 @@ module pl_lane_checker
     input logic                               valid_s7,
     input logic                               commit_s7_q,
     input logic                               allocate_s7_q,
+    input logic            [    HANDLE_W-1:0] allocated_handle_s7,
+    input logic                               valid_s6,
+    input pl_lane_op_t                        op_s6,
+    input logic                               decide_trip_s6,
     input logic                               decide_commit_s6,
     input pl_smp_update_t                     smp_update_s6,
     input logic                               entry_write_s7,
@@ -29,6 +33,7 @@ module pl_lane_checker
 
   localparam int unsigned OUTSTANDING_W = 4;
   localparam int unsigned LANE_CAPACITY = 9;
+  localparam int unsigned REUSE_DEPTH = 8;
 
   logic [OUTSTANDING_W-1:0] table_outstanding_q;
 
@@ -99,6 +104,37 @@ module pl_lane_checker
       smp_update_s6.remove_price && smp_update_s6.remove_new_price |->
       smp_update_s6.price != smp_update_s6.new_price)
   else $error("pl_lane_checker: ladder update removes one price twice");
+
+  // Handles taken by the last decisions
+  logic [REUSE_DEPTH-2:0]               reuse_valid_q;
+  logic [REUSE_DEPTH-2:0][HANDLE_W-1:0] reuse_handle_q;
+  logic                                 report_reused_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reuse_valid_q <= '0;
+    end else begin
+      reuse_valid_q <= {reuse_valid_q[REUSE_DEPTH-3:0], allocate_s7_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reuse_handle_q <= {reuse_handle_q[REUSE_DEPTH-3:0], allocated_handle_s7};
+  end
+
+  always_comb begin
+    report_reused_s6 = allocate_s7_q && allocated_handle_s7 == op_s6.handle;
+    for (int unsigned i = 0; i < REUSE_DEPTH - 1; i++) begin
+      report_reused_s6 |= reuse_valid_q[i] && reuse_handle_q[i] == op_s6.handle;
+    end
+  end
+
+  // A report decided within 8 cycles of a new order taking its handle belongs to the order
+  // before, and must be discarded. A report is decided at most 8 cycles after the record that
+  // freed its handle, and the new order's own report at least 16 cycles after its decision.
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 && op_s6.source == SRC_DEADLINE &&
+      report_reused_s6 |-> !decide_trip_s6)
+  else $error("pl_lane_checker: missed-deadline report tripped on a handle a new order just took");
 
   // The epoch moves only from its reset value, by its one write
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(epoch) |-> $past(epoch) == '0)
