@@ -211,6 +211,12 @@ module pl_lane_tb;
   bit readback_hold[int];
   bit readback_freed;
   bit gap_mode;
+  bit reuse_mode;
+  bit reuse_armed;
+  int reuse_offset;
+  int reuse_handle = -1;
+  logic [47:0] last_new_token;
+  int n_new_tokens;
   bit gap_flood;
   bit gap_flood_dropcopy;
   int reasons[256];
@@ -913,6 +919,7 @@ module pl_lane_tb;
     gap_flood = $test$plusargs("gap-flood");
     gap_flood_dropcopy = $test$plusargs("gap-flood-dropcopy");
     gap_mode = gap_flood || $test$plusargs("gap-cases");
+    reuse_mode = $test$plusargs("reuse");
     for (int p = 0; p < 16; p++) begin
       cfg.port_rate[p]  = (p < 3) ? 17'(65536 / 60) : 17'(65536 / 6);
       cfg.port_depth[p] = (p == 15) ? 16'd0 : 16'd4;
@@ -962,7 +969,7 @@ module pl_lane_tb;
         if (lane_arb_pop[s]) void'(queue_msgs[s].pop_front());
       end
       // Random stimulus, unless a directed case drives its own
-      if (!gap_mode) begin
+      if (!gap_mode && !reuse_mode) begin
         if ($urandom_range(0, 99) < 60 && cycle > 400) make_message();
         if ($urandom_range(0, 99) < (full_mode ? 3 : 20) && dc_beats.size() < 8) exchange_step();
         if ($urandom_range(0, 999) < 3 && dc_beats.size() < 8) begin
@@ -1045,6 +1052,13 @@ module pl_lane_tb;
     refprice_tvalid = px_beats.size() != 0;
     refprice_tdata = px_beats.size() != 0 ? px_beats[0] : '0;
     refprice_tlast = px_lasts.size() != 0 ? px_lasts[0] : 0;
+    if (reuse_offer_now()) begin
+      reuse_armed = 0;
+      report_pending = 1;
+      report_handle = reuse_handle;
+      report_is_cancel = 0;
+      n_report_offered++;
+    end
     wheel_report_valid = report_pending;
     wheel_report_handle = HANDLE_W'(report_handle);
     wheel_report_cancel = report_is_cancel;
@@ -1292,8 +1306,10 @@ module pl_lane_tb;
             if (lane_egr_entry !== x.egress) fail("new order egress entry");
             issued_tokens.push_back(t);
             if (issued_tokens.size() > 64) void'(issued_tokens.pop_front());
+            last_new_token = t;
+            n_new_tokens++;
             // The exchange sees it, unless egress drops it
-            if (!gap_mode && $urandom_range(0, 99) < 5) begin
+            if (!gap_mode && !reuse_mode && $urandom_range(0, 99) < 5) begin
               pl_unwind_t u;
               u.mtype = MSG_NEW;
               u.handle = t.handle;
@@ -1727,6 +1743,150 @@ module pl_lane_tb;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Reports of answered timers whose handle a new order takes again at once
+  // ---------------------------------------------------------------------------
+
+  longint unsigned reuse_free_cycle;
+  longint unsigned reuse_select_cycle;
+  longint unsigned reuse_alloc_cycle;
+  longint unsigned reuse_decide_cycle;
+  int unsigned     n_reuse_cases = 0;
+  int unsigned     n_reuse_taken_again = 0;
+  int unsigned     n_reuse_latest = 0;
+  int unsigned     n_reuse_orders = 0;
+
+  // Offer the report from the cycle with the record in stage 5, 6 or 7, or from the unlink's arrival
+  function automatic bit reuse_offer_now();
+    int stage;
+    if (!reuse_armed) return 0;
+    if (reuse_offset == 2)
+      return lane_wheel_unlink_valid && int'(lane_wheel_unlink_handle) == reuse_handle &&
+          !lane_wheel_unlink_cancel;
+    stage = 6 + reuse_offset;
+    return dut.valid_q[stage] && dut.op_q[stage].source == pl_lane_pkg::SRC_DROPCOPY &&
+        int'(dut.op_q[stage].handle) == reuse_handle;
+  endfunction
+
+  // Note when the target handle is freed, taken again and reported
+  always @(posedge clk) begin
+    if (reuse_mode && rst_n && reuse_handle >= 0) begin
+      if (dut.decide_release_s6 && int'(dut.op_q[6].handle) == reuse_handle)
+        reuse_free_cycle = cycle;
+      if (dut.decide_allocate_s6 && int'(dut.ord_lane_free_handle_s6.handle) == reuse_handle &&
+          reuse_free_cycle != 0 && reuse_alloc_cycle == 0)
+        reuse_alloc_cycle = cycle;
+      if (lane_wheel_report_take && report_handle == reuse_handle) reuse_select_cycle = cycle;
+      if (dut.valid_q[6] && dut.op_q[6].source == pl_lane_pkg::SRC_DEADLINE &&
+          int'(dut.op_q[6].handle) == reuse_handle)
+        reuse_decide_cycle = cycle;
+    end
+  end
+
+  // Queue a new order on the next port and slot, skipping the ports with a small quota or rate
+  function automatic void reuse_order();
+    int port;
+    port = 3 + int'(n_reuse_orders % 11);
+    if (port >= 5) port++;
+    queue_msgs[0].push_back(gap_new_order(port, 0, gap_slot(int'(n_reuse_orders))));
+    n_reuse_orders++;
+  endfunction
+
+  // Keep admission queue 0 stocked with new orders
+  task automatic reuse_stock(int unsigned length);
+    for (int unsigned t = 0; t < length; t++) begin
+      while (queue_msgs[0].size() < 2) reuse_order();
+      @(posedge clk);
+    end
+  endtask
+
+  // Answer an order with an exchange reject, which frees its handle, offer the report of its
+  // request at the given cycle from the record's decision, and have new orders take the handle
+  task automatic reuse_case(int offset);
+    pl_dc_rec_t r;
+    pl_token_t  t;
+    int         tokens;
+    longint signed select_at, alloc_at, decide_at;
+
+    // Place the order and wait for its token
+    tokens = n_new_tokens;
+    reuse_order();
+    while (n_new_tokens == tokens) @(posedge clk);
+    t = last_new_token;
+
+    // Start with an empty free list, so the freed handle is the next one given out
+    while (dut.u_order_table.stored_q != 0 || dut.u_order_table.prefetch_count_q != 0 ||
+           dut.u_order_table.inflight_q || dut.u_order_table.push_q)
+      @(posedge clk);
+
+    reuse_handle = int'(t.handle);
+    reuse_offset = offset;
+    reuse_free_cycle = 0;
+    reuse_select_cycle = 0;
+    reuse_alloc_cycle = 0;
+    reuse_decide_cycle = 0;
+    reuse_armed = 1;
+
+    // Exchange reject of the new order
+    r = '0;
+    r.rtype = DC_EXCH_REJECT;
+    r.token = t;
+    r.session = 2'(exch[reuse_handle].session);
+    r.side = 1'(exch[reuse_handle].side);
+    r.symbol = 12'(exch[reuse_handle].symbol);
+    r.price = 32'(exch[reuse_handle].p);
+    r.quantity = 32'(exch[reuse_handle].q);
+    exch.delete(reuse_handle);
+    push_dc(r, 0);
+
+    // New orders from the cycle after the record's select
+    while (!(dut.valid_q[1] && dut.op_q[1].source == pl_lane_pkg::SRC_DROPCOPY &&
+             int'(dut.op_q[1].handle) == reuse_handle))
+      @(posedge clk);
+    reuse_stock(10);
+    repeat (20) @(posedge clk);
+
+    // Read the entry back: the new order's request must be pending and not expired
+    push_table(0, TABLE_ORDER, 0, reuse_handle, '0);
+    repeat (30) @(posedge clk);
+
+    n_reuse_cases++;
+    select_at = longint'(reuse_select_cycle) - longint'(reuse_free_cycle);
+    alloc_at = longint'(reuse_alloc_cycle) - longint'(reuse_free_cycle);
+    decide_at = longint'(reuse_decide_cycle) - longint'(reuse_free_cycle);
+    $display("pl_lane_tb: handle %0d freed in cycle %0d, then report offered %0d, selected %0d, handle taken again %0d and report decided %0d cycles from it",
+             reuse_handle, reuse_free_cycle, offset, select_at, alloc_at, decide_at);
+    if (reuse_free_cycle == 0 || reuse_select_cycle == 0 || reuse_decide_cycle == 0)
+      fail($sformatf("reuse case of handle %0d: record or report missing", reuse_handle));
+    else if (select_at != offset)
+      fail($sformatf("reuse case of handle %0d: report selected at %0d, aimed at %0d",
+                     reuse_handle, select_at, offset));
+    else if (reuse_alloc_cycle == 0 || alloc_at >= decide_at)
+      fail($sformatf("reuse case of handle %0d: handle not taken again before the report",
+                     reuse_handle));
+    else n_reuse_taken_again++;
+    if (offset == 2 && select_at == 2 && alloc_at == 4) n_reuse_latest++;
+    reuse_handle = -1;
+  endtask
+
+  initial begin
+    if (reuse_mode) begin
+      wait (init_done);
+      wait (cycle >= 400 && table_reqs.size() == 0);
+      repeat (100) @(posedge clk);
+      $display("pl_lane_tb: 12 answered reports offered around the decision of the record that frees their handle");
+      for (int n = 0; n < 12; n++) reuse_case(n % 4 - 1);
+    end
+  end
+
+  function automatic void reuse_report();
+    $display("pl_lane_tb: %0d reuse cases, %0d with the handle taken again before the report, %0d at the latest select and earliest reuse",
+             n_reuse_cases, n_reuse_taken_again, n_reuse_latest);
+    if (n_reuse_cases != 12 || n_reuse_taken_again != n_reuse_cases)
+      fail("a reuse case missed its aim");
+    if (n_reuse_latest == 0) fail("no report selected in the unlink's cycle met the earliest reuse");
+  endfunction
+
   // Progress
   always @(posedge clk) begin
     if (cycle != 0 && cycle % 25000 == 0) begin
@@ -1750,6 +1910,7 @@ module pl_lane_tb;
              table_wait_order_max, table_wait_other_max, n_order_gap_held);
     if (readback_freed && n_order_gap_held == 0) fail("no order command met a new order within the gap");
     if (gap_mode) gap_report();
+    if (reuse_mode) reuse_report();
     if (reports_mode) begin
       $display("pl_lane_tb: %0d answered timers reported, %0d withdrawn by an unlink, %0d taken, %0d discarded",
                n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded);

@@ -3,7 +3,8 @@
 LANE_BUILD := build/lane-tests
 LANE_TB := dv/lane/pl_lane_tb.sv
 
-LANE_TESTS := test-lane-random test-lane-full test-lane-deadline-discard test-lane-readback-allocating
+LANE_TESTS := test-lane-random test-lane-full test-lane-deadline-discard test-lane-readback-allocating \
+  test-lane-deadline-reuse
 TESTS += $(LANE_TESTS)
 .PHONY: $(LANE_TESTS) $(addprefix build-,$(LANE_TESTS))
 
@@ -37,6 +38,11 @@ test-lane-deadline-discard: build-test-lane-deadline-discard
 # The same, reading back also the entries of handles the answer freed, which new orders soon take again
 test-lane-readback-allocating: build-test-lane-readback-allocating
 	$(LANE_BUILD)/Vtb +seed=5 +cycles=60000 +reports +readback-freed +verilator+rand+reset+2 +verilator+seed+5
+
+# Reports of answered timers offered 1 cycle before to 2 cycles after the record's decision,
+# whose handle a new order takes again as soon as the free list gives it out
+test-lane-deadline-reuse: build-test-lane-deadline-reuse
+	$(LANE_BUILD)/Vtb +seed=9 +cycles=4000 +reuse +verilator+rand+reset+2 +verilator+seed+9
 
 # The same test in four states, where values the lane never wrote stay unknown
 TESTS += test-lane-random-4state
