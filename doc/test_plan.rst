@@ -225,6 +225,7 @@ Several scopes tripped in one cycle             test-top-same-cycle           pl
 A tripped scope tripped again                   test-top-kill-bound           pl_control_cover.cover_trip_tripped_scope
 A cancel-only scope tripped                     test-top-same-cycle           pl_control_cover.cover_trip_cancel_only_scope
 Missed-deadline report found answered           test-lane-deadline-discard    pl_lane_cover.cover_deadline_report_discarded
+Answered report meets its handle taken again    test-lane-deadline-reuse      pl_lane_cover.cover_deadline_report_reused
 =============================================== ============================= ==========================================
 
 The exposure forwarding distance counts lane operations between an
@@ -422,8 +423,16 @@ every request or cancel that a drop-copy record has just answered, from the
 record's decision until the lane's unlink withdraws the report. The lane must
 neither trip nor set an expired bit for a report it takes, and the testbench
 reads the entry back while the handle still holds its order. The test fails
-unless some report is taken. At the top level no test aims an answer at the
-few cycles between the wheel's report and its lane slot.
+unless some report is taken. The row of ``cover_deadline_report_reused`` was
+read from test-lane-deadline-reuse. There the testbench answers a new order
+with an exchange reject while the free list is empty, offers the report of its
+request from 1 cycle before to 2 cycles after the record's decision, and keeps
+new orders coming, so that the freed handle is taken again 4 cycles after the
+record's decision and before the report's. The test fails on any trip, and
+unless every report is decided after that new order, one of them is selected
+in the unlink's cycle, and the new order's entry reads back with its request
+pending and not expired. At the top level no test aims an answer at the few cycles between the
+wheel's report and its lane slot.
 
 test-top-echo-extra sends its extra echo only once the session's statistics
 show as many echoes matched as messages sent, with no echo trip, so nothing is

@@ -13,6 +13,8 @@ module pl_lane_cover
     input logic                        decide_commit_s6,
     input logic                        decide_trip_s6,
     input logic                        ord_lane_free_valid_s6,
+    input logic                        allocate_s7,
+    input logic       [  HANDLE_W-1:0] allocated_handle_s7,
     input logic       [NUM_SCOPES-1:0] kill_lane_walked,
     input logic                        wheel_lane_report_valid,
     input logic                        lane_wheel_report_take,
@@ -102,6 +104,32 @@ module pl_lane_cover
   cover_table_full_during_walk: cover property (@(posedge clk) disable iff (!rst_n)
       message_s6 && (|kill_lane_walked) && decide_reason_s6 == RSN_TABLE_FULL);
 
+  // Handles taken by the last 8 decisions
+  localparam int unsigned REUSE_DEPTH = 8;
+
+  logic [REUSE_DEPTH-2:0]               reuse_valid_q;
+  logic [REUSE_DEPTH-2:0][HANDLE_W-1:0] reuse_handle_q;
+  logic                                 report_reused_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reuse_valid_q <= '0;
+    end else begin
+      reuse_valid_q <= {reuse_valid_q[REUSE_DEPTH-3:0], allocate_s7};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reuse_handle_q <= {reuse_handle_q[REUSE_DEPTH-3:0], allocated_handle_s7};
+  end
+
+  always_comb begin
+    report_reused_s6 = allocate_s7 && allocated_handle_s7 == op_s6.handle;
+    for (int unsigned i = 0; i < REUSE_DEPTH - 1; i++) begin
+      report_reused_s6 |= reuse_valid_q[i] && reuse_handle_q[i] == op_s6.handle;
+    end
+  end
+
   // Missed-deadline reports from the wheel
   cover_deadline_report_waits: cover property (@(posedge clk) disable iff (!rst_n)
       wheel_lane_report_valid && !lane_wheel_report_take);
@@ -109,6 +137,8 @@ module pl_lane_cover
       deadline_s6 && decide_trip_s6);
   cover_deadline_report_discarded: cover property (@(posedge clk) disable iff (!rst_n)
       deadline_s6 && !decide_trip_s6);
+  cover_deadline_report_reused: cover property (@(posedge clk) disable iff (!rst_n)
+      deadline_s6 && !decide_trip_s6 && report_reused_s6);
 
   // Self-match removals by the operation that makes them
   cover_smp_remove_exch_reject: cover property (@(posedge clk) disable iff (!rst_n)

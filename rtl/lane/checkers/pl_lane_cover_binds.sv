@@ -10,6 +10,8 @@ bind pl_lane pl_lane_cover u_lane_cover (
     .decide_commit_s6(decide_commit_s6),
     .decide_trip_s6(decide_trip_s6),
     .ord_lane_free_valid_s6(ord_lane_free_valid_s6),
+    .allocate_s7(allocate_s7_q),
+    .allocated_handle_s7(allocated_s7_q.handle),
     .kill_lane_walked(kill_lane_walked),
     .wheel_lane_report_valid(wheel_lane_report_valid),
     .lane_wheel_report_take(lane_wheel_report_take),
