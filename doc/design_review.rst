@@ -15,8 +15,9 @@ epoch. Row DR-34 was found in the synthesis of the wheel, and row DR-35 in
 the lane testbench's readback of freed handles. Rows DR-36 to DR-39 come
 from a review of that fix by concrete cases. Row DR-39 is still open, and its
 fix column gives the change proposed. Rows DR-40 and DR-41 come from a review
-of the ack-deadline wheel's report timing by concrete cases. The last column
-names the test or run that covers each row.
+of the ack-deadline wheel's report timing by concrete cases, and row DR-42
+from a reading of the wheel's reports against the reuse of freed handles. The
+last column names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -517,3 +518,29 @@ names the test or run that covers each row.
      - test-top-ack-deadline and the deadline-burst tests. The model counts
        a replace or cancel on the report's handle until its response, so a
        marking after the report is allowed for, but no test makes one
+   * - DR-42
+     - A drop-copy record that finishes an order and frees its handle is
+       decided in cycle *c*. The wheel's report of the order's request is
+       selected in *c* + 2, the cycle in which the unlink arrives, and a new
+       order decided in *c* + 4 takes the handle from the free list. The
+       report is decided in *c* + 8, after the new order. Buckets and reports
+       said only that the lane discards a report whose request an earlier
+       operation has cleared, so a model that applies lane operations in
+       order finds the new order's request outstanding and expects it expired
+       and its account tripped. A report carries no generation, and with the
+       free list one cycle faster the lane does the same.
+     - Low
+     - No change to the logic. The lane judges a report by the entry it
+       reads 4 cycles before the decision, which for a report selected in
+       *c* + 2 shows decisions up to *c* + 3, and a freed handle is given out
+       again no sooner than 4 cycles after the decision that freed it.
+       Buckets and reports now states that such a report is discarded and
+       the new order's request left alone. The lane checker asserts that no
+       report trips on a handle taken by one of the 8 decisions before it,
+       because a report is decided at most 8 cycles after the record that
+       freed its handle and a new order's own report at least 16 cycles after
+       its decision.
+     - test-lane-deadline-reuse (reports selected from 1 cycle before to 2
+       cycles after the record's decision, handle taken again 4 cycles after
+       it, fails with the free list one cycle faster), the lane checker in
+       every lane and top-level run

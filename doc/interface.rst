@@ -1854,10 +1854,12 @@ when that beat has no ``tlast``.
 
 The report is decided 6 cycles after its select, and that decision cycle is
 the cause cycle of its trip. The lane discards the report if an earlier lane
-operation has already cleared the request. Otherwise it sets the expired bit
-and raises DC_ACK_DEADLINE for the order's account. At most one table command
-of each control port can be ahead of a report that has waited 8 cycles. A
-report is therefore selected at most 11 cycles after it is first offered
+operation has already cleared the request. It does so also when a new order
+has taken the freed handle before the report's decision, and leaves that new
+order's request unexpired and its account untripped. Otherwise it sets the
+expired bit and raises DC_ACK_DEADLINE for the order's account. At most one
+table command of each control port can be ahead of a report that has waited 8
+cycles. A report is therefore selected at most 11 cycles after it is first offered
 (8 cycles, the two commands and the cycle after a slot table write), plus the
 cycles in which drop-copy records are selected or its handle is busy. Note
 that the request and the cancel of one order are selected at least 5 cycles
