@@ -438,8 +438,14 @@ it at each decision stamp. It keeps the two tracked flags of every order
 entry and, for every symbol and side, the multiset of tracked prices. Each
 admission, drop-copy record and release changes the flags as the
 specification's table of tracked prices gives, and the ladder by the
-difference between the entry's tracked prices before and after. From these it
-predicts SELF_MATCH and SELF_MATCH_DEPTH at their place in the reject order.
+difference between the entry's tracked prices before and after. Both flags
+are cleared when an operation leaves the entry finished or free, and when a
+FILL brings the filled quantity to the larger of the order's quantity and the
+pending replace's quantity, although the order then stays live until the
+replace is answered. From these it predicts SELF_MATCH and SELF_MATCH_DEPTH
+at their place in the reject order. A new order or replace is checked against
+every tracked price on the opposite side, whichever account's order tracks it
+and whether or not that account still participates.
 
 Independently of the prediction, it fails the run when a participating new
 order or replace is admitted across a tracked price on the other side, when a

@@ -1626,6 +1626,11 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     o.new_price_tracked = false;
   }
   if (r.type == DC_REPLACE_REJECT) o.new_price_tracked = false;
+
+  // A fill up to the larger quantity leaves nothing to rest at either price, although the order waits for its
+  // replace's answer
+  if (r.type == DC_FILL && pending_replace && o.filled >= std::max(o.qty, o.new_qty))
+    o.price_tracked = o.new_price_tracked = false;
   smp_apply(o, h, price_tracked, new_price_tracked, old_price, old_new_price, cycle);
   set_held(o);
   free_if_done(o, h, cycle);
