@@ -469,6 +469,9 @@ void sells_at_both(Env& env, const Trader& seller, int symbol, uint32_t p, const
 
 void scenario_smp_finish(Env& env) {
   if (!start(env)) return;
+
+  // Every fill with a replace pending stays under the larger quantity, because a fill that reaches it would
+  // remove both prices before the finishing operation under test
   Trader buyers[4], sellers[4];
   int symbols[4];
   for (int k = 0; k < 4; k++) {
@@ -499,11 +502,11 @@ void scenario_smp_finish(Env& env) {
   {
     uint32_t p = symbol_price(symbols[0]);
     Live o = rest(env, buyers[0], kBuy, p, "buy 10 at p");
-    replace(env, o, p + 1, 10, RSN_NONE, "replace to p + 1");
+    replace(env, o, p + 1, 20, RSN_NONE, "replace to 20 at p + 1");
     answer(env, DC_FILL, o, p, 10, 10);
     expect_entry(env, o, ORDER_LIVE, REQ_REPLACE, 1, 1, "filled with the replace pending");
     expect_ladder(env, symbols[0], kBuy, {{p + 1, 1}, {p, 1}}, "filled with the replace pending");
-    answer(env, DC_REPLACE_REJECT, o, p + 1, 10, 10);
+    answer(env, DC_REPLACE_REJECT, o, p + 1, 20, 10);
     expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "replace rejected too late");
     sells_at_both(env, sellers[0], symbols[0], p, "replace rejected too late");
   }
@@ -512,9 +515,10 @@ void scenario_smp_finish(Env& env) {
   {
     uint32_t p = symbol_price(symbols[1]);
     Live o = rest(env, buyers[1], kBuy, p, "buy 10 at p");
-    replace(env, o, p + 1, 10, RSN_NONE, "replace to p + 1");
-    answer(env, DC_FILL, o, p, 10, 10);
-    answer(env, DC_REPLACED, o, p + 1, 10);
+    replace(env, o, p + 1, 6, RSN_NONE, "replace to 6 at p + 1");
+    answer(env, DC_FILL, o, p, 6, 6);
+    expect_entry(env, o, ORDER_LIVE, REQ_REPLACE, 1, 1, "6 filled with the replace pending");
+    answer(env, DC_REPLACED, o, p + 1, 6);
     expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "replaced at full fill");
     sells_at_both(env, sellers[1], symbols[1], p, "replaced at full fill");
   }
@@ -527,7 +531,7 @@ void scenario_smp_finish(Env& env) {
     uint64_t lag = env.model->lag;
     env.model->lag = ~0ULL >> 2;
     int blocker = hold_session(env, 2);
-    int id = env.send(t.port, replace_of(o.msg, o.token, p + 1, 10));
+    int id = env.send(t.port, replace_of(o.msg, o.token, p + 1, 20));
     env.run(100);
     report.info("[%8llu] replace held in session 2's egress FIFO, now the full fill", (unsigned long long)env.cycle);
     env.send_dropcopy(record_of(DC_FILL, o, p, 10, 10, 0));
