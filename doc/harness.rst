@@ -195,6 +195,9 @@ smp-kill             Messages of a cancel-on-kill account queued on a held
                      session, then the trip, the flush and the walk
 smp-reset            Reset in mid-traffic with tracked orders, an order and a
                      ladder read in the first cycles after release
+smp-same-price-join  An order admitted before its account joins, replaced at
+                     its own price after it joins. The new price is tracked,
+                     and REPLACED keeps it tracked as the order's price
 ==================== ==========================================================
 
 The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults

@@ -401,6 +401,8 @@ Ladder count of a level with every handle       test-top-smp-table-full
 Kill flush and walk over tracked orders         test-top-smp-kill
 Ladders empty after reset in mid-traffic        test-top-smp-reset
 Self-match reject counters                      test-top-smp-cross, test-top-smp-depth
+Same-price replace of an order admitted before  test-top-smp-same-price-join
+its account joined keeps the price tracked
 =============================================== ==========================================
 
 The self-match unit testbench drives the unit as the lane does, with one

@@ -1351,6 +1351,41 @@ void scenario_smp_reset(Env& env) {
   finish(env);
 }
 
+// An order admitted untracked, replaced at its own price once its account participates
+
+void scenario_smp_same_price_join(Env& env) {
+  if (!start(env)) return;
+  int symbol = slot_symbol(52);
+  uint32_t p = symbol_price(symbol);
+  Trader a = trader(env, 10, 520, symbol, 1);
+  Trader b = trader(env, 11, 521, symbol, 2, 1);
+
+  report.info("account 10 buys before it participates");
+  set_participants(env, 0);
+  Live buy = rest(env, a, kBuy, p, "account 10 buys 10 at p, not participating");
+  expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 0, 0, "untracked buy");
+  expect_empty(env, symbol, "untracked buy");
+
+  report.info("both accounts join and account 10 replaces at the same price");
+  set_participants(env, bit(a.account) | bit(b.account));
+  replace(env, buy, p, 20, RSN_NONE, "account 10 replaces to 20 at p");
+  expect_entry(env, buy, ORDER_LIVE, REQ_REPLACE, 0, 1, "same-price replace pending");
+  expect_ladder(env, symbol, kBuy, {{p, 1}}, "same-price replace pending");
+  decide(env, b.port, order_of(b, kSell, p), RSN_SELF_MATCH, "account 11 sells at p, replace pending");
+
+  report.info("REPLACED keeps the price tracked");
+  replaced(env, buy, p, 20);
+  expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 1, 0, "same-price replace confirmed");
+  expect_ladder(env, symbol, kBuy, {{p, 1}}, "same-price replace confirmed");
+  expect_ladder(env, symbol, kSell, {}, "same-price replace confirmed");
+  decide(env, b.port, order_of(b, kSell, p), RSN_SELF_MATCH, "account 11 sells at p onto the confirmed buy");
+
+  answer(env, DC_CANCELLED, buy, p, 20);
+  expect_entry(env, buy, ORDER_FREE, REQ_NONE, 0, 0, "buy cancelled");
+  expect_empty(env, symbol, "buy cancelled");
+  finish(env);
+}
+
 }  // namespace
 
 void smp_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1364,6 +1399,7 @@ void smp_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"smp-table-full", scenario_smp_table_full});
   list.push_back({"smp-kill", scenario_smp_kill});
   list.push_back({"smp-reset", scenario_smp_reset});
+  list.push_back({"smp-same-price-join", scenario_smp_same_price_join});
 }
 
 }  // namespace pl
