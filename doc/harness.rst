@@ -198,6 +198,10 @@ smp-reset            Reset in mid-traffic with tracked orders, an order and a
 smp-same-price-join  An order admitted before its account joins, replaced at
                      its own price after it joins. The new price is tracked,
                      and REPLACED keeps it tracked as the order's price
+smp-fill-replace     Fills that reach the larger quantity of a pending replace,
+                     once with a smaller and once with a larger new quantity.
+                     Both prices go at the fill, and the replace's answer
+                     finishes the order
 ==================== ==========================================================
 
 The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults

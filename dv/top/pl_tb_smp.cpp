@@ -1386,6 +1386,58 @@ void scenario_smp_same_price_join(Env& env) {
   finish(env);
 }
 
+// A fill that reaches the larger quantity of a pending replace removes both prices
+
+// Runs one case on its own symbol: a buy of 10 at p, a replace to new_qty at p + 1, a fill of fill_qty at p, a
+// crossing sell of account 11, then the replace's answer
+void fill_reaches_replace(Env& env, const Trader& a, const Trader& b, uint32_t new_qty, uint32_t fill_qty,
+                          int answer_type) {
+  int symbol = a.symbol;
+  uint32_t p = symbol_price(symbol);
+
+  Live buy = rest(env, a, kBuy, p, "account 10 buys 10 at p");
+  char what[80];
+  std::snprintf(what, sizeof what, "replace to %u at p + 1", new_qty);
+  replace(env, buy, p + 1, new_qty, RSN_NONE, what);
+  expect_entry(env, buy, ORDER_LIVE, REQ_REPLACE, 1, 1, "replace pending");
+  expect_ladder(env, symbol, kBuy, {{p + 1, 1}, {p, 1}}, "replace pending");
+
+  // Apply the fill and check that it left the order live and untracked
+  answer(env, DC_FILL, buy, p, fill_qty, fill_qty);
+  expect_scope(env, scope_of_account(a.account), SCOPE_ARMED, "after the fill");
+  expect_entry(env, buy, ORDER_LIVE, REQ_REPLACE, 0, 0, "filled to the larger quantity, replace pending");
+  expect_empty(env, symbol, "filled to the larger quantity, replace pending");
+
+  // Cross the removed prices from another participating account
+  Live sell = rest(env, b, kSell, p, "account 11 sells at p", false);
+  expect_ladder(env, symbol, kSell, {{p, 1}}, "account 11's sell tracked");
+  exchange_reject(env, sell);
+
+  // Finish the order with the replace's answer
+  if (answer_type == DC_REPLACED) replaced(env, buy, p + 1, new_qty);
+  else answer(env, DC_REPLACE_REJECT, buy, p + 1, new_qty, fill_qty);
+  expect_entry(env, buy, ORDER_FREE, REQ_NONE, 0, 0, "replace answered");
+  expect_empty(env, symbol, "replace answered");
+}
+
+void scenario_smp_fill_replace(Env& env) {
+  if (!start(env)) return;
+  Trader a[2], b[2];
+  for (int k = 0; k < 2; k++) {
+    int symbol = slot_symbol(54 + k);
+    a[k] = trader(env, 10, 540 + 2 * k, symbol, 1);
+    b[k] = trader(env, 11, 541 + 2 * k, symbol, 2, 1);
+  }
+  set_participants(env, bit(10) | bit(11));
+
+  report.info("replace to a smaller quantity, fill of the original 10, REPLACE_REJECT");
+  fill_reaches_replace(env, a[0], b[0], 6, 10, DC_REPLACE_REJECT);
+
+  report.info("replace to a larger quantity, fill of the new 20, REPLACED");
+  fill_reaches_replace(env, a[1], b[1], 20, 20, DC_REPLACED);
+  finish(env);
+}
+
 }  // namespace
 
 void smp_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1400,6 +1452,7 @@ void smp_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"smp-kill", scenario_smp_kill});
   list.push_back({"smp-reset", scenario_smp_reset});
   list.push_back({"smp-same-price-join", scenario_smp_same_price_join});
+  list.push_back({"smp-fill-replace", scenario_smp_fill_replace});
 }
 
 }  // namespace pl
