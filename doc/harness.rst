@@ -202,6 +202,9 @@ smp-fill-replace     Fills that reach the larger quantity of a pending replace,
                      once with a smaller and once with a larger new quantity.
                      Both prices go at the fill, and the replace's answer
                      finishes the order
+smp-leave            An account stops participating while its buy is tracked.
+                     The buy still crosses sells of other accounts until the
+                     exchange confirms its cancel
 ==================== ==========================================================
 
 The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults

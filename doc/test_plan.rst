@@ -403,6 +403,8 @@ Ladders empty after reset in mid-traffic        test-top-smp-reset
 Self-match reject counters                      test-top-smp-cross, test-top-smp-depth
 Same-price replace of an order admitted before  test-top-smp-same-price-join
 its account joined keeps the price tracked
+Price of an account that stopped participating  test-top-smp-leave
+crossed until its order is finished
 =============================================== ==========================================
 
 The self-match unit testbench drives the unit as the lane does, with one

@@ -1438,6 +1438,40 @@ void scenario_smp_fill_replace(Env& env) {
   finish(env);
 }
 
+// A price tracked for an account that has stopped participating
+
+void scenario_smp_leave(Env& env) {
+  if (!start(env)) return;
+  int symbol = slot_symbol(56);
+  uint32_t p = symbol_price(symbol);
+  Trader a = trader(env, 10, 560, symbol, 1);
+  Trader b = trader(env, 11, 561, symbol, 2, 1);
+  set_participants(env, bit(a.account) | bit(b.account));
+
+  Live buy = rest(env, a, kBuy, p, "account 10 buys at p");
+  expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 1, 0, "tracked buy");
+
+  report.info("account 10 leaves, its price still crosses");
+  set_participants(env, bit(b.account));
+  decide(env, b.port, order_of(b, kSell, p), RSN_SELF_MATCH, "account 11 sells at p");
+  expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 1, 0, "buy after account 10 left");
+  expect_ladder(env, symbol, kBuy, {{p, 1}}, "buy after account 10 left");
+  expect_ladder(env, symbol, kSell, {}, "after the rejected sell");
+
+  report.info("account 10 cancels, and the price goes only with the exchange's answer");
+  decide(env, a.port, cancel_of(buy.token, a.session), RSN_NONE, "cancel of account 10's buy");
+  expect_ladder(env, symbol, kBuy, {{p, 1}}, "cancel pending");
+  answer(env, DC_CANCELLED, buy, p, 10, 0, 1);
+  expect_entry(env, buy, ORDER_FREE, REQ_NONE, 0, 0, "buy cancelled");
+  expect_empty(env, symbol, "buy cancelled");
+
+  Live sell = rest(env, b, kSell, p, "account 11 sells at p once the buy is gone", false);
+  expect_ladder(env, symbol, kSell, {{p, 1}}, "account 11's sell tracked");
+  exchange_reject(env, sell);
+  expect_empty(env, symbol, "all orders finished");
+  finish(env);
+}
+
 }  // namespace
 
 void smp_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1453,6 +1487,7 @@ void smp_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"smp-reset", scenario_smp_reset});
   list.push_back({"smp-same-price-join", scenario_smp_same_price_join});
   list.push_back({"smp-fill-replace", scenario_smp_fill_replace});
+  list.push_back({"smp-leave", scenario_smp_leave});
 }
 
 }  // namespace pl

@@ -115,7 +115,8 @@ TOP_TESTS := \
   smp-kill@--scenario=smp-kill~--seed=89~+verilator+seed+89 \
   smp-reset@--scenario=smp-reset~--seed=90~--cycles=20000~+verilator+seed+90 \
   smp-same-price-join@--scenario=smp-same-price-join~--seed=91~+verilator+seed+91 \
-  smp-fill-replace@--scenario=smp-fill-replace~--seed=92~+verilator+seed+92
+  smp-fill-replace@--scenario=smp-fill-replace~--seed=92~+verilator+seed+92 \
+  smp-leave@--scenario=smp-leave~--seed=93~+verilator+seed+93
 
 TESTS += $(foreach t,$(TOP_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 
