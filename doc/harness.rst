@@ -195,6 +195,16 @@ smp-kill             Messages of a cancel-on-kill account queued on a held
                      session, then the trip, the flush and the walk
 smp-reset            Reset in mid-traffic with tracked orders, an order and a
                      ladder read in the first cycles after release
+smp-same-price-join  An order admitted before its account joins, replaced at
+                     its own price after it joins. The new price is tracked,
+                     and REPLACED keeps it tracked as the order's price
+smp-fill-replace     Fills that reach the larger quantity of a pending replace,
+                     once with a smaller and once with a larger new quantity.
+                     Both prices go at the fill, and the replace's answer
+                     finishes the order
+smp-leave            An account stops participating while its buy is tracked.
+                     The buy still crosses sells of other accounts until the
+                     exchange confirms its cancel
 ==================== ==========================================================
 
 The tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset, faults
@@ -438,8 +448,14 @@ it at each decision stamp. It keeps the two tracked flags of every order
 entry and, for every symbol and side, the multiset of tracked prices. Each
 admission, drop-copy record and release changes the flags as the
 specification's table of tracked prices gives, and the ladder by the
-difference between the entry's tracked prices before and after. From these it
-predicts SELF_MATCH and SELF_MATCH_DEPTH at their place in the reject order.
+difference between the entry's tracked prices before and after. Both flags
+are cleared when an operation leaves the entry finished or free, and when a
+FILL brings the filled quantity to the larger of the order's quantity and the
+pending replace's quantity, although the order then stays live until the
+replace is answered. From these it predicts SELF_MATCH and SELF_MATCH_DEPTH
+at their place in the reject order. A new order or replace is checked against
+every tracked price on the opposite side, whichever account's order tracks it
+and whether or not that account still participates.
 
 Independently of the prediction, it fails the run when a participating new
 order or replace is admitted across a tracked price on the other side, when a

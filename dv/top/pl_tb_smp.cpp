@@ -469,6 +469,9 @@ void sells_at_both(Env& env, const Trader& seller, int symbol, uint32_t p, const
 
 void scenario_smp_finish(Env& env) {
   if (!start(env)) return;
+
+  // Every fill with a replace pending stays under the larger quantity, because a fill that reaches it would
+  // remove both prices before the finishing operation under test
   Trader buyers[4], sellers[4];
   int symbols[4];
   for (int k = 0; k < 4; k++) {
@@ -499,11 +502,11 @@ void scenario_smp_finish(Env& env) {
   {
     uint32_t p = symbol_price(symbols[0]);
     Live o = rest(env, buyers[0], kBuy, p, "buy 10 at p");
-    replace(env, o, p + 1, 10, RSN_NONE, "replace to p + 1");
+    replace(env, o, p + 1, 20, RSN_NONE, "replace to 20 at p + 1");
     answer(env, DC_FILL, o, p, 10, 10);
     expect_entry(env, o, ORDER_LIVE, REQ_REPLACE, 1, 1, "filled with the replace pending");
     expect_ladder(env, symbols[0], kBuy, {{p + 1, 1}, {p, 1}}, "filled with the replace pending");
-    answer(env, DC_REPLACE_REJECT, o, p + 1, 10, 10);
+    answer(env, DC_REPLACE_REJECT, o, p + 1, 20, 10);
     expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "replace rejected too late");
     sells_at_both(env, sellers[0], symbols[0], p, "replace rejected too late");
   }
@@ -512,9 +515,10 @@ void scenario_smp_finish(Env& env) {
   {
     uint32_t p = symbol_price(symbols[1]);
     Live o = rest(env, buyers[1], kBuy, p, "buy 10 at p");
-    replace(env, o, p + 1, 10, RSN_NONE, "replace to p + 1");
-    answer(env, DC_FILL, o, p, 10, 10);
-    answer(env, DC_REPLACED, o, p + 1, 10);
+    replace(env, o, p + 1, 6, RSN_NONE, "replace to 6 at p + 1");
+    answer(env, DC_FILL, o, p, 6, 6);
+    expect_entry(env, o, ORDER_LIVE, REQ_REPLACE, 1, 1, "6 filled with the replace pending");
+    answer(env, DC_REPLACED, o, p + 1, 6);
     expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "replaced at full fill");
     sells_at_both(env, sellers[1], symbols[1], p, "replaced at full fill");
   }
@@ -527,7 +531,7 @@ void scenario_smp_finish(Env& env) {
     uint64_t lag = env.model->lag;
     env.model->lag = ~0ULL >> 2;
     int blocker = hold_session(env, 2);
-    int id = env.send(t.port, replace_of(o.msg, o.token, p + 1, 10));
+    int id = env.send(t.port, replace_of(o.msg, o.token, p + 1, 20));
     env.run(100);
     report.info("[%8llu] replace held in session 2's egress FIFO, now the full fill", (unsigned long long)env.cycle);
     env.send_dropcopy(record_of(DC_FILL, o, p, 10, 10, 0));
@@ -1347,6 +1351,127 @@ void scenario_smp_reset(Env& env) {
   finish(env);
 }
 
+// An order admitted untracked, replaced at its own price once its account participates
+
+void scenario_smp_same_price_join(Env& env) {
+  if (!start(env)) return;
+  int symbol = slot_symbol(52);
+  uint32_t p = symbol_price(symbol);
+  Trader a = trader(env, 10, 520, symbol, 1);
+  Trader b = trader(env, 11, 521, symbol, 2, 1);
+
+  report.info("account 10 buys before it participates");
+  set_participants(env, 0);
+  Live buy = rest(env, a, kBuy, p, "account 10 buys 10 at p, not participating");
+  expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 0, 0, "untracked buy");
+  expect_empty(env, symbol, "untracked buy");
+
+  report.info("both accounts join and account 10 replaces at the same price");
+  set_participants(env, bit(a.account) | bit(b.account));
+  replace(env, buy, p, 20, RSN_NONE, "account 10 replaces to 20 at p");
+  expect_entry(env, buy, ORDER_LIVE, REQ_REPLACE, 0, 1, "same-price replace pending");
+  expect_ladder(env, symbol, kBuy, {{p, 1}}, "same-price replace pending");
+  decide(env, b.port, order_of(b, kSell, p), RSN_SELF_MATCH, "account 11 sells at p, replace pending");
+
+  report.info("REPLACED keeps the price tracked");
+  replaced(env, buy, p, 20);
+  expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 1, 0, "same-price replace confirmed");
+  expect_ladder(env, symbol, kBuy, {{p, 1}}, "same-price replace confirmed");
+  expect_ladder(env, symbol, kSell, {}, "same-price replace confirmed");
+  decide(env, b.port, order_of(b, kSell, p), RSN_SELF_MATCH, "account 11 sells at p onto the confirmed buy");
+
+  answer(env, DC_CANCELLED, buy, p, 20);
+  expect_entry(env, buy, ORDER_FREE, REQ_NONE, 0, 0, "buy cancelled");
+  expect_empty(env, symbol, "buy cancelled");
+  finish(env);
+}
+
+// A fill that reaches the larger quantity of a pending replace removes both prices
+
+// Runs one case on its own symbol: a buy of 10 at p, a replace to new_qty at p + 1, a fill of fill_qty at p, a
+// crossing sell of account 11, then the replace's answer
+void fill_reaches_replace(Env& env, const Trader& a, const Trader& b, uint32_t new_qty, uint32_t fill_qty,
+                          int answer_type) {
+  int symbol = a.symbol;
+  uint32_t p = symbol_price(symbol);
+
+  Live buy = rest(env, a, kBuy, p, "account 10 buys 10 at p");
+  char what[80];
+  std::snprintf(what, sizeof what, "replace to %u at p + 1", new_qty);
+  replace(env, buy, p + 1, new_qty, RSN_NONE, what);
+  expect_entry(env, buy, ORDER_LIVE, REQ_REPLACE, 1, 1, "replace pending");
+  expect_ladder(env, symbol, kBuy, {{p + 1, 1}, {p, 1}}, "replace pending");
+
+  // Apply the fill and check that it left the order live and untracked
+  answer(env, DC_FILL, buy, p, fill_qty, fill_qty);
+  expect_scope(env, scope_of_account(a.account), SCOPE_ARMED, "after the fill");
+  expect_entry(env, buy, ORDER_LIVE, REQ_REPLACE, 0, 0, "filled to the larger quantity, replace pending");
+  expect_empty(env, symbol, "filled to the larger quantity, replace pending");
+
+  // Cross the removed prices from another participating account
+  Live sell = rest(env, b, kSell, p, "account 11 sells at p", false);
+  expect_ladder(env, symbol, kSell, {{p, 1}}, "account 11's sell tracked");
+  exchange_reject(env, sell);
+
+  // Finish the order with the replace's answer
+  if (answer_type == DC_REPLACED) replaced(env, buy, p + 1, new_qty);
+  else answer(env, DC_REPLACE_REJECT, buy, p + 1, new_qty, fill_qty);
+  expect_entry(env, buy, ORDER_FREE, REQ_NONE, 0, 0, "replace answered");
+  expect_empty(env, symbol, "replace answered");
+}
+
+void scenario_smp_fill_replace(Env& env) {
+  if (!start(env)) return;
+  Trader a[2], b[2];
+  for (int k = 0; k < 2; k++) {
+    int symbol = slot_symbol(54 + k);
+    a[k] = trader(env, 10, 540 + 2 * k, symbol, 1);
+    b[k] = trader(env, 11, 541 + 2 * k, symbol, 2, 1);
+  }
+  set_participants(env, bit(10) | bit(11));
+
+  report.info("replace to a smaller quantity, fill of the original 10, REPLACE_REJECT");
+  fill_reaches_replace(env, a[0], b[0], 6, 10, DC_REPLACE_REJECT);
+
+  report.info("replace to a larger quantity, fill of the new 20, REPLACED");
+  fill_reaches_replace(env, a[1], b[1], 20, 20, DC_REPLACED);
+  finish(env);
+}
+
+// A price tracked for an account that has stopped participating
+
+void scenario_smp_leave(Env& env) {
+  if (!start(env)) return;
+  int symbol = slot_symbol(56);
+  uint32_t p = symbol_price(symbol);
+  Trader a = trader(env, 10, 560, symbol, 1);
+  Trader b = trader(env, 11, 561, symbol, 2, 1);
+  set_participants(env, bit(a.account) | bit(b.account));
+
+  Live buy = rest(env, a, kBuy, p, "account 10 buys at p");
+  expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 1, 0, "tracked buy");
+
+  report.info("account 10 leaves, its price still crosses");
+  set_participants(env, bit(b.account));
+  decide(env, b.port, order_of(b, kSell, p), RSN_SELF_MATCH, "account 11 sells at p");
+  expect_entry(env, buy, ORDER_LIVE, REQ_NONE, 1, 0, "buy after account 10 left");
+  expect_ladder(env, symbol, kBuy, {{p, 1}}, "buy after account 10 left");
+  expect_ladder(env, symbol, kSell, {}, "after the rejected sell");
+
+  report.info("account 10 cancels, and the price goes only with the exchange's answer");
+  decide(env, a.port, cancel_of(buy.token, a.session), RSN_NONE, "cancel of account 10's buy");
+  expect_ladder(env, symbol, kBuy, {{p, 1}}, "cancel pending");
+  answer(env, DC_CANCELLED, buy, p, 10, 0, 1);
+  expect_entry(env, buy, ORDER_FREE, REQ_NONE, 0, 0, "buy cancelled");
+  expect_empty(env, symbol, "buy cancelled");
+
+  Live sell = rest(env, b, kSell, p, "account 11 sells at p once the buy is gone", false);
+  expect_ladder(env, symbol, kSell, {{p, 1}}, "account 11's sell tracked");
+  exchange_reject(env, sell);
+  expect_empty(env, symbol, "all orders finished");
+  finish(env);
+}
+
 }  // namespace
 
 void smp_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1360,6 +1485,9 @@ void smp_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"smp-table-full", scenario_smp_table_full});
   list.push_back({"smp-kill", scenario_smp_kill});
   list.push_back({"smp-reset", scenario_smp_reset});
+  list.push_back({"smp-same-price-join", scenario_smp_same_price_join});
+  list.push_back({"smp-fill-replace", scenario_smp_fill_replace});
+  list.push_back({"smp-leave", scenario_smp_leave});
 }
 
 }  // namespace pl
