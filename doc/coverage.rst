@@ -155,20 +155,20 @@ Results
 =======
 
 The figures below were measured on a fresh clone of this tree, on a machine of 8
-cores, by ``.ci/run``. ``make test`` ran 116 tests, and all passed. ``make coverage``
-counted the runs of every test that runs in Verilator and found all 136 cover points
-hit.
+cores, by ``.ci/run``, on commit ``1e9443a`` of release 1.1. ``make test`` ran 150
+tests, and all passed. ``make coverage`` counted the runs of the 136 tests that run in
+Verilator and found all 167 cover points hit.
 
 ============= ================= ============ ================= ============
 Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
 common        98 of 98          100.0%       55 of 55          100.0%
 ingress       296 of 296        100.0%       161 of 161        100.0%
-lane          1258 of 1270      99.1%        546 of 555        98.4%
+lane          1432 of 1445      99.1%        648 of 656        98.8%
 output        371 of 371        100.0%       155 of 155        100.0%
-control       701 of 702        99.9%        361 of 364        99.2%
+control       718 of 719        99.9%        369 of 372        99.2%
 top level     10 of 10          100.0%       none
-**Total**     **2734 of 2747**  **99.5%**    **1278 of 1290**  **99.1%**
+**Total**     **2925 of 2939**  **99.5%**    **1388 of 1399**  **99.2%**
 ============= ================= ============ ================= ============
 
 The top level is ``rtl/pl_top.sv``. The files that hold only declarations,
@@ -177,11 +177,15 @@ continuous assignments or package functions have no points at all, among them
 ``pl_arb_sorter.sv``. The least covered file is the wheel's engine
 (``pl_ack_wheel_engine.sv``, 92.2% of lines and 89.7% of branches).
 
+The run shared the machine with a layout and an equivalence proof, so take its
+times as an upper bound.
+
 =================================== ==========================================
 Step of the run                     Time
 =================================== ==========================================
-Lint, test and coverage             17 minutes
-Top-level harness build, alone      3 minutes of those 17
+Lint, test and coverage             24 minutes
+Top-level harness build, alone      3 minutes of those 24
+Other model builds                  11 minutes of those 24
 =================================== ==========================================
 
 Least covered files
@@ -197,10 +201,12 @@ File                                Lines    Branches
 ``lane/pl_dropcopy_ingest.sv``      100.0%   93.8%
 ``control/pl_kill_walk.sv``         99.0%    97.1%
 ``control/pl_kill_ring.sv``         100.0%   97.2%
-``lane/pl_order_match.sv``          100.0%   98.0%
+``lane/pl_lane_output.sv``          98.8%    95.0%
 =================================== ======== =========
 
-Paths are relative to ``rtl/``. The wheel's engine misses 12 lines and 6
+Paths are relative to ``rtl/``. The one line and branch that the lane's output
+misses is the default arm of its table readback case (line 120), which no table
+number reaches since table 3 holds the self-match ladders. The wheel's engine misses 12 lines and 6
 branches, in two groups, and neither group is a case that the wheel tests
 miss.
 
@@ -307,6 +313,11 @@ Clean-tree runs of the 14 tests                       32
 31 rows, with ``M025`` (exposure) alone taking 501    593
 Whole step                                            1,822
 ====================================================  =========
+
+In the clean-clone ``.ci/run`` of commit ``1e9443a`` on the same machine, with 8 jobs
+and a layout and an equivalence proof running beside it, the step ran the 41 rows of
+the table, the 6 rows of the self-match unit among them, in 644 s: 35 killed, 4 proved
+equivalent and not run, and 2 waived.
 
 The egress row (``M035``) used to name a top-level test. On the cache that this run
 left, a copy with that fault took 135 s to build the harness and fail

@@ -188,6 +188,27 @@ full design holds 1,736 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros.
 read address of the order-entry macros, which fans out to 512 of them, is the path to
 watch in a layout at full size.
 
+Self-match prevention
+~~~~~~~~~~~~~~~~~~~~~
+
+The generated table above predates self-match prevention. The runs below were made on
+commit ``1e9443a``, whose RTL is this tree's, and are not yet in the table, because
+``make synth-table`` needs a run of every unit of the table from one tree.
+
+==================================  =====  ==========  =======  =========  ======================================================
+Make target                         Slack  Unrepaired  Cells    Registers  Worst path
+==================================  =====  ==========  =======  =========  ======================================================
+``make synth``                      89.7   -346.4      614,251  135,740    egress session 3 output data to echo session 3 count
+``make synth-unit UNIT=pl_smp``     50.3   -94.2       32,110   4,362      committed update to the sell RAM's write data
+``make synth-unit UNIT=pl_lane``    66.5   -301.2      165,656  26,814     exposure request to the long headroom base
+==================================  =====  ==========  =======  =========  ======================================================
+
+The self-match unit holds 384 ``fakeregfile_128x64`` macros at full size, 192 for each
+side, and its unrepaired paths are fan-out nets of 41 to 62 loads out of the update
+logic. The check sits at the end of the lane's decision, after TABLE_FULL, and is made
+from registers in parallel compares. The lane's worst path in its own run is still
+the exposure unit's, as in release 1.0.
+
 The exposure unit offsets both the limit and its cap by the position in parallel, and
 the cap compare only selects between the two sums. No compare or mux therefore lies
 ahead of the headroom adder. An earlier form, with the compare ahead of the adder,
@@ -210,9 +231,9 @@ The full design is far over 40,000 cells, so it is laid out at the reduced table
 of ``PNR_PARAMS`` in ``syn/asap7.mk``: ``SLOT_DEPTH=64``, ``SYMBOL_DEPTH=256`` and
 ``HANDLE_DEPTH=64``. These are the smallest sizes at which the top-level harness can
 still configure its 64 slots and symbols 100 to 163, so the gate-level test runs on the
-netlist that is laid out. Tables over 4,096 bits keep their macros at these sizes (24 in
-all: the wheel's head table, the order entries, the slot table, the two symbol tables
-and the event ring). ``PNR_TOP=<module>`` lays out a single module under
+netlist that is laid out. Tables over 4,096 bits keep their macros at these sizes (48 in
+all: the wheel's head table, the order entries, the slot table, the two symbol tables,
+the event ring and the two self-match ladder tables, 12 macros each). ``PNR_TOP=<module>`` lays out a single module under
 ``syn/pl_unit.sdc`` instead, but most units have more ports (the configuration bus alone
 is about 10,000 bits) than a die of their size can place.
 
@@ -250,34 +271,35 @@ detailed router's parasitics differ from the global estimate. Without it, the wr
 pin of a ``fakeregfile_64x64`` macro in the slot table met hold at global routing and
 missed it by 6.44 ps at BC once routed.
 
-The layout of the full design at these sizes was run with ``make pnr NUM_CORES=4`` on
-commit ``8eda088e0a35`` of a shared machine, in 35 minutes (4 minutes of synthesis and
-29 of layout), with a peak of 7.7 GB in detailed routing. It passes the check:
+The layout of the full design at these sizes was run with ``make pnr NUM_CORES=6`` on
+commit ``2f0833c`` (RTL, constraints and layout settings as in this tree) of a shared
+machine, in 29 minutes (5 minutes of synthesis and 24 of layout), with a peak of 8.2 GB
+in detailed routing. It passes the check:
 
-========================================  ===========================================
-Figure                                    Value
-========================================  ===========================================
-Router DRC violations                     0
-Signal nets / unrouted nets               617,834 / 0
-Cells in the routed netlist / macros      611,424 / 24 (20 ``fakeregfile``,
-                                          4 ``fakeram7``), without fill and taps
-Core area (um2)                           227,744
-Clock buffers                             4,482
-Hold buffers inserted                     1,281 after the clock tree, 1,785 after
-                                          global routing
-Setup worst slack, WC / BC (ps)           125.4 / 793.8
-Hold worst slack, WC / BC (ps)            19.6 / 3.3
-Shortest clock period (ps), final report  1,750.6 (571 MHz)
-========================================  ===========================================
+==========================================  ===========================================
+Figure                                      Value
+==========================================  ===========================================
+Router DRC violations                       0
+Signal nets / unrouted nets                 648,338 / 0
+Cells in the synthesized netlist / macros   570,112 / 48 (44 ``fakeregfile``,
+                                            4 ``fakeram7``)
+Core area (um2)                             253,644
+Clock buffers                               3,570
+Hold buffers inserted                       3,104 after the clock tree, 4,365 after
+                                            global routing
+Setup worst slack, WC / BC (ps)             98.4 / 788.6
+Hold worst slack, WC / BC (ps)              16.5 / 11.9
+==========================================  ===========================================
 
 The slacks are from the report that ``syn/signoff_report.tcl`` writes at the end of the
-flow, the buffer counts from the flow's logs, and the cell count from the routed
-netlist. An earlier run on commit ``ae9a1fc`` passed with setup 151.7 ps and hold 11.3
-ps. Before the port delays were counted from the clock at a register, a run with the
-port delays taken from the ideal clock edge found 29,329 endpoints that missed hold by
-up to 423 ps after the clock tree and inserted 57,833 hold buffers there. That padding
-also made it miss setup by 0.36 ps at WC from ``egress_tready[1]`` to the in-flight
-count of echo session 1, a path that is no longer among the worst.
+flow, the buffer counts from the flow's logs, and the cell count from the synthesis at
+the layout sizes. A first run on commit ``9d11a1c``, before the bank select of the
+two-port RAM wrapper was rewritten, passed as well, with setup 137.4 / 825.1 ps and hold
+45.3 / 13.1 ps at WC / BC, in 22 minutes of layout with ``NUM_CORES=4``. Release 1.0
+(commit ``8eda088``, without self-match prevention) passed with setup 125.4 ps and hold
+19.6 ps at WC. Before the port delays were counted from the clock at a register, a run
+with the port delays taken from the ideal clock edge found 29,329 endpoints that missed
+hold by up to 423 ps after the clock tree and inserted 57,833 hold buffers there.
 
 Equivalence
 -----------
@@ -375,28 +397,34 @@ out) with the platform's RVT cell models and the macro models of ``dv/macros``:
   output is unknown on any of the 2,000 cycles after release, or if the ingress ports
   never become ready.
 
-The runs below were made on commit ``8eda088e0a35``, with the netlist that ``make pnr``
-synthesized at the sizes of ``PNR_PARAMS`` (544,020 cells and 133,685 registers), the
-one that was laid out. They ran on a shared machine with other jobs, so take the times
-as a guide. The time of ``make gls-top`` is mostly the build of the harness, which each
-call repeats. A run on commit ``943c20e96c2c`` gave the same results.
+The runs below were made on commit ``1e9443a``, with the netlist that ``make pnr``
+synthesized at the sizes of ``PNR_PARAMS`` (570,112 cells and 139,240 registers), the
+one that was laid out. Each ``make gls-top`` run set ``GLS_SCENARIO`` to the scenario
+and ``+verilator+rand+reset+2`` with a seed, so the netlist started from random
+register values. Only these scenarios configure slots and symbols within the layout
+sizes. They ran on a shared machine with other jobs, so take the times as a guide.
 
-=================================================  ======  ========
-Make target                                        Result  Time (s)
-=================================================  ======  ========
-``make gls-top``                                   Pass    101
-``make gls-top GLS_SCENARIO=--scenario=one-port``  Pass    107
-``make gls-reset``                                 Pass    9
-=================================================  ======  ========
+=============================================================  ======  ========
+``GLS_SCENARIO`` of ``make gls-top``, or the target            Result  Time (s)
+=============================================================  ======  ========
+``--scenario=idle-latency +verilator+rand+reset+2``            Pass    96
+``--scenario=one-port +verilator+rand+reset+2``                Pass    30
+``--scenario=idle-latency --smp +verilator+rand+reset+2``      Pass    26
+``make gls-reset``                                             Pass    13
+=============================================================  ======  ========
 
-``idle-latency`` took 26 cycles from the first ingress beat to the first egress beat
-and to the response of a lane reject, and 7 cycles to the response of a framer reject,
-the same as the RTL harness. ``one-port`` sent an order, a replace and a cancel with
-their acknowledgements, read back the slots and account notionals after each, and had
-the cancel of a freed order rejected. After reset the ingress ports were ready 260
-cycles after release. A copy of the reset testbench that never asserts reset failed on
-the netlist of commit ``943c20e96c2c``, with control outputs unknown on all 2,000 cycles and the ingress ports
-never ready.
+The first time includes the build of the harness on the netlist. The other two
+scenarios ran the harness that this build left. ``idle-latency`` took 26 cycles from
+the first ingress beat to the first egress beat and to the response of a lane reject,
+and 7 cycles to the response of a framer reject, the same as the RTL harness. With
+``--smp`` it also tracked a price and rejected a crossing sell SELF_MATCH in 26
+cycles. ``one-port`` sent an order, a replace and a cancel with their
+acknowledgements, read back the slots and account notionals after each, and had the
+cancel of a freed order rejected. After reset the ingress ports were ready 260 cycles
+after release. On the netlist of release 1.0 (``8eda088``), ``idle-latency`` and
+``one-port`` passed from zeroed registers. A copy of the reset testbench that never
+asserts reset failed on the netlist of commit ``943c20e96c2c``, with control outputs
+unknown on all 2,000 cycles and the ingress ports never ready.
 
 At these sizes the slot and handle tables have 64 entries, so their two-port wrappers
 hold a single bank of macros. Such a wrapper takes the macro data without a bank
