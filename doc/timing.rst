@@ -338,26 +338,31 @@ writes into the enable logic of three registers loaded by an ``if``/``else if`` 
 order table). The register keeps its value whenever that default is selected, so the x
 never reaches it.
 
-The table gives the run of ``make equiv EQUIV_KINDS=synth`` on the netlist of ``make
-pnr-netlist`` at ``SLOT_DEPTH=64 SYMBOL_DEPTH=256 HANDLE_DEPTH=64``, on this tree with
-two threads, on a shared machine of 8 cores that other builds kept at a load of 12 to
-19. The whole target took 30 minutes, and the report says that the stage hints served.
-The routed netlist of this tree has not been proved, because ``make pnr`` was not run
-on it. The earlier runs on the layout of commit ``8eda088e0a35`` treated x as don't
-care and are given for comparison.
+The table gives the run of ``make equiv EQUIV_THREADS=4`` on the layout of commit
+``2f0833c``, whose RTL is this tree's, at ``SLOT_DEPTH=64 SYMBOL_DEPTH=256
+HANDLE_DEPTH=64``, on a shared machine of 8 cores that a clean-clone CI run kept busy
+during the first proof. The whole target took 18 minutes, and the report of each proof
+says that the stage hints served. The earlier runs are given for comparison: the
+synthesized netlist of commit ``75a24d8`` (the RTL of release 1.0 with the rewritten
+wrapper and the package definitions of self-match prevention) was
+proved with every x free and two threads, and the runs of release 1.0 (commit
+``8eda088e0a35``) treated x as don't care.
 
-=============================  =========  =========  ==========  ===========
-Netlist                        Cells      Registers  Proof time  Result
-=============================  =========  =========  ==========  ===========
-Synthesized, this tree         549,869    133,717    1,691 s     Equivalent
-Synthesized, ``8eda088e0a35``  544,020    133,685    468 s       Equivalent
-Routed, ``8eda088e0a35``       611,424    133,683    507 s       Equivalent
-=============================  =========  =========  ==========  ===========
+==============================  =========  =========  ==========  ===========
+Netlist                         Cells      Registers  Proof time  Result
+==============================  =========  =========  ==========  ===========
+Synthesized, ``2f0833c``        570,112    139,240    451 s       Equivalent
+Routed, ``2f0833c``             640,366    139,240    510 s       Equivalent
+Synthesized, ``75a24d8``        549,869    133,717    1,691 s     Equivalent
+Synthesized, ``8eda088e0a35``   544,020    133,685    468 s       Equivalent
+Routed, ``8eda088e0a35``        611,424    133,683    507 s       Equivalent
+==============================  =========  =========  ==========  ===========
 
-The reference of this tree holds 137,993 register bits, and the synthesis removed or
-merged the rest as constant, unread or equal. The layout of ``8eda088e0a35`` removed
-two more unread registers. The runs of ``8eda088e0a35`` used four threads, and the
-control check took about a minute for each netlist.
+The cells of the routed netlist count its standard cells without fill and tap cells,
+and both netlists of ``2f0833c`` hold 48 macros, which the proof compares at their pins.
+The reference names one source of x, the unused default described above, and the
+netlists must match whatever it holds. The control check took about a minute for each
+netlist.
 
 The reference check was tried on a copy of the tree that held the earlier two-port
 wrapper, synthesized as ``pl_ram_1r1w`` with ``WIDTH=128 DEPTH=64``, where the wrapper
