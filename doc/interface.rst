@@ -1181,10 +1181,10 @@ cycle in which ``bvalid`` rises for that write, or later, uses the new value.
 A decision in an earlier cycle uses the old value. You can tell the two apart
 by the stamp of the message's response, which is ``tod[31:0]`` in its decision
 cycle. A message answered KILLED by the egress mux carries the stamp of its
-marking instead, at least 2 cycles after its decision, so its decision cycle
-is not shown and the value it used is known only when no SMP_ACCOUNTS write
-raised ``bvalid`` in the cycles from its lane decision's earliest possible
-cycle to its stamp.
+marking instead, which comes at least 2 cycles after its decision, so its
+decision cycle is not shown. If an SMP_ACCOUNTS write raised ``bvalid``
+between that message's ingress and its stamp, the ports do not show which
+value it used.
 
 One account can take every level of a symbol side, and its resting orders
 cause SELF_MATCH and SELF_MATCH_DEPTH rejects of other participating
