@@ -177,15 +177,18 @@ continuous assignments or package functions have no points at all, among them
 ``pl_arb_sorter.sv``. The least covered file is the wheel's engine
 (``pl_ack_wheel_engine.sv``, 92.2% of lines and 89.7% of branches).
 
-The run shared the machine with a layout and an equivalence proof, so take its
-times as an upper bound.
+The times below are from a later clean clone of commit ``9036d59``, which differs only
+in documents, on the same machine with nothing else running. ``.ci/run`` took 32
+minutes there.
 
 =================================== ==========================================
 Step of the run                     Time
 =================================== ==========================================
-Lint, test and coverage             24 minutes
-Top-level harness build, alone      3 minutes of those 24
-Other model builds                  11 minutes of those 24
+Lint, test, coverage and elab       17 minutes
+Top-level harness build, alone      3 minutes of those 17
+Other model builds                  8 minutes of those 17
+Mutant step, 41 rows                8 minutes
+Formal proofs                       6 minutes
 =================================== ==========================================
 
 Least covered files
