@@ -1995,7 +1995,8 @@ Timer state
 Everything the wheel keeps for a timer is held in RAM words addressed by the
 timer, never in flops. Only the head-valid bit of each bucket is a flop. The
 state and previous RAMs are split into 4 banks by the low timer bits, so that
-a sweep can clear 4 words of each per cycle.
+a sweep can clear 4 words of each per cycle. The bucket head and bucket lap
+RAMs have a word for each of the 1,024 buckets.
 
 ============== ============================================================
 RAM            Word
@@ -2006,6 +2007,8 @@ Next           Valid bit, next timer in the bucket and that timer's head
 Previous       Previous timer in the bucket and a head mark
 Bucket head    First timer of the bucket and its head mark, one word per
                bucket
+Bucket lap     The earliest lap in which a timer of the bucket can fall due,
+               16 bits, one word per bucket (see `Bucket laps`_)
 ============== ============================================================
 
 Every RAM of a wheel has a word for each of the HANDLE_DEPTH timers of its
@@ -2074,18 +2077,20 @@ in its write stage, no moved timer waits to be linked, and one of these holds:
 ============================== ======================================== ==========
 Walk state                     Action                                   Cycles
 ============================== ======================================== ==========
-Bucket of *W* not loaded, and  Load. The write stage sets the cursor to 2
-it holds a timer or a link     the bucket's first timer
-aimed at it is in its write
-stage
+Bucket of *W* not loaded, and  Load. The write stage passes the bucket 2
+it holds a timer or a link     when its lap is after the lap of *W*:
+aimed at it is in its write    *W* advances by one and the bucket is
+stage                          no longer loaded. Otherwise it sets the
+                               cursor to the bucket's first timer
 Bucket of *W* not loaded and   Skip. *W* advances by one                1
 empty
 Bucket loaded, cursor on a     Step on that timer                       2, or 3
 timer                                                                   when it
                                                                         moves the
                                                                         timer
-Bucket loaded, no cursor       End. *W* advances by one and the bucket  1
-                               is no longer loaded
+Bucket loaded, no cursor       End. *W* advances by one, the bucket is  1
+                               no longer loaded, and the bucket's lap
+                               takes the walk's running lap
 ============================== ======================================== ==========
 
 The cycles are those the walk takes when nothing else is issued. A load or
@@ -2114,7 +2119,9 @@ Step, due tick after *W*    Removed and moved. The link     Nothing
 and its bucket not that of  into its own bucket goes ahead
 *W*                         of starts and the walk
 Step, due tick after *W* in Passed. The cursor moves to the Nothing
-the bucket of *W*           next timer
+the bucket of *W*           next timer, and the walk's
+                            running lap takes the timer's
+                            lap when it is earlier
 =========================== =============================== ===================
 
 A step removes its timer without a report or a move when an unlink of that
@@ -2150,6 +2157,79 @@ The following cases follow from these rules.
   not selected in that cycle is dropped in the next, in which nothing is
   offered.
 
+Bucket laps
+-----------
+
+A timer that is not yet due, because its timeout is longer than the wheel
+span of 262,144 cycles, waits in its bucket while the walk comes round one or
+more times. So that the walk does not step over it on each of those rounds,
+every bucket keeps the earliest lap in which one of its timers can fall due,
+and the walk passes a bucket whose lap has not come in one action.
+
+The lap of a tick *k* is floor(*k* / 1024) mod 2^16, the bits of a due tick
+above its bucket, and the walk's lap is the lap of *W*. Lap *a* is after lap
+*b* when (*a* - *b*) mod 2^16 lies between 1 and 2^15 - 1. The lap of a timer
+is the lap of its due tick. Each bucket's lap is one 16-bit word of the
+wheel's bucket lap RAM. The walk also keeps a running lap, which is either
+none or one lap, for the bucket it has loaded.
+
+A link writes the lap in its write stage, when it finds its timer not linked:
+
+* into a bucket whose head-valid bit is clear, the lap becomes the timer's
+  lap, whatever the word held before;
+* into a bucket whose head-valid bit is set and that the walk has not loaded,
+  the lap becomes the timer's lap when that is earlier, and is otherwise
+  kept;
+* into the bucket that the walk has loaded, the lap is not written. The
+  walk's running lap takes the timer's lap when it is none or the timer's lap
+  is earlier.
+
+The bucket counts as loaded as in `Operations`_, from the load's write stage
+until the end. A removal, by an unlink, a step or a restart, never writes a
+lap, since a lap that is earlier than every timer of its bucket only makes
+the walk load the bucket.
+
+A load reads the bucket's lap in its issue cycle, together with the bucket
+head, and a link in its write stage in that cycle is seen by the read. In the
+load's write stage the walk passes the bucket when that lap is after the walk's
+lap: it leaves every timer of the bucket linked and the lap as it is, sets no
+cursor and advances *W* by one, so that it can load the next bucket from the
+cycle after the write stage. Otherwise it sets the cursor as before and its
+running lap to none. Each step that passes a timer lowers the running lap to
+the timer's lap, as does each link into the loaded bucket as above. The end
+of the bucket writes the running lap into the bucket's lap when it is not
+none, and a link issued after the end reads the written lap. When it is none
+the bucket holds no timer that the walk has met or that was linked while it
+was loaded, and its lap is left as it is.
+
+Reset and a stop of the wheel (see `Turning the wheel off`_) clear every
+head-valid bit, and the first link into each bucket afterwards sets its lap,
+so every lap is cleared by them. A load is issued only for a bucket whose
+head-valid bit is set, or that a link in its write stage fills, so a lap word
+is never read before a link has written it, and the sweep does not write the
+lap RAM.
+
+Because every lap is written from timers linked into its bucket, a bucket's
+lap is never after the lap of any of its timers, and a loaded bucket's
+running lap is never after the lap of a timer that the walk has passed or
+that was linked while it was loaded. A timer that is due when the walk is at
+tick *W* is either in the bucket of its own due tick, which is then the
+bucket of *W* with a lap not after the walk's, or was linked behind the walk
+with a due tick not after the tick it was linked at. Either way its bucket's
+lap is not after the walk's lap when the walk reaches the bucket, so the walk
+never passes a bucket that holds a due timer.
+
+The compare is modulo 2^16, and it is exact while every lap it meets lies
+within 2^15 - 1 laps of the walk's. A timer's due tick is at most
+floor((2^32 - 1 + 250) / 256) = 16,777,216 ticks after the tick of its start,
+which is 2^14 laps, since ``ACK_TIMEOUT`` is a 32-bit register, so the lap of
+any running timer is at most 2^14 + 1 laps after the walk's, for every value
+of the register, 0xFFFF_FFFF included. A lap can be earlier than the walk's
+only while its bucket waits for the walk's next load of it, which comes
+within one lap unless the walk has fallen a whole span behind the clock, and
+the load then rewrites it. Due ticks themselves are compared modulo 2^26, as
+below.
+
 Buckets and reports
 -------------------
 
@@ -2175,7 +2255,11 @@ timer linked into the bucket of its own due tick, that is between *d* and
 *d* + 255. Each
 further timer of the bucket, due or not, takes two more cycles. A timer that is
 not yet due, because its timeout is longer than the wheel span of 262,144
-cycles, is passed and met again one span later. A timer is found not yet due
+cycles, is stepped over, at two cycles, only when the walk loads its bucket
+because the bucket's lap is not after the walk's (see `Bucket laps`_). A
+bucket whose lap is after the walk's is passed in one load, which takes the
+wheel's issue cycle and, with its write stage, two cycles of the walk, the
+second of them free for a start or a removal. A timer is found not yet due
 in another bucket than its own only when the walk has fallen about 2^32 cycles
 behind the clock, because due ticks are compared modulo 2^26, and the
 report slots of the lanes rule that out.
@@ -2262,11 +2346,15 @@ show at the ports. A new order names no handle until its decision, so one
 marked dead on egress delays no report.
 
 A report that is held back also holds the reports behind it and, once 4
-are queued, the walk. A model should therefore place each later report from
-the cycle in which the one ahead was actually selected, 6 cycles before its
-decision. A start that is linked behind the walk while the walk is held back
-can fall into an earlier bucket than the rule gives, so its report can also
-come earlier, though never before its due cycle.
+are queued, the walk. A model should therefore run the wheel from the cycle
+in which each report was actually selected, 6 cycles before its decision:
+the report queue, the walk's position, the buckets that links go into and
+the laps then follow from the rules above exactly, and every later report is
+placed at one cycle. A start that is linked behind a held-back walk goes
+into the bucket of the walk's actual position, and is reported when the walk
+reaches it, never before its due cycle. Only the hidden operations on a
+report's own handle listed above leave a span of cycles, and only when they
+can occur.
 
 Each wheel has a start queue of 8 starts for each session. While
 ``ack_timeout`` is not 0 and a session's queue in either wheel is full, the
@@ -2290,9 +2378,11 @@ When a write of 0 follows a value other than 0, the wheel stops in *B*. No
 start is captured and no report is offered in *B*, and the operation in its
 write stage is dropped without a write or a report. The wheel still chooses
 an operation in *B* by the rules above and drops it too, but a start chosen
-there moves the session round robin past its session. The start queues, the
-unlink queue, the bucket walk with its pending relink, the report queue and
-the head-valid bits are cleared at the end of *B*. The running timers are
+there moves the session round robin past its session. An end chosen in *B*
+writes no lap. The start queues, the unlink queue, the bucket walk with its
+pending relink and running lap, the report queue and the head-valid bits are
+cleared at the end of *B*, and with the head-valid bits every bucket's lap
+(see `Bucket laps`_). The running timers are
 therefore stopped and never reported, and a stopped timer does not resume
 when ``ack_timeout`` is set again.
 
