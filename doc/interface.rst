@@ -2007,8 +2007,8 @@ Next           Valid bit, next timer in the bucket and that timer's head
 Previous       Previous timer in the bucket and a head mark
 Bucket head    First timer of the bucket and its head mark, one word per
                bucket
-Bucket lap     The earliest lap in which a timer of the bucket can fall due,
-               16 bits, one word per bucket (see `Bucket laps`_)
+Bucket lap     A lap not after that of any timer of the bucket, 16 bits, one
+               word per bucket (see `Bucket laps`_)
 ============== ============================================================
 
 Every RAM of a wheel has a word for each of the HANDLE_DEPTH timers of its
@@ -2077,10 +2077,11 @@ in its write stage, no moved timer waits to be linked, and one of these holds:
 ============================== ======================================== ==========
 Walk state                     Action                                   Cycles
 ============================== ======================================== ==========
-Bucket of *W* not loaded, and  Load. The write stage passes the bucket 2
-it holds a timer or a link     when its lap is after the lap of *W*:
-aimed at it is in its write    *W* advances by one and the bucket is
-stage                          no longer loaded. Otherwise it sets the
+Bucket of *W* not loaded, and  Load. The write stage bypasses the      2
+it holds a timer or a link     bucket when it holds a timer and its
+aimed at it is in its write    lap is after the lap of *W*: *W*
+stage                          advances by one and the bucket is no
+                               longer loaded. Otherwise it sets the
                                cursor to the bucket's first timer
 Bucket of *W* not loaded and   Skip. *W* advances by one                1
 empty
@@ -2090,7 +2091,8 @@ timer                                                                   when it
                                                                         timer
 Bucket loaded, no cursor       End. *W* advances by one, the bucket is  1
                                no longer loaded, and the bucket's lap
-                               takes the walk's running lap
+                               takes the walk's running lap (see
+                               `Bucket laps`_)
 ============================== ======================================== ==========
 
 The cycles are those the walk takes when nothing else is issued. A load or
@@ -2121,7 +2123,8 @@ and its bucket not that of  into its own bucket goes ahead
 Step, due tick after *W* in Passed. The cursor moves to the Nothing
 the bucket of *W*           next timer, and the walk's
                             running lap takes the timer's
-                            lap when it is earlier
+                            lap when it is none or the
+                            timer's lap is earlier
 =========================== =============================== ===================
 
 A step removes its timer without a report or a move when an unlink of that
@@ -2163,8 +2166,8 @@ Bucket laps
 A timer that is not yet due, because its timeout is longer than the wheel
 span of 262,144 cycles, waits in its bucket while the walk comes round one or
 more times. So that the walk does not step over it on each of those rounds,
-every bucket keeps the earliest lap in which one of its timers can fall due,
-and the walk passes a bucket whose lap has not come in one action.
+every bucket keeps a lap that is not after the lap of any of its timers, and
+the walk bypasses a bucket whose lap has not come in one action.
 
 The lap of a tick *k* is floor(*k* / 1024) mod 2^16, the bits of a due tick
 above its bucket, and the walk's lap is the lap of *W*. Lap *a* is after lap
@@ -2175,39 +2178,47 @@ none or one lap, for the bucket it has loaded.
 
 A link writes the lap in its write stage, when it finds its timer not linked:
 
-* into a bucket whose head-valid bit is clear, the lap becomes the timer's
-  lap, whatever the word held before;
-* into a bucket whose head-valid bit is set and that the walk has not loaded,
-  the lap becomes the timer's lap when that is earlier, and is otherwise
-  kept;
-* into the bucket that the walk has loaded, the lap is not written. The
-  walk's running lap takes the timer's lap when it is none or the timer's lap
-  is earlier.
+* into the bucket that the walk has loaded, whatever its head-valid bit,
+  the lap is not written. The walk's running lap takes the timer's lap when
+  it is none or the timer's lap is earlier;
+* into another bucket whose head-valid bit is clear, the lap becomes the
+  timer's lap, whatever the word held before;
+* into another bucket whose head-valid bit is set, the lap becomes the
+  timer's lap when that is earlier, and is otherwise kept.
 
 The bucket counts as loaded as in `Operations`_, from the load's write stage
-until the end. A removal, by an unlink, a step or a restart, never writes a
-lap, since a lap that is earlier than every timer of its bucket only makes
-the walk load the bucket.
+up to and including the cycle of the end, so a link in its write stage in the
+end's cycle lowers the running lap that the end writes. A removal, by an
+unlink, a step or a restart, never writes a lap. A lap that is earlier than
+every timer of its bucket only makes the walk load the bucket once more,
+step over its timers and write their earliest lap at the end. This happens
+when the timer that set the lap is answered in the last (``ACK_TIMEOUT`` mod
+262,144) cycles before it would fall due, after a later timer joined its
+bucket.
 
 A load reads the bucket's lap in its issue cycle, together with the bucket
 head, and a link in its write stage in that cycle is seen by the read. In the
-load's write stage the walk passes the bucket when that lap is after the walk's
-lap: it leaves every timer of the bucket linked and the lap as it is, sets no
-cursor and advances *W* by one, so that it can load the next bucket from the
-cycle after the write stage. Otherwise it sets the cursor as before and its
-running lap to none. Each step that passes a timer lowers the running lap to
-the timer's lap, as does each link into the loaded bucket as above. The end
-of the bucket writes the running lap into the bucket's lap when it is not
-none, and a link issued after the end reads the written lap. When it is none
-the bucket holds no timer that the walk has met or that was linked while it
-was loaded, and its lap is left as it is.
+load's write stage the walk bypasses the bucket when the bucket's head-valid
+bit is set in that cycle and the lap read is after the walk's lap. It leaves
+every timer of the bucket linked and the lap as it is, sets no cursor and
+advances *W* by one, so that it can load the next bucket from the cycle after
+the write stage. Otherwise it sets the cursor as before, or no cursor when the
+head-valid bit is clear, and its running lap to none. Each step that passes a
+timer lowers the running lap to the timer's lap, or sets it when it is none,
+as does each link into the loaded bucket as above. The end of the bucket
+writes the running lap into the bucket's lap when it is not none, and a link
+issued after the end reads the written lap. When it is none the bucket holds
+no timer that the walk has met or that was linked while it was loaded, and
+its lap is left as it is.
 
 Reset and a stop of the wheel (see `Turning the wheel off`_) clear every
-head-valid bit, and the first link into each bucket afterwards sets its lap,
-so every lap is cleared by them. A load is issued only for a bucket whose
-head-valid bit is set, or that a link in its write stage fills, so a lap word
-is never read before a link has written it, and the sweep does not write the
-lap RAM.
+head-valid bit, and the first link into each bucket afterwards sets its lap.
+A lap word is used only while its bucket's head-valid bit is set, and every
+link that sets that bit writes the word or, in the loaded bucket, the running
+lap that the end writes. The sweep therefore does not write the lap RAM, and
+a word that no link has written since reset is never used. A load that a
+restart aimed at an empty bucket brings about reads such a word, finds the
+head-valid bit clear and ends the bucket without using it.
 
 Because every lap is written from timers linked into its bucket, a bucket's
 lap is never after the lap of any of its timers, and a loaded bucket's
@@ -2215,20 +2226,21 @@ running lap is never after the lap of a timer that the walk has passed or
 that was linked while it was loaded. A timer that is due when the walk is at
 tick *W* is either in the bucket of its own due tick, which is then the
 bucket of *W* with a lap not after the walk's, or was linked behind the walk
-with a due tick not after the tick it was linked at. Either way its bucket's
-lap is not after the walk's lap when the walk reaches the bucket, so the walk
-never passes a bucket that holds a due timer.
+with a due tick not after the walk's tick at the link. Either way its
+bucket's lap is not after the walk's lap when the walk reaches the bucket, so
+the walk never bypasses a bucket that holds a due timer.
 
 The compare is modulo 2^16, and it is exact while every lap it meets lies
-within 2^15 - 1 laps of the walk's. A timer's due tick is at most
-floor((2^32 - 1 + 250) / 256) = 16,777,216 ticks after the tick of its start,
-which is 2^14 laps, since ``ACK_TIMEOUT`` is a 32-bit register, so the lap of
-any running timer is at most 2^14 + 1 laps after the walk's, for every value
-of the register, 0xFFFF_FFFF included. A lap can be earlier than the walk's
-only while its bucket waits for the walk's next load of it, which comes
-within one lap unless the walk has fallen a whole span behind the clock, and
-the load then rewrites it. Due ticks themselves are compared modulo 2^26, as
-below.
+within 2^15 - 1 laps of the walk's. Since ``ACK_TIMEOUT`` is a 32-bit
+register, a timer's due tick is at most floor((2^32 - 1 + 507) / 256) =
+2^24 + 1 ticks after the tick of the cycle it starts in, so its lap is at
+most 2^14 + 2 laps after the lap of that tick, for every value of the
+register, 0xFFFF_FFFF included. The walk is never more than a few ticks
+behind the clock, so the lap of any running timer lies well inside the
+compare's range. A lap can be earlier than the walk's only while its bucket
+waits for the walk's next load of it, which comes within one lap, and the end
+of that load then writes it again when a timer stays. Due ticks themselves
+are compared modulo 2^26, as below.
 
 Buckets and reports
 -------------------
@@ -2243,7 +2255,7 @@ is due in cycle *d* = *E* + *T*. A write of ``ACK_TIMEOUT`` holds from the
 cycle in which its ``bvalid`` rises. The timer's due tick is *D* = floor((*d*
 + 250) / 256), which is the first tick whose fourth cycle, 256 *D* + 5, is not
 before *d*. A start therefore links its timer into bucket *D* mod 1024, or
-into the next bucket the walk reaches when the walk has already passed that
+into the next bucket the walk reaches when the walk has already gone beyond that
 bucket.
 
 The walk takes the ticks in order and may load the bucket of tick *W* from the
@@ -2257,7 +2269,7 @@ further timer of the bucket, due or not, takes two more cycles. A timer that is
 not yet due, because its timeout is longer than the wheel span of 262,144
 cycles, is stepped over, at two cycles, only when the walk loads its bucket
 because the bucket's lap is not after the walk's (see `Bucket laps`_). A
-bucket whose lap is after the walk's is passed in one load, which takes the
+bucket whose lap is after the walk's is bypassed in one load, which takes the
 wheel's issue cycle and, with its write stage, two cycles of the walk, the
 second of them free for a start or a removal. A timer is found not yet due
 in another bucket than its own only when the walk has fallen about 2^32 cycles
@@ -2405,7 +2417,7 @@ the stop.
 If ``ack_timeout`` is set again while the sweep runs, no message starts on
 any session until the sweep ends. A message that starts in that write's
 cycle *B* waits in its start queue and is issued when the wheel runs
-again. It keeps the due tick of its start, and if the walk has passed that
+again. It keeps the due tick of its start, and if the walk has gone beyond that
 tick, it is linked into the next bucket the walk reaches.
 
 Interfaces
@@ -3033,6 +3045,12 @@ Ack-deadline wheel: a start of a  The start removes the timer and is issued
 timer still linked                again to link it with its new due time. An
                                   answer that arrives from its first issue
                                   until its second withdraws it
+Ack-deadline wheel: a link into  The link does not write the lap and lowers
+the loaded bucket in the cycle    the walk's running lap, and the end writes
+of the walk's end                 the running lap with the link's included
+Ack-deadline wheel: a load and a  The load reads the lap the link writes. A
+link into its bucket in the       restart there links nothing, and the load
+load's issue cycle                then finds the bucket empty and ends it
 Ack-deadline wheel:               The operation is dropped without a write or
 ``ack_timeout`` set to 0 and an   a report, and the walk, its pending relink
 operation in its write stage      and the head-valid bits are cleared
