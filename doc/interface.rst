@@ -2077,7 +2077,7 @@ in its write stage, no moved timer waits to be linked, and one of these holds:
 ============================== ======================================== ==========
 Walk state                     Action                                   Cycles
 ============================== ======================================== ==========
-Bucket of *W* not loaded, and  Load. The write stage bypasses the      2
+Bucket of *W* not loaded, and  Load. The write stage bypasses the       2
 it holds a timer or a link     bucket when it holds a timer and its
 aimed at it is in its write    lap is after the lap of *W*: *W*
 stage                          advances by one and the bucket is no
@@ -3045,11 +3045,11 @@ Ack-deadline wheel: a start of a  The start removes the timer and is issued
 timer still linked                again to link it with its new due time. An
                                   answer that arrives from its first issue
                                   until its second withdraws it
-Ack-deadline wheel: a link into  The link does not write the lap and lowers
-the loaded bucket in the cycle    the walk's running lap, and the end writes
-of the walk's end                 the running lap with the link's included
-Ack-deadline wheel: a load and a  The load reads the lap the link writes. A
-link into its bucket in the       restart there links nothing, and the load
+Ack-deadline wheel: a link        The link does not write the lap and lowers
+into the loaded bucket in the     the walk's running lap, and the end writes
+cycle of the walk's end           the running lap with the link's included
+Ack-deadline wheel: a load and    The load reads the lap the link writes. A
+a link into its bucket in the     restart there links nothing, and the load
 load's issue cycle                then finds the bucket empty and ends it
 Ack-deadline wheel:               The operation is dropped without a write or
 ``ack_timeout`` set to 0 and an   a report, and the walk, its pending relink
