@@ -190,6 +190,7 @@ struct Options {
   std::string dropcopy = "full";
   std::string sessions = "random";
   bool layout_sizes = false;
+  bool wheel_off_on = false;
   int flood_slot = -1;
   uint32_t quota = 0;
 };

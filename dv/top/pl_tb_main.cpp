@@ -38,6 +38,7 @@ void usage() {
       "  --dropcopy=D        throughput: drop-copy stream full or idle\n"
       "  --sessions=S        throughput: random (each message) or port (port p on session p mod 4)\n"
       "  --layout-sizes      throughput: fit the tables of the layout build (64 slots, 32 handles a lane)\n"
+      "  --wheel-off-on      throughput: turn the wheel off and on, after its timers are linked, before measuring\n"
       "  --flood-slot=N      flood: the flooding port sends its orders on slot N only\n"
       "  --quota=N           flood: port quota written at bring-up\n"
       "  --smp               turn self-match prevention on where the scenario allows\n"
@@ -84,6 +85,7 @@ int main(int argc, char** argv) {
     else if (option(a, "--dropcopy", &value)) opt.dropcopy = value;
     else if (option(a, "--sessions", &value)) opt.sessions = value;
     else if (!std::strcmp(a, "--layout-sizes")) opt.layout_sizes = true;
+    else if (!std::strcmp(a, "--wheel-off-on")) opt.wheel_off_on = true;
     else if (option(a, "--flood-slot", &value)) opt.flood_slot = std::atoi(value.c_str());
     else if (option(a, "--quota", &value)) opt.quota = std::strtoul(value.c_str(), nullptr, 0);
     else if (option(a, "--smp-levels", &value)) opt.smp_levels = std::atoi(value.c_str());

@@ -226,6 +226,8 @@ class Model {
   bool ring_needed(uint64_t now) const;
   bool wheel_busy() const { return !unfinished.empty(); }
   bool timer_waiting(uint64_t token) const;
+  // Every timer started on egress, with its start, due and close cycles
+  const std::vector<Timer>& started_timers() const { return timers; }
   void on_scope_state(int scope, int state, uint64_t cycle);
 
   // Checks called by scenarios once the model has settled. An order read may also take its expired bits from

@@ -699,6 +699,281 @@ void scenario_deadline_burst(Env& env) {
   check_stats(env);
 }
 
+// Deadline timing shared by the lap runs. Cycles count from reset release, and tick k begins in cycle 256 k + 2.
+constexpr uint64_t kTickCycles = 256;
+constexpr uint64_t kBuckets = 1024;
+
+uint64_t since_release(const Env& env, uint64_t cycle) { return cycle - env.reset_release_cycle; }
+
+// Due tick of the request timer of a token, from the model's timer
+uint64_t request_due_tick(Env& env, uint64_t token) {
+  env.model->settle(env.cycle);
+  for (const Timer& t : env.model->started_timers())
+    if (t.token == token && !t.cancel) return (since_release(env, t.due) + 250) / kTickCycles;
+  report.fail(env.cycle, "no request timer was started for token 0x%012llx", (unsigned long long)token);
+  return 0;
+}
+
+// Run until the next cycle whose offset inside the 256-cycle tick grid is phase
+void run_to_phase(Env& env, uint64_t phase) {
+  while (!env.hung && since_release(env, env.cycle) % kTickCycles != phase % kTickCycles) env.run(1);
+}
+
+// Write ACK_TIMEOUT and return the cycle from which it holds
+uint64_t write_ack_timeout(Env& env, uint32_t value) {
+  auto op = env.post_write(DESK, reg::ACK_TIMEOUT, value);
+  env.run_until([&] { return op->done; }, 2000, "the write of ACK_TIMEOUT");
+  return op->bvalid_cycle;
+}
+
+// Send orders on ports from first up and wait until each has started on egress
+std::vector<int> start_orders(Env& env, const std::vector<Msg>& orders, int first) {
+  std::vector<int> ids;
+  for (size_t i = 0; i < orders.size(); i++) ids.push_back(env.send(first + int(i) % kPorts, orders[i]));
+  env.run_until([&] {
+    for (int id : ids)
+      if (!env.model->sent[id].egressed) return false;
+    return true;
+  }, 2000, "egress starts of the orders");
+  for (int id : ids) {
+    const Sent& m = env.model->sent[id];
+    if (!m.responded || m.rsp.kind != RSP_ACK)
+      report.fail(env.cycle, "order on port %d slot %d was not acked", m.port, m.intent.slot);
+  }
+  return ids;
+}
+
+// Wait until the model has placed every report of the given orders
+bool wait_reports(Env& env, const std::vector<uint64_t>& tokens, uint64_t timeout) {
+  uint64_t limit = env.cycle + timeout;
+  while (!env.hung) {
+    env.model->settle(env.cycle);
+    bool open = std::any_of(tokens.begin(), tokens.end(), [&](uint64_t t) { return env.model->timer_waiting(t); });
+    if (!open) return true;
+    if (env.cycle >= limit) {
+      report.fail(env.cycle, "timers still wait for their reports %llu cycles on", (unsigned long long)timeout);
+      return false;
+    }
+    env.run(256);
+  }
+  return false;
+}
+
+// Check the expired bits of the orders, and that every report came in the exact cycle the wheel gives
+void check_expired(Env& env, const std::vector<uint64_t>& due, const std::vector<uint64_t>& running,
+                   uint64_t reports, uint64_t exact) {
+  env.model->settle(env.cycle);
+  for (uint64_t t : due) {
+    const Order* o = env.model->order_by_token(t);
+    if (!o || !o->request_expired)
+      report.fail(env.cycle, "the request of token 0x%012llx was not reported expired (Ack-deadline wheel)",
+                  (unsigned long long)t);
+  }
+  for (uint64_t t : running) {
+    const Order* o = env.model->order_by_token(t);
+    if (o && o->request_expired)
+      report.fail(env.cycle, "the request of token 0x%012llx expired before its due time (Ack-deadline wheel)",
+                  (unsigned long long)t);
+  }
+  uint64_t made = env.model->deadline_reports - reports;
+  uint64_t placed = env.model->wheel_exact - exact;
+  report.info("[%8llu] %llu missed-deadline reports, %llu in the exact cycle the wheel gives, %zu expected",
+              (unsigned long long)env.cycle, (unsigned long long)made, (unsigned long long)placed, due.size());
+  if (made != due.size() || placed != due.size())
+    report.fail(env.cycle, "%llu reports and %llu in their exact cycle, expected %zu of each", (unsigned long long)made,
+                (unsigned long long)placed, due.size());
+}
+
+// Acks from the exchange for orders it has left unanswered
+void ack_orders(Env& env, const std::vector<int>& ids) {
+  for (int id : ids) {
+    const Sent& m = env.model->sent[id];
+    DcRecord r;
+    r.type = DC_ACK;
+    r.session = m.intent.session;
+    r.side = m.intent.side;
+    r.symbol = m.intent.symbol;
+    r.token = m.rsp.token;
+    r.price = m.intent.price;
+    r.qty = m.intent.qty;
+    env.send_dropcopy(r);
+  }
+  env.wait_quiet(8000);
+}
+
+std::vector<uint64_t> tokens_of(Env& env, const std::vector<int>& ids) {
+  std::vector<uint64_t> tokens;
+  for (int id : ids) tokens.push_back(env.model->sent[id].rsp.token);
+  return tokens;
+}
+
+// Orders started under a timeout one span plus 1,856 cycles and under 1,856 cycles share buckets, a lap apart.
+// Each round starts two long, two short and two long timers inside one tick window, so the walk passes the last two
+// long timers, reports the short ones and passes the first two, and every report depends on the passes before it.
+constexpr uint32_t kLapLong = 264000;
+constexpr uint32_t kLapShort = kLapLong - kBuckets * kTickCycles;
+constexpr int kLapRounds = 8;
+
+void scenario_deadline_laps(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  set_backpressure(env, false);
+  write_ack_timeout(env, kLapLong);
+  report.info("[%8llu] ACK_TIMEOUT %u, and %u for the middle orders of each round", (unsigned long long)env.cycle,
+              kLapLong, kLapShort);
+  uint64_t reports = env.model->deadline_reports;
+  uint64_t exact = env.model->wheel_exact;
+
+  // Start windows of one due tick begin 58 cycles before a tick, since 1,856 + 250 is 8 ticks and 58 cycles
+  std::vector<int> long_ids, short_ids;
+  for (int round = 0; round < kLapRounds && !env.hung; round++) {
+    run_to_phase(env, kTickCycles - (kLapShort + 250) % kTickCycles);
+    uint64_t window = since_release(env, env.cycle) + 16;
+    std::vector<Msg> first, middle, last;
+    for (int k = 0; k < 2; k++) {
+      int slot = 16 + (4 * round + k) % 16;
+      first.push_back(new_order(slot, 0, 5, k));
+      middle.push_back(new_order(2 * round + k, 1, 5, 2 + k));
+      last.push_back(new_order(16 + (4 * round + 2 + k) % 16, 1, 5, 2 + k));
+    }
+    auto a = start_orders(env, first, 0);
+    write_ack_timeout(env, kLapShort);
+    auto b = start_orders(env, middle, 4);
+    write_ack_timeout(env, kLapLong);
+    auto c = start_orders(env, last, 8);
+
+    // Every start must fall in the window, so all six timers share one bucket
+    uint64_t tick = (window + kLapShort + 250) / kTickCycles;
+    for (auto* group : {&a, &c})
+      for (int id : *group) {
+        if (request_due_tick(env, env.model->sent[id].rsp.token) != tick + kBuckets)
+          report.fail(env.cycle, "round %d: a long timer is not due in tick %llu", round,
+                      (unsigned long long)(tick + kBuckets));
+        long_ids.push_back(id);
+      }
+    for (int id : b) {
+      if (request_due_tick(env, env.model->sent[id].rsp.token) != tick)
+        report.fail(env.cycle, "round %d: a short timer is not due in tick %llu", round, (unsigned long long)tick);
+      short_ids.push_back(id);
+    }
+    report.info("[%8llu] round %d: 4 timers due in tick %llu and 2 in tick %llu, bucket %llu",
+                (unsigned long long)env.cycle, round, (unsigned long long)(tick + kBuckets), (unsigned long long)tick,
+                (unsigned long long)(tick % kBuckets));
+  }
+
+  // Outlast the short timers, then answer the long ones
+  env.run(kLapShort + 2000);
+  env.wait_quiet(8000);
+  auto short_tokens = tokens_of(env, short_ids);
+  auto long_tokens = tokens_of(env, long_ids);
+  wait_reports(env, short_tokens, 20000);
+  check_expired(env, short_tokens, long_tokens, reports, exact);
+  ack_orders(env, long_ids);
+  write_ack_timeout(env, 0);
+  reconcile_scopes(env);
+  readback_orders(env, short_tokens);
+  readback_orders(env, long_tokens);
+  check_ring(env);
+  check_stats(env);
+}
+
+// A bucket keeps the lap of an answered timer, lap C, and holds timers started under a timeout of 16 spans. Once
+// ACK_TIMEOUT is rewritten to 261,944 cycles, an order that starts while the walk steps through that bucket is linked
+// into it with lap C + 1. It must be reported one span later, in its exact cycle, which fails if the end of the walk
+// writes the lap of the other timers over the one the link lowered.
+constexpr uint32_t kRewriteLong = 16 * kBuckets * kTickCycles + 3000;
+constexpr uint32_t kRewriteAnswered = 2000;
+constexpr uint32_t kRewriteShort = 261944;
+constexpr int kRewriteTimers = 30;
+
+void scenario_deadline_rewrite(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  set_backpressure(env, false);
+  write_ack_timeout(env, kRewriteLong);
+  uint64_t reports = env.model->deadline_reports;
+  uint64_t exact = env.model->wheel_exact;
+
+  // Start the long timers early in a window of one due tick. Every order of the run uses an even slot, so all of
+  // them are timed by the wheel of lane 0.
+  run_to_phase(env, kTickCycles - (kRewriteLong + 250) % kTickCycles);
+  uint64_t sent = env.cycle;
+  std::vector<Msg> orders;
+  for (int k = 0; k < kRewriteTimers; k++) orders.push_back(new_order(4 + 2 * k, k % 2, 5, k % kSessions));
+  auto held = start_orders(env, orders, 0);
+  uint64_t latency = env.model->sent[held[0]].egress_start - sent;
+  uint64_t due = request_due_tick(env, env.model->sent[held[0]].rsp.token);
+  for (int id : held)
+    if (request_due_tick(env, env.model->sent[id].rsp.token) != due)
+      report.fail(env.cycle, "the long timers do not share one due tick");
+  auto in_lane_0 = [&](const std::vector<int>& ids) {
+    for (int id : ids)
+      if (lane_of(token_handle(env.model->sent[id].rsp.token)))
+        report.fail(env.cycle, "order on slot %d took a handle of lane 1", env.model->sent[id].intent.slot);
+  };
+  in_lane_0(held);
+  uint64_t walk_tick = due - 16 * kBuckets;
+  uint64_t walk_cycle = kTickCycles * walk_tick + 2;
+  report.info("[%8llu] %d timers due in tick %llu, in the bucket the walk loads in cycle %llu (tick %llu)",
+              (unsigned long long)env.cycle, kRewriteTimers, (unsigned long long)due,
+              (unsigned long long)(env.reset_release_cycle + walk_cycle), (unsigned long long)walk_tick);
+
+  // Give the bucket the walk's own lap with an order due in that tick, then answer it
+  write_ack_timeout(env, kRewriteAnswered);
+  uint64_t target = walk_cycle - kRewriteAnswered - 120;
+  if (since_release(env, env.cycle) + latency >= target) {
+    report.fail(env.cycle, "the bucket comes too soon for an order due in it");
+    return;
+  }
+  env.run(target - latency - since_release(env, env.cycle));
+  auto answered = start_orders(env, {new_order(0, 0, 5, 1)}, 1);
+  if (request_due_tick(env, env.model->sent[answered[0]].rsp.token) != walk_tick)
+    report.fail(env.cycle, "the answered order is not due in tick %llu", (unsigned long long)walk_tick);
+  in_lane_0(answered);
+  ack_orders(env, answered);
+
+  // Rewrite the timeout with the long timers linked, and start an order while the walk steps through the bucket
+  uint64_t rewrite = write_ack_timeout(env, kRewriteShort);
+  report.info("[%8llu] ACK_TIMEOUT %u from cycle %llu", (unsigned long long)env.cycle, kRewriteShort,
+              (unsigned long long)rewrite);
+  target = walk_cycle + kRewriteTimers;
+  if (since_release(env, env.cycle) + latency >= target) {
+    report.fail(env.cycle, "the walk reaches the bucket before the last order can start");
+    return;
+  }
+  env.run(target - latency - since_release(env, env.cycle));
+  auto late = start_orders(env, {new_order(2, 1, 5, 0)}, 0);
+  in_lane_0(late);
+  const Sent& last = env.model->sent[late[0]];
+  int64_t offset = int64_t(since_release(env, last.egress_start)) - int64_t(walk_cycle);
+  report.info("[%8llu] last order started %lld cycles after the walk's load of the bucket",
+              (unsigned long long)env.cycle, (long long)offset);
+  if (offset < 6 || offset > 2 * kRewriteTimers - 6)
+    report.fail(env.cycle, "the last order started %lld cycles after the load, outside the walk's steps of the "
+                "bucket", (long long)offset);
+  if (request_due_tick(env, last.rsp.token) != due - 15 * kBuckets)
+    report.fail(env.cycle, "the last order is not due in tick %llu", (unsigned long long)(due - 15 * kBuckets));
+
+  // Wait one span for its report
+  env.run(kRewriteShort + 1000);
+  env.wait_quiet(8000);
+  auto last_tokens = tokens_of(env, late);
+  auto held_tokens = tokens_of(env, held);
+  wait_reports(env, last_tokens, 20000);
+  check_expired(env, last_tokens, held_tokens, reports, exact);
+  write_ack_timeout(env, 0);
+  ack_orders(env, held);
+  reconcile_scopes(env);
+  readback_orders(env, last_tokens);
+  readback_orders(env, held_tokens);
+  check_ring(env);
+  check_stats(env);
+}
+
 // Self-match prevention under random traffic. Accounts 0 to 9 share symbols 100 to 102 through slots 64 to 93,
 // accounts 0 to 6 participate at first, and prices stay within a few ticks of the reference, so that crosses and
 // full ladders are frequent.
@@ -898,6 +1173,8 @@ const ScenarioEntry kScenarios[] = {
     {"flood", scenario_flood},
     {"kill", scenario_kill},
     {"deadline-burst", scenario_deadline_burst},
+    {"deadline-laps", scenario_deadline_laps},
+    {"deadline-rewrite", scenario_deadline_rewrite},
     {"smp-random", scenario_smp_random},
 };
 

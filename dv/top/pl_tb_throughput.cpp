@@ -17,10 +17,20 @@ constexpr uint64_t kWarmUp = 1000;
 constexpr uint64_t kWindow = 4096;
 constexpr double kTarget = 95.0;
 
-// Longer than the run and shorter than the wheel span of 262,144 cycles, so the bucket walk meets no timer
-// before it is due. Above the span the walk meets every running timer one span before it is due and steps over
-// it, which takes wheel cycles that starts need.
+// Longer than the run and shorter than the wheel span, so the bucket walk meets no timer before it is due
 constexpr uint32_t kLongAckTimeout = 200000;
+
+// Wheel geometry
+constexpr uint64_t kTickCycles = 256;
+constexpr uint64_t kBuckets = 1024;
+constexpr uint64_t kWheelSpan = kTickCycles * kBuckets;
+
+// Orders placed ahead of a new-order run with a long timeout, one per port every 16 cycles for a window's length.
+// They hold 256 handles of each port, so such a run doubles the port quota.
+constexpr uint64_t kLeadSpacing = 16;
+
+// Running timers the walk must reach inside the window before a long-timeout run counts
+constexpr size_t kMetMinimum = 256;
 
 // Live orders each port places before a cancel run, enough for twice the cancels the sessions can carry. Their
 // quantity stays above the one-unit fills they can take.
@@ -127,6 +137,86 @@ void measure(Env& env, Load& load) {
   report.info("[%8llu] measuring %llu cycles", (unsigned long long)env.cycle, (unsigned long long)kWindow);
   env.open_window(kWindow);
   run_backlogged(env, kWindow, load);
+}
+
+// Cycle in which the walk first reaches a timer's bucket after the timer's start. Tick k begins 256 k + 2 cycles
+// after reset release.
+uint64_t first_visit(const Env& env, const Timer& t) {
+  uint64_t base = env.reset_release_cycle;
+  uint64_t start_tick = (t.start - base - 2) / kTickCycles;
+  uint64_t due_tick = (t.due - base + 250) / kTickCycles;
+  if (due_tick <= start_tick) return t.due;
+  uint64_t tick = due_tick - kBuckets * ((due_tick - start_tick - 1) / kBuckets);
+  return base + kTickCycles * tick + 2;
+}
+
+// Count running timers, not yet due, whose bucket the walk reaches inside the window. The model must have settled
+// past the window.
+size_t timers_met(Env& env) {
+  size_t met = 0;
+  for (const Timer& t : env.model->started_timers()) {
+    if (t.due - t.start <= kWheelSpan) continue;
+    uint64_t visit = first_visit(env, t);
+    if (visit >= env.window_from && visit < env.window_to && visit < t.due && t.closed > visit) met++;
+  }
+  return met;
+}
+
+// Send one new order per port every spacing cycles, which the exchange never answers
+std::vector<int> place_lead(Env& env, std::vector<uint32_t>& counter, int rounds, uint64_t spacing) {
+  std::vector<int> ids;
+  for (int r = 0; r < rounds && !env.hung; r++) {
+    for (int p = 0; p < kPorts; p++) ids.push_back(env.send(p, random_order(env, p, &counter[p])));
+    env.run(spacing);
+  }
+  return ids;
+}
+
+// Wait for the lead orders' responses, every one an ack
+bool lead_answered(Env& env, const std::vector<int>& ids) {
+  bool done = env.run_until([&] {
+    for (int id : ids)
+      if (!env.model->sent[id].responded) return false;
+    return true;
+  }, 20000, "responses to the orders placed ahead");
+  if (!done) return false;
+  size_t rejected = 0;
+  for (int id : ids)
+    if (env.model->sent[id].rsp.kind != RSP_ACK) rejected++;
+  report.info("[%8llu] %zu orders placed ahead, %zu rejected", (unsigned long long)env.cycle, ids.size(), rejected);
+  if (rejected) report.fail(env.cycle, "%zu of the orders placed ahead were rejected", rejected);
+  return !rejected;
+}
+
+// Write ACK_TIMEOUT 0 with timers running, wait out the sweep of both wheels, then write the timeout back
+bool turn_wheel_off_on(Env& env) {
+  uint32_t timeout = env.opt.ack_timeout;
+  if (!env.wait_quiet(8000)) return false;
+  auto off = env.post_write(DESK, reg::ACK_TIMEOUT, 0);
+  if (!env.run_until([&] { return off->done; }, 2000, "the write of ACK_TIMEOUT 0")) return false;
+  uint64_t stop = off->bvalid_cycle;
+
+  // Count the timers the write stopped, each started long enough before it to have been linked
+  env.run(64);
+  env.model->settle(env.cycle);
+  size_t stopped = 0;
+  for (const Timer& t : env.model->started_timers())
+    if (t.stopped && t.start + 64 <= stop) stopped++;
+  report.info("[%8llu] ACK_TIMEOUT 0 from cycle %llu, %zu timers stopped", (unsigned long long)env.cycle,
+              (unsigned long long)stop, stopped);
+  if (!stopped) {
+    report.fail(env.cycle, "no timer was running when ACK_TIMEOUT was written 0, so no sweep was needed");
+    return false;
+  }
+
+  // The sweep clears one word of each bank per cycle, from the second cycle after the stop
+  uint64_t sweep_end = stop + 1 + kHandles / 4;
+  env.run_until([&] { return env.cycle > sweep_end; }, kHandles, "the end of the sweep");
+  auto on = env.post_write(DESK, reg::ACK_TIMEOUT, timeout);
+  if (!env.run_until([&] { return on->done; }, 2000, "the write of ACK_TIMEOUT")) return false;
+  report.info("[%8llu] sweep over in cycle %llu, ACK_TIMEOUT %u again from cycle %llu", (unsigned long long)env.cycle,
+              (unsigned long long)sweep_end, timeout, (unsigned long long)on->bvalid_cycle);
+  return !env.hung;
 }
 
 // An exchange record for an order as the exchange's book holds it
@@ -265,7 +355,14 @@ void scenario_throughput(Env& env) {
                 "--dropcopy=full");
     return;
   }
+  if (env.opt.layout_sizes && env.opt.wheel_off_on) {
+    report.fail(env.cycle, "--wheel-off-on is not available with --layout-sizes");
+    return;
+  }
   if (!env.opt.ack_timeout) env.opt.ack_timeout = kLongAckTimeout;
+  bool long_timeout = env.opt.ack_timeout > kWheelSpan;
+  uint64_t offset = env.opt.ack_timeout % kWheelSpan;
+  bool lead_ahead = orders && long_timeout && offset > kWarmUp + kWindow / 2;
 
   // One-lane figures of the architecture, printed beside the measurement
   double reference = orders ? (dropcopy ? 75 : NAN) : (dropcopy ? 67 : 89);
@@ -273,7 +370,7 @@ void scenario_throughput(Env& env) {
   // Quota and buckets leave no new order to a QUOTA or rate reject
   env.reset(8);
   Setup s;
-  s.quota = env.opt.layout_sizes ? kLayoutQuota : kHandles / 32;
+  s.quota = env.opt.layout_sizes ? kLayoutQuota : kHandles / (lead_ahead ? 16 : 32);
   s.port_rate = 0x1FFFF;
   s.port_depth = 0xFFFF;
   s.account_rate = 0x1FFFF;
@@ -304,15 +401,31 @@ void scenario_throughput(Env& env) {
     load.record = [&](DcRecord* r) { return layout.record(r); };
     measure(env, load);
   } else if (orders) {
-    // Acks of the started orders, in start order
+    if (env.opt.wheel_off_on) {
+      if (!lead_answered(env, place_lead(env, counter, 16, 16))) return;
+      if (!turn_wheel_off_on(env)) return;
+    }
+
+    // Far above a span the walk reaches the run's own timers only after the window, so orders placed ahead by
+    // that offset give it running timers to pass inside the window
+    if (lead_ahead) {
+      uint64_t lead_start = env.cycle;
+      auto lead = place_lead(env, counter, int(kWindow / kLeadSpacing), kLeadSpacing);
+      if (!lead_answered(env, lead)) return;
+      uint64_t begin = lead_start + offset - kWarmUp;
+      if (env.cycle < begin) env.run(begin - env.cycle);
+    }
+
+    // Acks of the measured orders, in start order
     size_t acked = 0;
+    int first_id = int(env.model->sent.size());
     load.next = [&](int p, Msg* m) {
       *m = random_order(env, p, &counter[p]);
       return true;
     };
     load.record = [&](DcRecord* r) {
       const auto& log = env.model->egress_log;
-      while (acked < log.size() && log[acked].type != MSG_NEW) acked++;
+      while (acked < log.size() && (log[acked].type != MSG_NEW || log[acked].sent_id < first_id)) acked++;
       if (acked >= log.size()) return false;
       return book_record(env, log[acked++].token, DC_ACK, r);
     };
@@ -357,6 +470,7 @@ void scenario_throughput(Env& env) {
     report.info("[%8llu] %d live orders placed in %llu cycles, %d rejected", (unsigned long long)env.cycle,
                 kPorts * kPreloadPerPort - rejected, (unsigned long long)(env.cycle - preload_start), rejected);
     if (rejected) report.fail(env.cycle, "%d of the orders placed for the cancel run were rejected", rejected);
+    if (env.opt.wheel_off_on && !turn_wheel_off_on(env)) return;
 
     // One-unit fills on live orders whose cancel is not yet queued
     std::map<uint64_t, uint32_t> filled;
@@ -453,6 +567,15 @@ void scenario_throughput(Env& env) {
   report.info("[%8llu] window closed %llu cycles after bring-up, within the ack timeout", (unsigned long long)env.cycle,
               (unsigned long long)(window_end - traffic_start));
   env.model->settle(env.cycle);
+
+  // Above the span the window must hold visits of the walk to buckets of running timers
+  if (long_timeout && !env.opt.layout_sizes) {
+    size_t met = timers_met(env);
+    report.info("the walk reached the buckets of %zu running timers inside the window, before they were due", met);
+    if (met < kMetMinimum)
+      report.fail(env.cycle, "the walk reached only %zu running timers inside the window, fewer than %zu, so the run "
+                  "does not measure a long ack timeout", met, kMetMinimum);
+  }
   for (uint32_t h = 0; h < 64; h++) readback_order(env, h);
   readback_slots(env, traded_slots(env));
   check_ring(env);

@@ -141,6 +141,24 @@ TOP_TESTS := \
   throughput-cancels-dc-smp@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=full~--smp~--sessions=port~--seed=106~+verilator+seed+106 \
   throughput-cancels-ack@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=idle~--sessions=port~--ack-timeout=533000~--seed=102~+verilator+seed+102 \
   throughput-orders-ack@--scenario=throughput~--mac=100g~--mix=orders~--dropcopy=full~--sessions=port~--ack-timeout=263500~--seed=101~+verilator+seed+101 \
+  throughput-orders-ack-271k@--scenario=throughput~--mac=100g~--mix=orders~--dropcopy=full~--sessions=port~--ack-timeout=271000~--seed=101~+verilator+seed+101 \
+  throughput-orders-ack-533k@--scenario=throughput~--mac=100g~--mix=orders~--dropcopy=full~--sessions=port~--ack-timeout=533000~--seed=101~+verilator+seed+101 \
+  throughput-orders-ack-4m@--scenario=throughput~--mac=100g~--mix=orders~--dropcopy=full~--sessions=port~--ack-timeout=4203160~--seed=101~+verilator+seed+101 \
+  throughput-cancels-ack-263k@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=idle~--sessions=port~--ack-timeout=263500~--seed=102~+verilator+seed+102 \
+  throughput-cancels-ack-271k@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=idle~--sessions=port~--ack-timeout=271000~--seed=102~+verilator+seed+102 \
+  throughput-cancels-ack-4m@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=idle~--sessions=port~--ack-timeout=4203160~--seed=102~+verilator+seed+102 \
+  throughput-cancels-dc-ack-263k@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=full~--sessions=port~--ack-timeout=263500~--seed=103~+verilator+seed+103 \
+  throughput-cancels-dc-ack-271k@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=full~--sessions=port~--ack-timeout=271000~--seed=103~+verilator+seed+103 \
+  throughput-cancels-dc-ack-533k@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=full~--sessions=port~--ack-timeout=533000~--seed=103~+verilator+seed+103 \
+  throughput-cancels-dc-ack-4m@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=full~--sessions=port~--ack-timeout=4203160~--seed=103~+verilator+seed+103 \
+  throughput-orders-off-on@--scenario=throughput~--mac=100g~--mix=orders~--dropcopy=full~--sessions=port~--ack-timeout=263500~--wheel-off-on~--seed=101~+verilator+seed+101 \
+  throughput-cancels-off-on@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=idle~--sessions=port~--ack-timeout=263500~--wheel-off-on~--seed=102~+verilator+seed+102 \
+  throughput-cancels-dc-off-on@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=full~--sessions=port~--ack-timeout=263500~--wheel-off-on~--seed=103~+verilator+seed+103 \
+  throughput-orders-ack-smp@--scenario=throughput~--mac=100g~--mix=orders~--dropcopy=full~--smp~--sessions=port~--ack-timeout=533000~--seed=104~+verilator+seed+104 \
+  throughput-cancels-ack-smp@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=idle~--smp~--sessions=port~--ack-timeout=533000~--seed=105~+verilator+seed+105 \
+  throughput-cancels-dc-ack-smp@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=full~--smp~--sessions=port~--ack-timeout=533000~--seed=106~+verilator+seed+106 \
+  deadline-laps@--scenario=deadline-laps~--seed=181~+verilator+seed+181 \
+  deadline-rewrite@--scenario=deadline-rewrite~--seed=182~+verilator+seed+182 \
   lane-account-pair@--scenario=lane-account-pair~--seed=111~+verilator+seed+111 \
   lane-port-pair@--scenario=lane-port-pair~--seed=112~+verilator+seed+112 \
   lane-dc-cancel@--scenario=lane-dc-cancel~--seed=113~+verilator+seed+113 \
