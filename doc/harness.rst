@@ -82,9 +82,13 @@ Option                 Meaning
                        ``random`` (the default) gives every message a random
                        session. That traffic lies outside the targets, so its
                        figures are printed and not checked. Measured figures
-                       are given in `Random sessions and long ack timeouts`_
+                       are given in `Random sessions`_
 ``--layout-sizes``     Throughput scenario: traffic that fits the table sizes
                        of the layout, described below
+``--wheel-off-on``     Throughput scenario: once timers are running, write
+                       ``ACK_TIMEOUT`` 0, wait out the sweep and write the
+                       timeout back before the measured traffic (see
+                       `Long ack timeouts`_)
 ``--flood-slot=N``     Flood scenario: the flooding port sends its orders on
                        slot N only, only 10 percent of its messages are
                        cancels, and its rate bucket has its largest gain and
@@ -144,6 +148,13 @@ deadline-burst       Ports 12 to 15 send 48 orders on sessions 2 and 3, which
                      cycles, while ports 0 to 11 trade on sessions 0 and 1.
                      Every burst order must expire. The ack timeout is 2,000
                      cycles unless ``--ack-timeout`` is given
+deadline-laps        Orders timed by ack timeouts of 264,000 and 1,856 cycles
+                     share buckets a lap apart, and every report must come in
+                     its exact cycle
+deadline-rewrite     ``ACK_TIMEOUT`` is rewritten from 16 spans to 261,944
+                     cycles with timers linked, and an order started while
+                     the walk steps through their bucket must be reported one
+                     span later in its exact cycle
 reasons              Every framer and lane reject reason
 lifecycle            Acks, fills, cancels, replaces, exchange rejects and the
                      crossings of cancels and replaces with fills
@@ -347,6 +358,33 @@ cycles. Its seed, and those of deadline-burst-1000 and faults-3, cover lane
 and egress branches that the other seeds of the random, faults, reset and
 deadline tests leave uncovered.
 
+Two more runs put timers that are due and timers that are not yet due into
+one bucket, so that every report depends on how the walk treats the timers
+ahead of it. The exchange stays silent in both.
+
+deadline-laps writes ``ACK_TIMEOUT`` 264,000, one wheel span plus 1,856
+cycles. In each of 8 rounds it starts two orders, writes 1,856, starts two
+more, writes 264,000 again and starts the last two, all inside one window of
+256 cycles whose starts share a due tick. In each wheel the short timer is
+linked between two long ones that fall due one lap later, so the walk passes
+a long timer just before and just after each report. Every short timer must
+be reported in the exact cycle that the wheel model gives, and no long one
+may expire. The long orders are then acked, which unlinks timers that the walk
+has passed.
+
+deadline-rewrite times every order in the wheel of lane 0. It writes
+``ACK_TIMEOUT`` 4,197,304 (16 spans and 3,000 cycles) and starts 30 orders
+that share a due tick. With the timeout at 2,000 it then starts an order due
+in the tick in which the walk next reaches that bucket, and acks it at once,
+which leaves the bucket's lap at the walk's own lap. With the 30 timers still
+linked, ``ACK_TIMEOUT`` is rewritten to 261,944 and a last order starts 30
+cycles after the walk loads the bucket, while the walk steps through the 30
+timers. Its timer goes into the loaded bucket and is due one span later. The
+run fails unless the start falls 6 to 54 cycles after the load, and unless
+the last order is reported in its exact cycle about 262,000 cycles later. An
+end of the bucket that wrote the lap of the 30 timers over the lap this link
+lowered would leave it unreported. The run lasts about 280,000 cycles.
+
 The kill-queued scenario with ``--fault=deadline`` does not compute the cycle
 of the report in advance. Its first
 round releases the session well after the report and learns how far the
@@ -378,14 +416,13 @@ port's own session with ``--sessions=port``). Every port
 has a quota of HANDLE_DEPTH/32, and every port and account bucket has its
 largest gain and depth (0x1FFFF and 0xFFFF). The ack timeout is 200,000
 cycles unless ``--ack-timeout`` is given, and the run fails if it lasts
-longer. The default stays below the wheel span of 262,144 cycles because
-above it the bucket walk steps over every running timer once a span before
-it is due, and those steps take wheel cycles that starts need (see
-`Random sessions and long ack timeouts`_). With ``--smp`` every
+longer. The default is below the wheel span of 262,144 cycles, so the walk
+meets no timer before it is due. Longer timeouts are described under
+`Long ack timeouts`_. With ``--smp`` every
 account participates, buys are priced a tick below the reference and sells a
 tick above it. Figures are taken per session over a window of 4,096 cycles
 that opens 1,000 cycles after the first egress beat of the measured traffic.
-The six throughput tests in ``dv/top/test.mk`` run with ``--sessions=port``.
+Every throughput test in ``dv/top/test.mk`` runs with ``--sessions=port``.
 
 ============================ ========================= ====== ============
 Run                          Figure per session        Target One lane
@@ -429,13 +466,13 @@ decided an operation in each lane, and it refuses ``--dropcopy=idle``. The test
 throughput-layout runs ``--mix=cancels --sessions=port`` with seed 107 on the
 harness at the layout sizes, in about 2 seconds.
 
-Random sessions and long ack timeouts
--------------------------------------
+Random sessions
+---------------
 
 The throughput targets cover only traffic in which each port keeps to its own
-session, with ``ACK_TIMEOUT`` on and longer than the run. The runs below
-measure two cases that the six throughput tests leave out. Every run was made
-on commit ``2f34faa``, with the harness built by
+session. The runs below measure traffic in which every message takes a random
+session, which the throughput tests leave out. Every run was made on commit
+``2f34faa``, with the harness built by
 ``make TOP_HARNESS_JOBS=2 obj_dir/Vpl_top_tb``, as
 
 .. code-block:: sh
@@ -445,8 +482,8 @@ on commit ``2f34faa``, with the harness built by
 where OPTIONS are those of the table, followed by
 ``--seed=N +verilator+seed+N`` for the seed given. Each run prints one figure
 per session, which is the share of busy egress cycles for new orders and the
-share of the MAC's message rate for cancels. The tables give the lowest of the four sessions and
-their range, in percent.
+share of the MAC's message rate for cancels. The table gives the lowest of the
+four sessions and their range, in percent.
 
 Without ``--sessions=port`` every message takes a random session. The harness
 does not check these figures against the 95 percent target, so each of these
@@ -464,46 +501,109 @@ Options                                   Seed Result Lowest Range
 ``--mix=cancels --dropcopy=full --smp``   106  PASS   87.3   87.3 to 96.1
 ========================================= ==== ====== ====== ==============
 
-With an ack timeout *T* above the wheel span, the walk first meets a timer
-started in cycle *s* at about *s* + *T* - 262,144 (*s* + *T* - 524,288 above
-two spans), before the timer is due. A long timeout therefore costs throughput
-only when that cycle falls inside the window. The cancel runs start the timers
-of their live orders from cycle 14,450 and measure from cycle 23,449 to
-27,545. With *T* at 300,000 the walk would first meet one of those timers near
-cycle 52,300, after the run has ended in cycle 39,430, so that run cannot show
-the cost. With 271,000 and 533,000 the walk meets the live orders' timers
-through the whole window. The new-order runs start their timers from cycle
-14,451 and measure from cycle 15,451 to 19,547. A timeout of 263,500 brings the
-walk into the window from about cycle 15,800 and 265,000 from about cycle
-17,300, while with 533,000 the walk comes after the window. Every run below
-used ``--sessions=port``. A FAIL is the 95 percent check alone, failed on all
-four sessions.
+Long ack timeouts
+-----------------
 
-========================================= ==== ======= ====== ====== ==============
-Options                                   Seed *T*     Result Lowest Range
-========================================= ==== ======= ====== ====== ==============
-``--mix=cancels --dropcopy=idle``         102  300,000 PASS   99.9   99.9 to 100.0
-``--mix=cancels --dropcopy=full``         103  300,000 PASS   99.9   99.9 to 100.0
-``--mix=cancels --dropcopy=idle``         102  271,000 FAIL   85.1   85.1 to 93.5
-``--mix=cancels --dropcopy=full``         103  271,000 FAIL   86.5   86.5 to 94.8
-``--mix=cancels --dropcopy=idle``         102  533,000 FAIL   85.3   85.3 to 93.0
-``--mix=cancels --dropcopy=full``         103  533,000 FAIL   86.5   86.5 to 94.8
-``--mix=cancels --dropcopy=idle --smp``   105  533,000 FAIL   86.5   86.5 to 93.7
-``--mix=cancels --dropcopy=full --smp``   106  533,000 FAIL   88.9   88.9 to 91.2
-``--mix=orders --dropcopy=full``          101  263,500 FAIL   89.0   89.0 to 93.7
-``--mix=orders --dropcopy=full --smp``    104  263,500 FAIL   89.3   89.3 to 92.7
-``--mix=orders --dropcopy=full``          101  265,000 PASS   96.3   96.3 to 98.9
-``--mix=orders --dropcopy=full``          101  533,000 PASS   100.0  100.0
-========================================= ==== ======= ====== ====== ==============
+The throughput targets hold for any ``ACK_TIMEOUT`` longer than the run,
+including values above the wheel span of 262,144 cycles. A timer that is not
+yet due when the walk reaches its bucket stays there while the walk comes
+round. Each bucket keeps the earliest lap in which one of its timers can fall
+due, so the walk passes a bucket whose lap has not come in one action
+(*Puelo-PTR Interface Specification*, section *Bucket laps*).
 
-The specification states the targets for any ``ACK_TIMEOUT`` longer than the
-run, so the runs whose window the walk reaches fall short of them, with the
-lowest session at 85.1 percent. The default of 200,000 cycles keeps the
-six throughput tests below the span. Two more tests repeat rows of the table
-above and are listed in ``dv/known_failures.txt``: throughput-cancels-ack
-(``--mix=cancels --dropcopy=idle`` with *T* at 533,000, seed 102) and
-throughput-orders-ack (``--mix=orders --dropcopy=full`` with *T* at 263,500,
-seed 101).
+With a timeout *T* above the span, the walk first reaches the bucket of a
+timer started in cycle *s* at about *s* + (*T* mod 262,144), before the timer
+is due. A run therefore measures a long timeout only when that happens to
+many running timers inside its window. After the window the harness counts,
+from the model's timers, those whose bucket the walk first reaches inside the
+window while they still run, prints the count, and fails a run above the span
+in which it is below 256.
+
+The cancel runs start the timers of their live orders from about cycle 14,450
+and those of their cancels from about cycle 22,450, and they measure from
+about cycle 23,450 to 27,550. Every offset *T* mod 262,144 from 1,356 to
+8,856 brings the walk to running timers throughout the window. The new-order
+runs measure from 1,000 cycles after their first start, so with an offset of
+1,356 the walk reaches the run's own timers from about 360 cycles into the
+window. For an offset above 3,048 the harness first places 4,096 new orders,
+one per port every 16 cycles, which the exchange never answers. It then waits
+so that the window opens one offset after the first of them, and the walk
+reaches their buckets throughout the window. These orders hold 256 handles
+of each port, so the port quota is HANDLE_DEPTH/16 in such a run.
+
+With ``--wheel-off-on`` the run starts timers before it measures: the live
+orders of a cancel run, or 256 new orders, one per port every 16 cycles. Once
+the gate is quiet, the harness writes ``ACK_TIMEOUT`` 0. The run fails unless
+the write stopped at least one timer that started 64 or more cycles before
+the cycle *B* in which ``bvalid`` rose, and had therefore been linked. Both
+wheels sweep in cycles *B* + 2 to *B* + 4,097. The harness writes the
+timeout back after *B* + 4,097, so that no start is held for the sweep, and
+then starts the measured traffic. Every bucket is empty after the sweep, and
+the first link into each one sets its lap.
+
+The tests use four timeouts: 263,500 (offset 1,356), 271,000 (offset 8,856),
+533,000 (two spans and 8,712) and 4,203,160 (16 spans and 8,856). Each test
+runs ``--scenario=throughput --mac=100g --sessions=port`` with the options
+below. The mixes are ``--mix=orders --dropcopy=full`` (orders),
+``--mix=cancels --dropcopy=idle`` (cancels) and
+``--mix=cancels --dropcopy=full`` (cancels-dc).
+
+=============================== ========== =============================== ====
+Test                            Mix        Other options                   Seed
+=============================== ========== =============================== ====
+throughput-orders-ack           orders     ``--ack-timeout=263500``        101
+throughput-orders-ack-271k      orders     ``--ack-timeout=271000``        101
+throughput-orders-ack-533k      orders     ``--ack-timeout=533000``        101
+throughput-orders-ack-4m        orders     ``--ack-timeout=4203160``       101
+throughput-cancels-ack-263k     cancels    ``--ack-timeout=263500``        102
+throughput-cancels-ack-271k     cancels    ``--ack-timeout=271000``        102
+throughput-cancels-ack          cancels    ``--ack-timeout=533000``        102
+throughput-cancels-ack-4m       cancels    ``--ack-timeout=4203160``       102
+throughput-cancels-dc-ack-263k  cancels-dc ``--ack-timeout=263500``        103
+throughput-cancels-dc-ack-271k  cancels-dc ``--ack-timeout=271000``        103
+throughput-cancels-dc-ack-533k  cancels-dc ``--ack-timeout=533000``        103
+throughput-cancels-dc-ack-4m    cancels-dc ``--ack-timeout=4203160``       103
+throughput-orders-off-on        orders     ``--ack-timeout=263500``        101
+                                           ``--wheel-off-on``
+throughput-cancels-off-on       cancels    As above                        102
+throughput-cancels-dc-off-on    cancels-dc As above                        103
+throughput-orders-ack-smp       orders     ``--ack-timeout=533000 --smp``  104
+throughput-cancels-ack-smp      cancels    As above                        105
+throughput-cancels-dc-ack-smp   cancels-dc As above                        106
+=============================== ========== =============================== ====
+
+Each test prints one figure per session, as in the table under `100GbE
+session model`_, and the count of running timers whose bucket the walk
+reached inside the window (Met in the table below). The figures were measured
+by the make target ``test-top-`` followed by the test's name, on commit
+``e604743``, whose wheel keeps no bucket laps and steps over each such timer.
+A FAIL is the 95 percent check alone, failed on all four sessions. The failing
+tests are listed in ``dv/known_failures.txt``.
+
+=============================== ====== ====== ============== =====
+Test                            Result Lowest Range          Met
+=============================== ====== ====== ============== =====
+throughput-orders-ack           FAIL   89.0   89.0 to 93.7   3,027
+throughput-orders-ack-271k      FAIL   82.4   82.4 to 91.0   4,092
+throughput-orders-ack-533k      FAIL   88.3   88.3 to 88.6   3,988
+throughput-orders-ack-4m        FAIL   82.4   82.4 to 91.0   4,092
+throughput-cancels-ack-263k     FAIL   88.8   88.8 to 91.7   3,894
+throughput-cancels-ack-271k     FAIL   85.1   85.1 to 93.5   4,096
+throughput-cancels-ack          FAIL   85.3   85.3 to 93.0   4,096
+throughput-cancels-ack-4m       FAIL   85.1   85.1 to 93.5   4,096
+throughput-cancels-dc-ack-263k  FAIL   86.4   86.4 to 91.7   3,895
+throughput-cancels-dc-ack-271k  FAIL   86.5   86.5 to 94.8   4,096
+throughput-cancels-dc-ack-533k  FAIL   86.5   86.5 to 94.8   4,096
+throughput-cancels-dc-ack-4m    FAIL   86.5   86.5 to 94.8   4,096
+throughput-orders-off-on        FAIL   90.4   90.4 to 93.6   2,931
+throughput-cancels-off-on       FAIL   90.8   90.8 to 94.0   3,761
+throughput-cancels-dc-off-on    FAIL   90.4   90.4 to 92.6   3,742
+throughput-orders-ack-smp       FAIL   86.4   86.4 to 90.5   3,984
+throughput-cancels-ack-smp      FAIL   86.5   86.5 to 93.7   4,096
+throughput-cancels-dc-ack-smp   FAIL   88.9   88.9 to 91.2   4,096
+=============================== ====== ====== ============== =====
+
+deadline-laps and deadline-rewrite passed on the same commit.
 
 Lane runs
 ---------

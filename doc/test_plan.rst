@@ -526,8 +526,16 @@ The same with every account participating       test-top-throughput-orders-smp,
                                                 test-top-throughput-cancels-dc-smp
 Paired operations at the layout sizes, with     test-top-throughput-layout
 handles recycled by drop-copy records
-Throughput with an ack timeout above the wheel  test-top-throughput-cancels-ack,
-span (known failures)                           test-top-throughput-orders-ack
+Throughput with ack timeouts above the wheel    test-top-throughput-orders-ack,
+span, from one span to 16, for each mix         test-top-throughput-cancels-ack
+                                                and the tests named
+                                                test-top-throughput-*-ack-*
+The same after the wheel is turned off and on   test-top-throughput-orders-off-on,
+                                                test-top-throughput-cancels-off-on,
+                                                test-top-throughput-cancels-dc-off-on
+Due and not yet due timers in one bucket, and   test-top-deadline-laps
+a long timeout rewritten short with timers      test-top-deadline-rewrite
+linked, each report in its exact cycle
 One account on slots of both lanes, in one      test-top-lane-account-pair
 cycle and back to back
 One port in both lanes back to back             test-top-lane-port-pair
