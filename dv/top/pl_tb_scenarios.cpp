@@ -784,7 +784,7 @@ void check_expired(Env& env, const std::vector<uint64_t>& due, const std::vector
                 (unsigned long long)placed, due.size());
 }
 
-// Acks from the exchange for orders it has left unanswered
+// Send exchange acks for orders it has left unanswered
 void ack_orders(Env& env, const std::vector<int>& ids) {
   for (int id : ids) {
     const Sent& m = env.model->sent[id];
@@ -808,8 +808,9 @@ std::vector<uint64_t> tokens_of(Env& env, const std::vector<int>& ids) {
 }
 
 // Orders started under a timeout one span plus 1,856 cycles and under 1,856 cycles share buckets, a lap apart.
-// Each round starts two long, two short and two long timers inside one tick window, so the walk passes the last two
-// long timers, reports the short ones and passes the first two, and every report depends on the passes before it.
+// Each round starts two long, two short and two long timers inside one tick window, one of each pair in each lane.
+// Each wheel then passes a long timer, reports the short one and passes the other long one, so every report depends
+// on the pass before it.
 constexpr uint32_t kLapLong = 264000;
 constexpr uint32_t kLapShort = kLapLong - kBuckets * kTickCycles;
 constexpr int kLapRounds = 8;
