@@ -678,6 +678,17 @@ so a step whose write stage falls in that cycle removes its timer without a
 report. Such a report never takes a lane slot and is not counted in the lane
 statistics.
 
+The model keeps a 16-bit lap for each bucket and the walk's running lap, and
+writes them as the specification gives: a link into an empty bucket sets the
+lap, a link into another bucket that the walk has not loaded lowers it, and
+a link into the loaded bucket or a step that passes a timer lowers the
+running lap, which the end of the bucket writes back. A load whose lap is
+after the walk's passes the bucket in its write stage. A link in the write
+stage of the cycle in which the walk ends its bucket counts as a link into
+the loaded bucket, so the end writes the lower of the two laps. The run
+summary prints how many reports were placed at one cycle, how many in a span
+of cycles, and how many buckets were passed.
+
 When ``ACK_TIMEOUT`` is written 0, the model stops the wheel in the write's
 bvalid cycle. It still chooses an operation in that cycle and drops it, and a
 start chosen there moves the session round robin. The wheel is then cleared,
@@ -728,8 +739,14 @@ model then takes each report at its first placement and goes on from there,
 and it also keeps the latest select the block can have made. That is the
 first even cycle the rules allow from the later of the cycle after the latest
 select of the report ahead and, near an unseen operation, the fourth cycle
-after the first offer. The report's window ends 6 cycles after its latest
-select, so a report held back widens the windows of the reports behind it.
+after the latest first offer. The report's window ends 6 cycles after its
+latest select, so a report held back widens the windows of the reports
+behind it. The latest first offer also follows the walk. The block's walk
+issues a step only once the report 4 ahead of it has left the queue, at its
+latest select, so a step of the model's walk that comes earlier puts the
+block's walk that many cycles behind. The lag carries to every later report
+and shrinks by one in each cycle in which the model's walk waits for the
+clock and the wheel issues nothing.
 
 The run fails when a report comes before its due time or outside its window,
 names a timer the lane had already cleared, or comes twice, and when a
@@ -876,11 +893,7 @@ Inside a span of lost ring records the model knows that a report was made
 but not always which timer of the account it named, so the ring check then
 matches it by account. A report of an account that has no decision, no
 SCOPE_STATE read and no open timer near it leaves no trace at the ports, and
-is only counted. The latest select that the wheel model keeps inside such a
-span follows the report queue only. It does not hold back the bucket walk
-when the block's report queue would be full, so a long run of held-back
-reports in one lane could move a later report outside its window. The ring
-watch adds control port reads while a timer is
+is only counted. The ring watch adds control port reads while a timer is
 due, so the timing of other register accesses in those runs shifts by a few
 cycles.
 

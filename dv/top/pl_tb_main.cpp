@@ -157,6 +157,11 @@ int main(int argc, char** argv) {
     std::printf("missed-deadline reports: %llu, %llu in the exact cycle of a quiet lane, latest %llu cycles after its "
                 "due time\n", (unsigned long long)m.deadline_reports, (unsigned long long)m.wheel_exact,
                 (unsigned long long)m.deadline_latest);
+  if (m.wheel_reports_exact() || m.wheel_reports_span() || m.wheel_buckets_passed())
+    std::printf("wheel model: %llu reports placed at one cycle, %llu in a span of cycles (%llu of them widened by a "
+                "lost ring span), %llu buckets passed on their lap\n", (unsigned long long)m.wheel_reports_exact(),
+                (unsigned long long)m.wheel_reports_span(), (unsigned long long)m.wheel_reports_blind(),
+                (unsigned long long)m.wheel_buckets_passed());
   if (m.wheel_late_inputs())
     std::printf("wheel model: %llu inputs arrived after it had passed their cycle\n",
                 (unsigned long long)m.wheel_late_inputs());

@@ -218,6 +218,10 @@ class Model {
   void check_nonce(uint32_t read, uint64_t cycle);
 
   uint64_t wheel_late_inputs() const { return wheels[0].late_inputs + wheels[1].late_inputs; }
+  uint64_t wheel_reports_exact() const { return wheels[0].reports_exact + wheels[1].reports_exact; }
+  uint64_t wheel_reports_span() const { return wheels[0].reports_span + wheels[1].reports_span; }
+  uint64_t wheel_reports_blind() const { return wheels[0].reports_blind + wheels[1].reports_blind; }
+  uint64_t wheel_buckets_passed() const { return wheels[0].buckets_passed + wheels[1].buckets_passed; }
 
   // Missed-deadline reports are known through ring_horizon; ring_sync runs the simulation until they are known
   // through the given cycle

@@ -28,6 +28,14 @@ constexpr uint64_t kUnwindReach = 16;
 // Cycles behind the harness that a start may still be unseen, because its last beat has not left
 constexpr uint64_t kInputLag = 64;
 
+uint16_t lap_of(uint64_t tick) { return uint16_t(tick / kBuckets); }
+
+// Lap a is after lap b when (a - b) mod 2^16 lies from 1 to 2^15 - 1
+bool lap_after(uint16_t a, uint16_t b) {
+  uint16_t distance = uint16_t(a - b);
+  return distance >= 1 && distance <= 0x7FFF;
+}
+
 }  // namespace
 
 // Inputs
@@ -68,6 +76,13 @@ void Wheel::release(uint64_t at) {
   turn_walk = false;
   writing = Op();
   late_select = 0;
+  late_leaves.clear();
+  walk_lag = 0;
+
+  // Lap words keep their contents over a reset, but none is read before a link writes it
+  laps.fill(0);
+  running_lap_valid = false;
+  ending_bucket = -1;
 }
 
 void Wheel::set_timeout(uint64_t at, uint32_t value) {
@@ -191,6 +206,9 @@ void Wheel::turn_off() {
   relink_pending = false;
   loaded = false;
   has_cursor = false;
+  running_lap_valid = false;
+  ending_bucket = -1;
+  walk_lag = 0;
   state.clear();
   for (auto& b : buckets) b.clear();
   if (linked_since_sweep) sweep_end = cycle + 2 + kSweepCycles - 1;
@@ -225,6 +243,18 @@ void Wheel::remove_timer(Key key) {
   t.linked = false;
 }
 
+void Wheel::lower_running_lap(uint64_t due_tick) {
+  uint16_t lap = lap_of(due_tick);
+  if (!running_lap_valid || lap_after(running_lap, lap)) running_lap = lap;
+  running_lap_valid = true;
+}
+
+// Keep the latest cycles the last 4 reports can have left the queue
+void Wheel::leave_queue(uint64_t late) {
+  late_leaves.push_back(late);
+  if (late_leaves.size() > kReportQueue) late_leaves.pop_front();
+}
+
 void Wheel::withdraw(Key key) {
   for (auto& q : starts)
     for (auto& s : q)
@@ -234,11 +264,20 @@ void Wheel::withdraw(Key key) {
   if (relink_pending && relink.key == key) relink_pending = false;
 }
 
-void Wheel::write_stage(const Op& op, uint64_t at, const Op& issued) {
+void Wheel::write_stage(const Op& op, uint64_t at, const Op& issued, bool was_loaded, uint64_t was_tick) {
   auto linked = [&](Key key) {
     auto it = state.find(key);
     return it != state.end() && it->second.linked;
   };
+
+  // Write the lap of a link. The bucket counts as loaded through the cycle of its end, whose lap write then
+  // takes the lowered running lap
+  auto write_lap = [&](const Op& link) {
+    uint16_t lap = lap_of(link.due_tick);
+    if (was_loaded && link.bucket == was_tick % kBuckets) lower_running_lap(link.due_tick);
+    else if (buckets[link.bucket].empty() || lap_after(laps[link.bucket], lap)) laps[link.bucket] = lap;
+  };
+
   switch (op.kind) {
     case OP_LINK_START: {
       // A start that finds its timer linked only removes it and is issued again
@@ -246,6 +285,7 @@ void Wheel::write_stage(const Op& op, uint64_t at, const Op& issued) {
         remove_timer(op.key);
         break;
       }
+      write_lap(op);
       link_timer(op.key, op.due_tick, op.start, op.bucket);
       auto& q = starts[op.session];
       auto it = std::find_if(q.begin(), q.end(), [&](const Start& s) { return s.key == op.key; });
@@ -253,13 +293,26 @@ void Wheel::write_stage(const Op& op, uint64_t at, const Op& issued) {
       break;
     }
     case OP_LINK_MOVED:
-      if (!linked(op.key)) link_timer(op.key, op.due_tick, op.start, op.bucket);
+      if (linked(op.key)) break;
+      write_lap(op);
+      link_timer(op.key, op.due_tick, op.start, op.bucket);
       break;
     case OP_REMOVE: remove_timer(op.key); break;
-    case OP_LOAD:
-      has_cursor = !buckets[walk_tick % kBuckets].empty();
-      if (has_cursor) cursor = buckets[walk_tick % kBuckets].begin();
+    case OP_LOAD: {
+      // Pass a bucket whose lap has not come
+      uint32_t bucket = walk_tick % kBuckets;
+      if (lap_after(laps[bucket], lap_of(walk_tick))) {
+        loaded = false;
+        has_cursor = false;
+        walk_tick++;
+        buckets_passed++;
+        break;
+      }
+      running_lap_valid = false;
+      has_cursor = !buckets[bucket].empty();
+      if (has_cursor) cursor = buckets[bucket].begin();
       break;
+    }
     case OP_STEP: {
       if (!linked(op.key)) break;
       TimerState& t = state[op.key];
@@ -273,6 +326,14 @@ void Wheel::write_stage(const Op& op, uint64_t at, const Op& issued) {
         r.key = op.key;
         r.start = t.start;
         r.offered = at + 1;
+
+        // In a lost ring span the block's walk issues this step only once the report 4 ahead has left its queue
+        size_t ahead = kReportQueue - reports.size();
+        if (late_leaves.size() >= ahead) {
+          uint64_t ready = late_leaves[late_leaves.size() - ahead] + 1;
+          if (ready > at - 1 + walk_lag) walk_lag = ready - (at - 1);
+        }
+        r.late_offered = r.offered + walk_lag;
         remove_timer(op.key);
         reports.push_back(r);
       } else if (t.due_tick % kBuckets != walk_tick % kBuckets) {
@@ -282,9 +343,12 @@ void Wheel::write_stage(const Op& op, uint64_t at, const Op& issued) {
         relink.due_tick = t.due_tick;
         relink.start = t.start;
         remove_timer(op.key);
-      } else if (has_cursor && cursor == t.position) {
-        ++cursor;
-        if (cursor == buckets[t.bucket].end()) has_cursor = false;
+      } else {
+        lower_running_lap(t.due_tick);
+        if (has_cursor && cursor == t.position) {
+          ++cursor;
+          if (cursor == buckets[t.bucket].end()) has_cursor = false;
+        }
       }
       break;
     }
@@ -338,11 +402,16 @@ Wheel::Op Wheel::choose(uint64_t at, std::array<bool, kSessions>& dropping) {
       issue.kind = OP_STEP;
       issue.key = *cursor;
     } else {
+      ending_bucket = int(bucket);
       walk_tick++;
       loaded = false;
     }
     turn_walk = false;
   }
+
+  // The block's walk catches up with the model's in a cycle in which the model's walk waits for the clock and
+  // nothing is issued
+  if (!walk_busy && !loaded && walk_tick > tick_of(at) && issue.kind == OP_NONE && walk_lag) walk_lag--;
   return issue;
 }
 
@@ -378,11 +447,15 @@ void Wheel::step_cycle() {
     walk_tick = tick_of(at);
     loaded = false;
     has_cursor = false;
+    running_lap_valid = false;
+    walk_lag = 0;
   }
 
   // Choose the operation from the state at the start of the cycle
   Op issue;
   std::array<bool, kSessions> dropping{};
+  bool was_loaded = loaded;
+  uint64_t was_tick = walk_tick;
   if (run) issue = choose(at, dropping);
 
   // Queue the unlinks arriving now
@@ -394,8 +467,13 @@ void Wheel::step_cycle() {
   }
 
   // Write stage of the operation issued last cycle
-  if (run) write_stage(writing, at, issue);
+  if (run) write_stage(writing, at, issue, was_loaded, was_tick);
   writing = run ? issue : Op();
+
+  // Write the lap of an ended bucket
+  if (ending_bucket >= 0 && running_lap_valid) laps[ending_bucket] = running_lap;
+  if (ending_bucket >= 0) running_lap_valid = false;
+  ending_bucket = -1;
   for (int s = 0; s < kSessions; s++)
     if (dropping[s]) starts[s].pop_front();
 
@@ -459,6 +537,8 @@ void Wheel::select_reports(uint64_t at) {
   Report& r = reports.front();
   if (r.offered > at) return;
   if (r.withdrawn) {
+    late_select = std::max({at, late_select + 1, r.late_offered});
+    leave_queue(late_select);
     reports.pop_front();
     return;
   }
@@ -487,19 +567,23 @@ void Wheel::select_reports(uint64_t at) {
   if (recorded) seen.erase(match);
 
   // Find the latest select a blind span allows. The report is taken at its first placement, but an unseen
-  // operation can hold it to its second, and a report held back holds the one behind it
+  // operation can hold it to its second, a report held back holds the one behind it, and a full queue holds the
+  // walk and so the offer
   uint64_t latest = at;
   if (!recorded && ring_blind && ring_blind(at + kReportDecision)) {
-    uint64_t from = std::max(r.offered, late_select + 1);
-    if (unknown_possible(r, at)) from = std::max(from, r.offered + kHiddenReach + 1);
+    uint64_t from = std::max(r.late_offered, late_select + 1);
+    if (unknown_possible(r, at)) from = std::max(from, r.late_offered + kHiddenReach + 1);
     if ((from - base) & 1) from++;
     while (!lane_eligible(from, handle)) from += 2;
     latest = std::max(at, from);
   }
   late_select = latest;
+  leave_queue(latest);
   handle_ops.emplace(at, handle);
   reports_placed++;
-  if (at == r.first_eligible) reports_exact++;
+  if (latest == r.first_eligible) reports_exact++;
+  else reports_span++;
+  if (latest > at) reports_blind++;
   if (on_select) on_select(handle, r.key & 1, r.start, r.first_eligible + kReportDecision, latest + kReportDecision);
   reports.pop_front();
 }

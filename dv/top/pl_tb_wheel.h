@@ -49,6 +49,9 @@ class Wheel {
   uint64_t late_inputs = 0;
   uint64_t reports_placed = 0;
   uint64_t reports_exact = 0;
+  uint64_t reports_span = 0;
+  uint64_t reports_blind = 0;
+  uint64_t buckets_passed = 0;
 
  private:
   using Key = uint32_t;
@@ -88,6 +91,7 @@ class Wheel {
     Key key = 0;
     uint64_t start = 0;
     uint64_t offered = 0;
+    uint64_t late_offered = 0;
     bool withdrawn = false;
     bool eligible_seen = false;
     uint64_t first_eligible = 0;
@@ -112,7 +116,12 @@ class Wheel {
   std::deque<std::pair<Key, uint64_t>> unlinks;
   std::multimap<uint64_t, Key> unlink_arrivals;
   std::deque<Report> reports;
+
+  // Latest selects a lost ring span allows, of the report ahead and of the last 4 to leave the queue, and how far
+  // the block's walk can be behind the model's
   uint64_t late_select = 0;
+  std::deque<uint64_t> late_leaves;
+  uint64_t walk_lag = 0;
 
   // Timer RAMs and walk
   std::unordered_map<Key, TimerState> state;
@@ -125,6 +134,12 @@ class Wheel {
   Op relink;
   bool turn_walk = false;
   Op writing;
+
+  // Bucket laps and the running lap of the loaded bucket
+  std::array<uint16_t, 1024> laps{};
+  bool running_lap_valid = false;
+  uint16_t running_lap = 0;
+  int ending_bucket = -1;
 
   // Lane occupancy
   std::multimap<uint64_t, uint32_t> dropcopy_selects;
@@ -149,7 +164,9 @@ class Wheel {
   void remove_timer(Key key);
   void link_timer(Key key, uint64_t due_tick, uint64_t start, uint32_t bucket);
   uint32_t link_bucket(uint64_t due_tick) const;
-  void write_stage(const Op& op, uint64_t at, const Op& issued);
+  void write_stage(const Op& op, uint64_t at, const Op& issued, bool was_loaded, uint64_t was_tick);
+  void lower_running_lap(uint64_t due_tick);
+  void leave_queue(uint64_t late);
   void withdraw(Key key);
   void prune(uint64_t at);
 };
