@@ -693,7 +693,10 @@ When ``ACK_TIMEOUT`` is written 0, the model stops the wheel in the write's
 bvalid cycle. It still chooses an operation in that cycle and drops it, and a
 start chosen there moves the session round robin. The wheel is then cleared,
 and swept if a timer has been linked since the last sweep. The turn between starts and walk is kept while the wheel is off,
-as the last operation issued before the stop left it.
+as the last operation issued before the stop left it. A report of a stopped
+timer must have been selected before the bvalid cycle, so its decision comes
+at most 7 cycles after the write's handshake, and one that the wheel model
+placed must come in its window.
 
 A report at the head of the queue is offered from the cycle after its step's
 write stage. Its eligible cycles are those in which it is offered, no

@@ -26,8 +26,9 @@ constexpr uint64_t kStrategyHeartbeatDelay = 2;
 // Cycles from a ring word read's RAM access to its rvalid, at most
 constexpr uint64_t kRingReadLead = 4;
 
-// Cycles a report already made may take to reach the lane after the wheel is stopped
-constexpr uint64_t kStopGrace = 16;
+// Cycles from the ACK_TIMEOUT write that stops the wheel to the decision of the last report it can send, one
+// selected in the cycle before bvalid rises
+constexpr uint64_t kStopGrace = 7;
 
 // Unwind of a message killed on egress: earliest lane decision after the message's last beat, offer after the
 // marking, the cycles it may wait behind records, reports and queued unwinds, and select to decision
@@ -2379,7 +2380,7 @@ void Model::wheel_placed(uint32_t handle, bool cancel, uint64_t start, uint64_t 
     report.debug("[%8llu] model: %s of handle %u placed for decision in cycles %llu to %llu",
                  (unsigned long long)low, cancel ? "cancel" : "request", handle, (unsigned long long)low,
                  (unsigned long long)high);
-    if (t.reported != UINT64_MAX && !t.inferred && !t.stopped) check_report_slot(t, t.reported);
+    if (t.reported != UINT64_MAX && !t.inferred) check_report_slot(t, t.reported);
     return;
   }
 }
@@ -2735,10 +2736,10 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
   else if (!open && !t.stopped)
     report.fail(cycle, "missed-deadline report of the %s of handle %u, which the lane had cleared in cycle %llu, so "
                 "the lane must discard it (Ack-deadline wheel)", kind, handle, (unsigned long long)t.closed);
-  else if (!t.stopped) {
+  else {
     // A report the wheel model has not placed yet is checked when it is placed
     if (t.placed) check_report_slot(t, cycle);
-    if (cycle >= t.due && cycle - t.due > deadline_latest) deadline_latest = cycle - t.due;
+    if (!t.stopped && cycle - t.due > deadline_latest) deadline_latest = cycle - t.due;
   }
   report.debug("[%8llu] model: missed-deadline report of the %s of handle %u, due %llu", (unsigned long long)cycle,
                kind, handle, (unsigned long long)t.due);
