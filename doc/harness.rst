@@ -175,6 +175,12 @@ fairness             16 backlogged ports at weights 1 to 8 on one session,
                      weighted share
 ack-deadline         Missed ack deadlines, a late answer and the release
                      command, and reports that wait behind drop-copy fills
+wheel-laps           One order with an ack timeout above two wheel spans and
+                     six of the same lane, each due one lap earlier in the
+                     same bucket, so that their links lower the bucket's lap.
+                     The six must be reported one lap before the first, each
+                     in the cycle the wheel model places it. Runs about
+                     560,000 cycles
 registers            Access rules, tenant windows and table command errors
 watchdogs            Every watchdog expires: both control ports, every
                      strategy port, the price and drop-copy feeds and the echo

@@ -1079,6 +1079,61 @@ void scenario_ack_deadline(Env& env) {
   finish_with_ring(env);
 }
 
+// Timers one lap apart in one bucket
+
+void scenario_wheel_laps(Env& env) {
+  const uint64_t span = 262144;
+  const uint32_t far = uint32_t(2 * span + 5000);
+  int port = 4;
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  uint64_t write_from = env.cycle;
+  env.write(DESK, reg::ACK_TIMEOUT, far);
+  uint64_t write_cycles = env.cycle - write_from;
+  uint64_t base = env.model->release_cycle;
+
+  // Start order A two laps ahead and learn the start latency of an idle gate
+  report.info("order A with a timeout above two wheel spans");
+  uint64_t sent_at = env.cycle;
+  int a = expect(env, port, new_order(20, 0, 10), RSN_NONE, "order A").id;
+  env.wait_quiet(4000);
+  uint64_t start_a = env.model->sent[a].egress_start;
+  uint64_t latency = start_a - sent_at;
+  uint64_t tick_a = (start_a + far - base + 250) / 256;
+  report.info("[%8llu] A started in cycle %llu, due in tick %llu (bucket %llu, lap %llu)", (unsigned long long)env.cycle,
+              (unsigned long long)start_a, (unsigned long long)tick_a, (unsigned long long)(tick_a % 1024),
+              (unsigned long long)(tick_a / 1024));
+
+  // Aim orders B of the same lane into A's bucket one lap earlier, so that each lowers the bucket's lap
+  uint64_t bucket_start = base + 256 * (tick_a - 1024) - 250;
+  int shared = 0;
+  for (int n = 0; n < 6; n++) {
+    uint64_t wanted = bucket_start + 96 + 24 * n;
+    uint32_t timeout = uint32_t(wanted - (env.cycle + write_cycles + latency));
+    env.write(DESK, reg::ACK_TIMEOUT, timeout);
+    int b = expect(env, port, new_order(22 + 2 * n, 0, 10), RSN_NONE, "order B").id;
+    env.wait_quiet(4000);
+    uint64_t start_b = env.model->sent[b].egress_start;
+    uint64_t tick_b = (start_b + timeout - base + 250) / 256;
+    if (tick_b + 1024 == tick_a) shared++;
+    report.info("[%8llu] B%d started in cycle %llu with timeout %u, due in tick %llu", (unsigned long long)env.cycle, n,
+                (unsigned long long)start_b, timeout, (unsigned long long)tick_b);
+  }
+  if (shared < 2) report.fail(env.cycle, "only %d of the orders B share A's bucket one lap before it", shared);
+
+  // Run past A's due tick while the model checks each report against its placement
+  uint64_t end = base + 256 * (tick_a + 1) + 2000;
+  while (env.cycle < end && !env.hung) env.run(std::min<uint64_t>(65536, end - env.cycle));
+  for (int n = 0; n < 6; n++)
+    expect_scope(env, scope_of_account(slot_account(22 + 2 * n)), SCOPE_TRIPPED, "after B's deadline");
+  expect_scope(env, scope_of_account(slot_account(20)), SCOPE_TRIPPED, "after A's deadline");
+  if (!env.model->wheel_buckets_passed()) report.fail(env.cycle, "the wheel model never passed A's bucket on its lap");
+  env.write(DESK, reg::ACK_TIMEOUT, 0);
+  finish_with_ring(env);
+}
+
 // An expired cancel under cancel-on-kill, walked again and then answered
 
 void scenario_expired_cancel_walk(Env& env) {
@@ -1949,6 +2004,7 @@ void directed_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"fairness", scenario_fairness});
   list.push_back({"ack-deadline", scenario_ack_deadline});
   list.push_back({"expired-cancel-walk", scenario_expired_cancel_walk});
+  list.push_back({"wheel-laps", scenario_wheel_laps});
   list.push_back({"registers", scenario_registers});
   list.push_back({"pairs", scenario_pairs});
   list.push_back({"watchdogs", scenario_watchdogs});

@@ -91,6 +91,7 @@ TOP_TESTS := \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
   expired-cancel-walk@--scenario=expired-cancel-walk~--ack-timeout=1000~--seed=61~+verilator+seed+61 \
+  wheel-laps@--scenario=wheel-laps~--seed=62~--watchdog=700000~+verilator+seed+62 \
   deadline-reset@--scenario=reset~--seed=5~--cycles=20000~+verilator+seed+5~--ack-timeout=4000 \
   deadline-faults@--scenario=faults~--seed=51~--cycles=30000~+verilator+seed+51~--ack-timeout=5000 \
   deadline-random-2000@--scenario=random~--seed=1~--cycles=40000~+verilator+seed+1~--ack-timeout=2000 \
