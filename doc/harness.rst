@@ -180,7 +180,7 @@ wheel-laps           One order with an ack timeout above two wheel spans and
                      same bucket, so that their links lower the bucket's lap.
                      The six must be reported one lap before the first, each
                      in the cycle the wheel model places it. Runs about
-                     560,000 cycles
+                     550,000 cycles
 registers            Access rules, tenant windows and table command errors
 watchdogs            Every watchdog expires: both control ports, every
                      strategy port, the price and drop-copy feeds and the echo
