@@ -365,6 +365,7 @@ Wheel::Op Wheel::choose(uint64_t at, std::array<bool, kSessions>& dropping) {
   bool walk_busy = writing.kind == OP_LOAD || writing.kind == OP_STEP || relink_pending;
   bool walk_ready = !walk_busy && ((!loaded && walk_tick <= tick_of(at)) ||
                                    (loaded && (!has_cursor || reports.size() < kReportQueue)));
+  bool walk_waiting = !walk_busy && !loaded && walk_tick > tick_of(at);
   int chosen = -1;
   for (int i = 1; i <= kSessions && chosen < 0; i++) {
     int s = (last_session + i) % kSessions;
@@ -411,7 +412,7 @@ Wheel::Op Wheel::choose(uint64_t at, std::array<bool, kSessions>& dropping) {
 
   // The block's walk catches up with the model's in a cycle in which the model's walk waits for the clock and
   // nothing is issued
-  if (!walk_busy && !loaded && walk_tick > tick_of(at) && issue.kind == OP_NONE && walk_lag) walk_lag--;
+  if (walk_waiting && issue.kind == OP_NONE && walk_lag) walk_lag--;
   return issue;
 }
 
@@ -474,6 +475,7 @@ void Wheel::step_cycle() {
   if (ending_bucket >= 0 && running_lap_valid) laps[ending_bucket] = running_lap;
   if (ending_bucket >= 0) running_lap_valid = false;
   ending_bucket = -1;
+
   for (int s = 0; s < kSessions; s++)
     if (dropping[s]) starts[s].pop_front();
 
