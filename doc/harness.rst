@@ -761,6 +761,19 @@ The run fails when a report comes before its due time or outside its window,
 names a timer the lane had already cleared, or comes twice, and when a
 window closes on an open timer with no report.
 
+The wheel model has these known limits:
+
+* Inside a span of lost ring records, a start that the block links behind a
+  walk held back by its report queue can go into an earlier bucket than in
+  the model, and its report can then come before the model's window. No run
+  so far has shown this.
+* A message that starts in the cycle of an ``ACK_TIMEOUT`` write of 0 or in
+  the next, before ``bvalid`` rises, is timed by the model but not counted as
+  stopped, so a report of it is not checked.
+* A bucket pass changes a report's cycle only when the walk is behind the
+  clock. In the wheel-laps test the walk is idle when it passes, so the cost
+  of a pass is checked only by the throughput runs with a long ack timeout.
+
 Under a storm of reports, with one every two cycles in each lane, the ring is overwritten
 long before the control port can read it (a record takes about 22 cycles to
 read). The harness then skips to the newest 64 records and the model marks
