@@ -764,9 +764,9 @@ window closes on an open timer with no report.
 The wheel model has these known limits:
 
 * Inside a span of lost ring records, a start that the block links behind a
-  walk held back by its report queue can go into an earlier bucket than in
-  the model, and its report can then come before the model's window. No run
-  so far has shown this.
+  walk held back by its report queue can go into another bucket than in the
+  model, and its report can then fall outside the model's window. No run so
+  far has shown this.
 * A message that starts in the cycle of an ``ACK_TIMEOUT`` write of 0 or in
   the next, before ``bvalid`` rises, is timed by the model but not counted as
   stopped, so a report of it is not checked.
