@@ -299,9 +299,9 @@ void Wheel::write_stage(const Op& op, uint64_t at, const Op& issued, bool was_lo
       break;
     case OP_REMOVE: remove_timer(op.key); break;
     case OP_LOAD: {
-      // Pass a bucket whose lap has not come
+      // Bypass a bucket that holds a timer and whose lap has not come
       uint32_t bucket = walk_tick % kBuckets;
-      if (lap_after(laps[bucket], lap_of(walk_tick))) {
+      if (!buckets[bucket].empty() && lap_after(laps[bucket], lap_of(walk_tick))) {
         loaded = false;
         has_cursor = false;
         walk_tick++;
