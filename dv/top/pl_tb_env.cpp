@@ -562,8 +562,50 @@ void Env::dut_reset_end(int cycles) {
 
 void Env::finish() {
   run(4);
+
+  // Check the lane counters once the gate is quiet and no walk runs
+  if (!hung && !in_reset && init_done_cycle) {
+    uint64_t end = cycle + 256;
+    int calm = 0;
+    while (calm < 64 && cycle < end && !hung) {
+      tick();
+      calm = quiet() ? calm + 1 : 0;
+    }
+    uint32_t status = calm < 64 ? 0 : read(SAFETY, reg::STATUS);
+    if (calm < 64)
+      report.info("[%8llu] lane counters not checked at the end: traffic still in flight", (unsigned long long)cycle);
+    else if (!(status & reg::STATUS_INIT_DONE))
+      report.info("[%8llu] lane counters not checked at the end: initialization not done", (unsigned long long)cycle);
+    else if (status & reg::STATUS_WALK_ACTIVE)
+      report.info("[%8llu] lane counters not checked at the end: the walk still runs", (unsigned long long)cycle);
+    else
+      check_lane_counters();
+  }
+
   model->settle(cycle);
   model->final_check(cycle);
+}
+
+void Env::check_lane_counters() {
+  model->settle(cycle);
+
+  // Probe each lane's never-used counter where the model's stands
+  for (int lane = 0; lane < kLanes; lane++) {
+    int index = model->handles_fresh(lane);
+    if (index >= kLaneHandles) continue;
+    uint32_t data[8];
+    if (!table_read(DESK, TABLE_ORDER, uint32_t(2 * index + lane), data)) continue;
+    bool zero = std::all_of(data, data + 8, [](uint32_t word) { return word == 0; });
+    model->note_never_used(lane, zero, cycle);
+  }
+  run(8);
+  model->settle(cycle);
+
+  // Read and check the counters
+  uint32_t lane_ops[kLanes];
+  for (int lane = 0; lane < kLanes; lane++) lane_ops[lane] = read(SAFETY, reg::LANE_OPS + 4 * lane);
+  uint32_t paired = read(SAFETY, reg::LANE_PAIRED);
+  model->check_lane_stats(lane_ops, paired, cycle);
 }
 
 // Event ring watch

@@ -254,6 +254,8 @@ class Env {
   void dut_reset_begin();
   void dut_reset_end(int cycles);
   void finish();
+  // Probes the never-used counters and checks LANE_OPS and LANE_PAIRED against the model
+  void check_lane_counters();
 
   // Register access
   std::shared_ptr<AxilMaster::Op> post_write(int port, uint32_t addr, uint32_t data);

@@ -158,6 +158,7 @@ void Model::reset(uint64_t cycle) {
   epoch_written = false;
   epoch = 0;
   stats = Stats();
+  walks.clear();
   inhibit_log.clear();
   closed.clear();
   egress_log.clear();
@@ -266,7 +267,7 @@ int Model::event_lane(const Event& e) const {
   if (e.kind == EV_DROPCOPY) return lane_of(token_handle(e.beats[1]));
   if (e.kind == EV_DEADLINE) return lane_of(e.addr & 0x3FFF);
   const Sent& s = sent[e.id];
-  if (s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED) return -1;
+  if (s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED && s.killed_source != 0) return -1;
   if (s.intent.type == MSG_CANCEL) return lane_of(token_handle(s.intent.token));
   return lane_of(s.intent.slot);
 }
@@ -286,13 +287,40 @@ std::string Model::event_text(const Event& e) const {
 }
 
 void Model::run_lane_group(std::vector<Event> group, uint64_t cycle) {
-  // Count the decisions of each lane. KILLED rejects are left out, because egress stamps them too
+  // Place KILLED rejects
+  for (const auto& e : group) {
+    if (e.kind != EV_DECISION) continue;
+    Sent& s = sent[e.id];
+    if (s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED && s.killed_source == -2) {
+      s.killed_source = killed_source(s, cycle);
+      report.debug("[%8llu] model: KILLED reject of port %d seq %u out in cycle %llu, from %s",
+                   (unsigned long long)cycle, s.port, s.intent.seq, (unsigned long long)s.rsp_start,
+                   s.killed_source == 0 ? "the lane" : s.killed_source == 1 ? "egress" : "the lane or egress");
+    }
+  }
+
+  // Count the decisions of each lane. KILLED rejects that egress may have stamped are left out
   int per_lane[kLanes] = {};
   for (const auto& e : group) {
     int lane = event_lane(e);
     if (lane < 0) continue;
     per_lane[lane]++;
     lane_decisions[lane]++;
+  }
+
+  // Place open KILLED rejects by lane capacity. A lane decides one operation a cycle, so at most one of them
+  // can be its lane's decision, and none beside a stamped decision or a record of the lane. Reports are left
+  // out, because a report placed from the responses may move.
+  bool taken[kLanes] = {};
+  for (const auto& e : group)
+    if (e.kind != EV_DEADLINE && event_lane(e) >= 0) taken[event_lane(e)] = true;
+  for (const auto& e : group) {
+    if (e.kind != EV_DECISION) continue;
+    Sent& s = sent[e.id];
+    if (s.killed_source != -1) continue;
+    int lane = s.intent.type == MSG_CANCEL ? lane_of(token_handle(s.intent.token)) : lane_of(s.intent.slot);
+    if (taken[lane]) s.killed_source = 2;
+    taken[lane] = true;
   }
   for (int lane = 0; lane < kLanes; lane++)
     if (per_lane[lane] > 1) {
@@ -310,6 +338,10 @@ void Model::run_lane_group(std::vector<Event> group, uint64_t cycle) {
       if (event_lane(e) == 1 && !second) second = &e;
     }
     check_pairing(*first, *second, cycle);
+  } else if (walk_open()) {
+    // A record or report alone may have a walk read beside it
+    for (const auto& e : group)
+      if (e.kind != EV_DECISION && event_lane(e) >= 0) walks.back().beside++;
   }
 
   // Lane 0 goes first, then lane 1, then the KILLED rejects
@@ -487,6 +519,7 @@ Model::PairSnapshot Model::pair_save(const std::vector<Event>& group, uint64_t c
   snap.ring_tail.assign(expected_ring.end() - tail, expected_ring.end());
   snap.account_last_pass = account_last_pass;
   snap.stats = stats;
+  snap.walks = walks;
   snap.smp = smp;
   snap.hidden_passes = hidden_passes;
   snap.unwind_ghosts = unwind_ghosts;
@@ -562,6 +595,7 @@ void Model::pair_restore(const PairSnapshot& snap) {
   expected_ring.insert(expected_ring.end(), snap.ring_tail.begin(), snap.ring_tail.end());
   account_last_pass = snap.account_last_pass;
   stats = snap.stats;
+  walks = snap.walks;
   smp = snap.smp;
   hidden_passes = snap.hidden_passes;
   unwind_ghosts = snap.unwind_ghosts;
@@ -829,6 +863,7 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
   s.responded = true;
   s.rsp = r;
   s.rsp_cycle = cycle;
+  s.rsp_start = start;
   if (r.type != s.intent.type)
     report.fail(cycle, "response %d: seq %u answered as type %d, sent type %d", port, r.seq, r.type, s.intent.type);
   if (r.kind == RSP_ACK) {
@@ -894,6 +929,7 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
   EgressRecord rec;
   rec.session = session;
   rec.start = start;
+  rec.end = cycle;
   rec.type = type;
   rec.token = m.token & kTokenMask;
 
@@ -943,6 +979,7 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
   rec.sent_id = s.id;
   rec.port = s.port;
   s.egress_start = start;
+  s.egress_end = cycle;
   egress_log.push_back(rec);
   egress_count[s.port]++;
   egress_ports[session].push_back(s.port);
@@ -1424,6 +1461,7 @@ void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, in
   predicted_trips.push_back(t);
   ring_expect(scope, cause, 1, detail, cycle, slack, placed);
   if (kill_action[scope]) {
+    walk_begin(cycle, std::any_of(walk_set.begin(), walk_set.end(), [](bool b) { return b; }));
     walked[scope] = true;
     walk_set[scope] = true;
     walk_join[scope] = cycle;
@@ -1524,12 +1562,87 @@ void Model::ring_loss_bounds(uint64_t* low, uint64_t* high, uint64_t* cycles, bo
 void Model::walk_idle(uint64_t cycle) {
   for (int scope = 0; scope < kScopes; scope++)
     if (walk_set[scope] && walk_join[scope] + 16 <= cycle) walk_set[scope] = false;
+  walk_close(cycle);
 }
 
 // A non-zero walk timeout, as it was when the last cancel-on-kill trip joined, ends the walk that many
 // cycles later
 void Model::walk_timeout_check(uint64_t cycle) {
   if (walk_join_timeout && cycle > walk_last_join + walk_join_timeout + 16) walk_set.fill(false);
+  walk_close(cycle);
+}
+
+// Opens a walk on a cancel-on-kill trip, or joins the running one. A join whose trip comes no later than 6
+// cycles after the first still finds the walk before its first read, so the single pass begins at handle 0.
+void Model::walk_begin(uint64_t cycle, bool running) {
+  if (!running || !walk_open()) {
+    WalkEpisode w;
+    w.start = cycle;
+    for (int lane = 0; lane < kLanes; lane++) w.fresh[lane] = fresh[lane];
+    w.timeout = walk_timeout != 0;
+    walks.push_back(w);
+    return;
+  }
+  WalkEpisode& w = walks.back();
+  if (cycle > w.start + 6) w.late_join = true;
+  if (walk_timeout) w.timeout = true;
+}
+
+void Model::note_never_used(int lane, bool zero, uint64_t cycle) {
+  stats.probe[lane] = zero ? 1 : 2;
+  report.info("[%8llu] never-used counter of lane %d %s %u", (unsigned long long)cycle, lane,
+              zero ? "reads as the model's" : "lies above the model's", fresh[lane]);
+}
+
+void Model::walk_close(uint64_t cycle) {
+  if (walk_open() && std::none_of(walk_set.begin(), walk_set.end(), [](bool b) { return b; }))
+    walks.back().end = cycle;
+}
+
+// Reads of one walk in each lane, or the reason the ports leave them open. Without a late join or a timeout,
+// every pass covers 2 x max(U0, U1) handles, half in each lane, and pass_reads gives that half once the
+// counters are known. Without an order left for want of credit the walk makes one pass.
+std::string Model::walk_reads(const WalkEpisode& w, uint64_t now, uint32_t* per_lane, uint32_t* pass_reads) const {
+  *pass_reads = 0;
+  if (w.late_join) return "a scope joined after the walk may have read";
+  if (w.timeout) return "a walk timeout may have cut the walk";
+  if (w.range_moved) return "a never-used counter rose during the walk";
+  bool pinned = stats.probe[0] == 1 && stats.probe[1] == 1 && stats.skip_found < w.start;
+  if (stats.unseen_new && stats.last_unseen_new <= std::min(w.end, now) && !pinned)
+    return "a new order killed on egress may have taken a never-used handle";
+  uint64_t end = std::min(w.end, now);
+  uint32_t range = std::max(w.fresh[0], w.fresh[1]);
+  if (!range) return "no handle was ever allocated";
+  *pass_reads = range;
+
+  // Hold intervals of each session's credits over the walk
+  std::vector<std::pair<uint64_t, int>> edges[kSessions];
+  auto hold = [&](int session, uint64_t from, uint64_t to) {
+    if (session < 0 || session >= kSessions || to < w.start || from > end) return;
+    edges[session].push_back({std::max(from, w.start), 1});
+    edges[session].push_back({std::min(to, end) + 1, -1});
+  };
+  for (const Sent& s : sent) {
+    if (!s.accepted || s.framer_reject || s.intent.type == MSG_HEARTBEAT || s.before_reset) continue;
+    uint64_t to = end;
+    if (s.egressed) to = s.egress_end;
+    else if (s.responded && !(s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED)) to = s.rsp_cycle;
+    hold(s.intent.session, s.first_cycle, to);
+  }
+  // The first pass reads handle h no earlier than 8 + h cycles after the trip and writes its gate cancel 6
+  // cycles after that
+  for (const EgressRecord& rec : egress_log)
+    if (rec.type == MSG_GATE_CANCEL) hold(rec.session, w.start + 14 + token_handle(rec.token), rec.end);
+  for (int session = 0; session < kSessions; session++) {
+    std::sort(edges[session].begin(), edges[session].end());
+    int held = 0;
+    for (const auto& edge : edges[session]) {
+      held += edge.second;
+      if (held >= kSessionCredits) return "session " + std::to_string(session) + " may have run out of credit";
+    }
+  }
+  for (int lane = 0; lane < kLanes; lane++) per_lane[lane] += range;
+  return "";
 }
 
 void Model::closed_set(int scope, int state, uint64_t cause_cycle, int slack) {
@@ -1556,6 +1669,32 @@ int Model::scope_state_at(int scope, uint64_t cycle, bool* uncertain) const {
     }
   }
   return state;
+}
+
+// Whether a scope of the message surely closed it to a lane decision in the given cycle
+bool Model::closed_to(const Sent& s, uint64_t cycle) const {
+  const Msg& m = s.intent;
+  bool order = m.type == MSG_NEW || m.type == MSG_REPLACE;
+  std::vector<int> msg_scopes{scope_of_port(s.port), scope_of_session(m.session), kScopeGlobal};
+  const Order& entry = orders[token_handle(m.token)];
+  if (order) msg_scopes.push_back(scope_of_account(m.account));
+  else if (entry.allocated && entry.state != ORDER_FREE && entry.token == m.token)
+    msg_scopes.push_back(scope_of_account(entry.account));
+  for (int scope : msg_scopes) {
+    bool uncertain = false;
+    int state = scope_state_at(scope, cycle, &uncertain);
+    if (!uncertain && (state == SCOPE_TRIPPED || (order && state == SCOPE_CANCEL_ONLY))) return true;
+  }
+  return false;
+}
+
+// Places a KILLED reject stamped in cycle t. A lane reject is written in t + 2 and is out from t + 4, so a first
+// beat before that came from egress. Egress stamps a drop at the write, 2 cycles after a pass, or the marking
+// cycle of a queued message, so a scope that was already closed in t - 2 leaves only the lane.
+int Model::killed_source(const Sent& s, uint64_t stamp) const {
+  if (s.rsp_start && s.rsp_start < stamp + 4) return 1;
+  if (stamp >= 2 && closed_to(s, stamp - 2)) return 0;
+  return -1;
 }
 
 // Lane decisions
@@ -1732,12 +1871,22 @@ void Model::decide(Sent& s, uint64_t cycle) {
     if (o.allocated && o.state != ORDER_FREE && o.token == m.token) s.cancel_account = o.account;
   }
 
-  // Every message the lane or egress answers took one lane slot, and one killed on egress also an unwind
+  // Count the lane slot, and the unwind of a message killed on egress
   int lane = m.type == MSG_CANCEL ? lane_of(token_handle(m.token)) : lane_of(m.slot);
   stats.lane_ops[lane]++;
   if (observed == RSN_KILLED) {
-    stats.lane_extra[lane]++;
-    stats.paired_extra += 2;
+    if (s.killed_source == -2) s.killed_source = killed_source(s, cycle);
+    if (s.killed_source == 1 || s.killed_source == 2) {
+      stats.lane_ops[lane]++;
+      stats.unwinds[lane]++;
+    } else if (s.killed_source < 0) {
+      stats.lane_extra[lane]++;
+    }
+    if (s.killed_source != 0) stats.paired_extra += 2;
+    if (s.killed_source != 0 && m.type == MSG_NEW) {
+      stats.unseen_new = true;
+      stats.last_unseen_new = cycle;
+    }
   }
 
   bool uk = false, ur = false, upx = false;
@@ -1930,14 +2079,21 @@ void Model::decide(Sent& s, uint64_t cycle) {
     if (!o.allocated && index > fresh[lane_of(h)]) {
       for (uint32_t i = fresh[lane_of(h)]; i < index; i++) skip.indices.insert(i);
       skip.skipped += index - fresh[lane_of(h)];
+      stats.skip_found = cycle;
     } else if (!o.allocated && index < fresh[lane_of(h)]) {
       unseen_before = skip.indices.erase(index) != 0;
       if (!unseen_before)
         report.fail(cycle, "handle %u issued to port %d seq %u was never used since reset, but lies below the "
                     "never-used counter %u of lane %d (Handles)", h, s.port, m.seq, fresh[lane_of(h)], lane_of(h));
     }
-    if (!o.allocated && index >= fresh[lane_of(h)]) fresh[lane_of(h)] = index + 1;
     uint32_t gen = token_generation(token);
+    if (!o.allocated && index >= fresh[lane_of(h)]) {
+      fresh[lane_of(h)] = index + 1;
+      if (walk_open()) walks.back().range_moved = true;
+
+      // A generation above 0 shows that an unseen new order took the handle from the counter before
+      if (gen) stats.skip_found = cycle;
+    }
     if (!handle_uncertain && !unseen_before && gen != o.generation)
       report.fail(cycle, "handle %u issued with generation %u, expected %u (Handles)", h, gen, o.generation);
     o = Order();
@@ -2875,34 +3031,167 @@ void Model::check_account_notional(int account, uint64_t buy, uint64_t sell, uin
 
 // Statistics counters
 
+// Places open KILLED rejects by the order of one port's messages of one class and session, which are decided in
+// arrival order. A later message decided in the lane by the stamp, or dropped by egress from a decision before
+// it, means this one was decided earlier and passed. An earlier message decided 2 cycles before the stamp or
+// later means this one was not decided before it, so the lane rejected it.
+void Model::place_killed_by_order() {
+  std::map<std::tuple<int, bool, int>, std::vector<int>> queues;
+  bool open = false;
+  for (const Sent& s : sent) {
+    if (s.before_reset || !s.decided || s.intent.type == MSG_HEARTBEAT) continue;
+    queues[std::make_tuple(s.port, s.intent.type == MSG_CANCEL, s.intent.session)].push_back(s.id);
+    open |= s.killed_source == -1;
+  }
+  if (!open) return;
+  auto killed = [&](const Sent& s) { return s.rsp.kind == RSP_REJECT && s.rsp.reason == RSN_KILLED; };
+  auto in_lane = [&](const Sent& s) { return !killed(s) || s.killed_source == 0; };
+  for (bool changed = true; changed;) {
+    changed = false;
+    for (auto& entry : queues) {
+      std::vector<int>& ids = entry.second;
+      std::stable_sort(ids.begin(), ids.end(),
+                       [&](int a, int b) { return sent[a].first_cycle < sent[b].first_cycle; });
+      for (size_t i = 0; i < ids.size(); i++) {
+        Sent& s = sent[ids[i]];
+        if (s.killed_source != -1) continue;
+        uint64_t stamp = s.decision_cycle;
+        int source = -1;
+        for (size_t j = i + 1; j < ids.size() && source < 0; j++) {
+          const Sent& later = sent[ids[j]];
+          if ((in_lane(later) && later.decision_cycle <= stamp) ||
+              (later.killed_source == 1 && later.decision_cycle <= stamp + 1))
+            source = 1;
+        }
+        for (size_t j = 0; j < i && source < 0; j++) {
+          const Sent& earlier = sent[ids[j]];
+          if (in_lane(earlier) && earlier.decision_cycle + 2 >= stamp) source = 0;
+        }
+        if (source < 0) continue;
+        s.killed_source = source;
+        changed = true;
+        int lane = s.intent.type == MSG_CANCEL ? lane_of(token_handle(s.intent.token)) : lane_of(s.intent.slot);
+        stats.lane_extra[lane]--;
+        if (source == 1) {
+          stats.lane_ops[lane]++;
+          stats.unwinds[lane]++;
+        }
+        report.debug("model: KILLED reject of port %d seq %u stamped %llu placed in %s by its queue order", s.port,
+                     s.intent.seq, (unsigned long long)stamp, source ? "egress" : "the lane");
+      }
+    }
+  }
+}
+
 void Model::check_lane_stats(const uint32_t lane_ops[kLanes], uint32_t paired, uint64_t cycle) {
-  // Walk reads are not seen at all, and reports still on their way may be selected before the read
-  bool walk = std::any_of(walked.begin(), walked.end(), [](bool b) { return b; });
+  place_killed_by_order();
+  // Add the walk reads
+  uint64_t low[kLanes] = {stats.lane_ops[0], stats.lane_ops[1]};
+  std::vector<std::string> open;
+  uint32_t beside = 0;
+  uint32_t open_passes = 0;
+  uint32_t pass_reads = 0;
+  for (const WalkEpisode& w : walks) {
+    uint32_t reads[kLanes] = {};
+    uint32_t range = 0;
+    std::string why = walk_reads(w, cycle, reads, &range);
+    if (!why.empty() && range) {
+      open_passes++;
+      pass_reads = range;
+    }
+    if (!why.empty()) open.push_back("walk from cycle " + std::to_string(w.start) + ": " + why);
+    for (int lane = 0; lane < kLanes; lane++) low[lane] += reads[lane];
+    beside += w.beside;
+  }
+
+  // One walk whose only open figure is its number of passes read pass_reads handles in each lane per pass
+  bool passes_solved = false;
+  if (open_passes == 1 && open.size() == 1) {
+    uint64_t slack[kLanes];
+    for (int lane = 0; lane < kLanes; lane++) slack[lane] = stats.lane_extra[lane] + waiting.size();
+    for (uint64_t passes = 1; passes * pass_reads <= lane_ops[0] && !passes_solved; passes++) {
+      bool fits = true;
+      for (int lane = 0; lane < kLanes; lane++) {
+        uint64_t expect = low[lane] + passes * pass_reads;
+        fits &= lane_ops[lane] >= expect && lane_ops[lane] <= expect + slack[lane];
+      }
+      if (!fits) continue;
+      passes_solved = true;
+      for (int lane = 0; lane < kLanes; lane++) low[lane] += passes * pass_reads;
+      report.info("[%8llu] lane statistics: the walk made %llu passes of %u reads in each lane",
+                  (unsigned long long)cycle, (unsigned long long)passes, pass_reads);
+    }
+    if (!passes_solved)
+      report.fail(cycle, "statistics: lane operations read %u and %u, which no number of walk passes of %u reads "
+                  "in each lane beside the model's %llu and %llu gives (Statistics)", lane_ops[0], lane_ops[1],
+                  pass_reads, (unsigned long long)low[0], (unsigned long long)low[1]);
+    else
+      open.clear();
+  }
+
+  // Reports still waiting for a lane slot may be selected before the read
   uint64_t open_reports = waiting.size();
   uint32_t placed = stats.reports_placed[0] + stats.reports_placed[1];
   uint64_t discarded = placed > stats.reports_seen ? placed - stats.reports_seen : 0;
-  for (int lane = 0; lane < kLanes; lane++) {
-    uint64_t low = stats.lane_ops[lane];
-    uint64_t high = walk ? UINT64_MAX : low + stats.lane_extra[lane] + open_reports;
-    if (lane_ops[lane] < low || lane_ops[lane] > high)
-      report.fail(cycle, "statistics: lane %d operations reads %u, model counts %llu%s (Statistics)", lane,
-                  lane_ops[lane], (unsigned long long)low,
-                  high == low ? "" : high == UINT64_MAX ? " or more" : (" to " + std::to_string(high)).c_str());
+  bool walk_open_reads =
+      std::any_of(open.begin(), open.end(), [](const std::string& t) { return t.rfind("walk", 0) == 0; });
+
+  // Passes that begin at handle 0 and run to the end cover 2 x max(U0, U1) handles, so without a late join or a
+  // timeout the open walk reads are the same in both lanes and at least one pass of the counters at the start
+  bool full_passes =
+      std::none_of(walks.begin(), walks.end(), [](const WalkEpisode& w) { return w.late_join || w.timeout; });
+  if (walk_open_reads && full_passes) {
+    uint64_t least = 0;
+    for (const WalkEpisode& w : walks) {
+      uint32_t reads[kLanes] = {};
+      uint32_t range = 0;
+      if (!walk_reads(w, cycle, reads, &range).empty()) least += std::max(w.fresh[0], w.fresh[1]);
+    }
+    int64_t left[kLanes];
+    for (int lane = 0; lane < kLanes; lane++) left[lane] = int64_t(lane_ops[lane]) - int64_t(low[lane]);
+    int64_t difference = left[0] - left[1];
+    int64_t slack[kLanes];
+    for (int lane = 0; lane < kLanes; lane++) slack[lane] = int64_t(stats.lane_extra[lane] + waiting.size());
+    if (difference < -slack[1] || difference > slack[0] || left[0] < int64_t(least) || left[1] < int64_t(least))
+      report.fail(cycle, "statistics: lane operations read %u and %u, model counts %llu and %llu, which leaves walk "
+                  "reads of %lld and %lld, but full passes read the same number in each lane, at least %llu "
+                  "(Statistics)",
+                  lane_ops[0], lane_ops[1], (unsigned long long)low[0], (unsigned long long)low[1],
+                  (long long)left[0], (long long)left[1], (unsigned long long)least);
+    else
+      report.info("[%8llu] lane statistics: walk reads of %lld and %lld in the two lanes, from full passes",
+                  (unsigned long long)cycle, (long long)left[0], (long long)left[1]);
   }
-  uint64_t low = stats.paired;
-  uint64_t high = walk ? UINT64_MAX : low + stats.paired_extra + discarded + open_reports;
-  if (paired < low || paired > high)
+  for (int lane = 0; lane < kLanes; lane++)
+    if (stats.lane_extra[lane])
+      open.push_back(std::to_string(stats.lane_extra[lane]) + " KILLED rejects in lane " + std::to_string(lane) +
+                     " from the lane or egress");
+  for (int lane = 0; lane < kLanes; lane++) {
+    uint64_t high = walk_open_reads ? UINT64_MAX : low[lane] + stats.lane_extra[lane] + open_reports;
+    if (lane_ops[lane] < low[lane] || lane_ops[lane] > high)
+      report.fail(cycle, "statistics: lane %d operations reads %u, model counts %llu%s (Statistics)", lane,
+                  lane_ops[lane], (unsigned long long)low[lane],
+                  high == low[lane] ? "" : high == UINT64_MAX ? " or more" : (" to " + std::to_string(high)).c_str());
+  }
+
+  // A walk read pairs only with a record or report that had its other lane to itself
+  uint64_t paired_low = stats.paired;
+  uint64_t paired_high = paired_low + stats.paired_extra + discarded + open_reports + beside;
+  if (paired < paired_low || paired > paired_high)
     report.fail(cycle, "statistics: paired cycles reads %u, model counts %llu%s (Statistics)", paired,
-                (unsigned long long)low,
-                high == low ? "" : high == UINT64_MAX ? " or more" : (" to " + std::to_string(high)).c_str());
+                (unsigned long long)paired_low,
+                paired_high == paired_low ? "" : (" to " + std::to_string(paired_high)).c_str());
   if (paired > std::min(lane_ops[0], lane_ops[1]))
     report.fail(cycle, "statistics: paired cycles reads %u, more than either lane's operations %u and %u (Statistics)",
                 paired, lane_ops[0], lane_ops[1]);
-  report.info("[%8llu] lane statistics: lane 0 %u, lane 1 %u, paired %u; model %u, %u, %u%s", (unsigned long long)cycle,
-              lane_ops[0], lane_ops[1], paired, stats.lane_ops[0], stats.lane_ops[1], stats.paired,
-              walk ? " (walk reads unseen)" : stats.lane_extra[0] + stats.lane_extra[1] + stats.paired_extra + discarded
-                                                      ? " (unseen operations allowed)"
-                                                      : " (exact)");
+  report.info("[%8llu] lane statistics: lane 0 %u, lane 1 %u, paired %u; model %llu, %llu, %u, with %u and %u unwinds "
+              "and %zu walks", (unsigned long long)cycle, lane_ops[0], lane_ops[1], paired, (unsigned long long)low[0],
+              (unsigned long long)low[1], stats.paired, stats.unwinds[0], stats.unwinds[1], walks.size());
+  if (open.empty() && !open_reports)
+    report.info("[%8llu] lane statistics: lane counts exact%s", (unsigned long long)cycle,
+                paired_high == paired_low ? ", paired count exact" : ", paired count within the unseen selects");
+  for (const std::string& t : open)
+    report.info("[%8llu] lane statistics: not exact, %s (Statistics)", (unsigned long long)cycle, t.c_str());
 }
 
 void Model::check_stats(const uint32_t port_stats[][6], const uint32_t session_stats[][4], const uint32_t feed[4],

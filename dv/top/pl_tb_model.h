@@ -27,6 +27,11 @@ struct Sent {
   bool responded = false;
   Response rsp;
   uint64_t rsp_cycle = 0;
+  uint64_t rsp_start = 0;
+  uint64_t egress_end = 0;
+  // KILLED reject from the lane decision (0), from egress with an unwind (1), counted as egress because its lane
+  // had another decision in that cycle (2), from either (-1), or not yet placed (-2)
+  int killed_source = -2;
   bool egressed = false;
   int egress_session = -1;
   uint64_t egress_start = 0;
@@ -139,6 +144,7 @@ struct EgressRecord {
   int port = -1;
   int sent_id = -1;
   uint64_t start = 0;
+  uint64_t end = 0;
   uint64_t token = 0;
   bool checked = false;
 };
@@ -291,15 +297,38 @@ class Model {
     uint32_t px_heartbeats = 0;
     uint32_t px_gaps = 0;
 
-    // Lane operations the model sees, by lane, and the unseen ones it may have missed: unwinds, KILLED rejects
-    // and reports discarded at their decision
+    // Lane operations counted by lane, unwinds among them, and the KILLED rejects whose unwind the ports leave
+    // open. Paired cycles seen, and those that unseen selects may add
     uint32_t lane_ops[kLanes] = {};
+    uint32_t unwinds[kLanes] = {};
     uint32_t lane_extra[kLanes] = {};
     uint32_t paired = 0;
     uint32_t paired_extra = 0;
     uint32_t reports_placed[kLanes] = {};
     uint32_t reports_seen = 0;
+
+    // New orders that may have taken a handle unseen, and the probes of the never-used counters
+    uint64_t last_unseen_new = 0;
+    bool unseen_new = false;
+    uint64_t skip_found = 0;
+    int probe[kLanes] = {};
   } stats;
+
+  // Order table read of the first handle at the model's never-used counter of a lane, which reads all zero
+  // unless an unseen allocation took it
+  void note_never_used(int lane, bool zero, uint64_t cycle);
+
+  // Mass-cancel walks since reset, from the first cancel-on-kill trip to the read of STATUS that saw it idle
+  struct WalkEpisode {
+    uint64_t start = 0;
+    uint64_t end = UINT64_MAX;
+    uint32_t fresh[kLanes] = {};
+    bool late_join = false;
+    bool timeout = false;
+    bool range_moved = false;
+    uint32_t beside = 0;
+  };
+  std::vector<WalkEpisode> walks;
 
   // Queries
   int scope_state(int scope) const { return scopes[scope]; }
@@ -559,6 +588,13 @@ class Model {
   uint32_t walk_join_timeout = 0;
   void walk_idle(uint64_t cycle);
   void walk_timeout_check(uint64_t cycle);
+  void walk_begin(uint64_t cycle, bool running);
+  void walk_close(uint64_t cycle);
+  bool walk_open() const { return !walks.empty() && walks.back().end == UINT64_MAX; }
+  std::string walk_reads(const WalkEpisode& w, uint64_t now, uint32_t* per_lane, uint32_t* pass_reads) const;
+  bool closed_to(const Sent& s, uint64_t cycle) const;
+  int killed_source(const Sent& s, uint64_t stamp) const;
+  void place_killed_by_order();
 
   // Echo comparator
   std::deque<std::pair<uint32_t, uint64_t>> inflight[kSessions];
@@ -680,6 +716,7 @@ class Model {
     std::vector<Trip> ring_tail;
     std::array<uint64_t, kAccounts> account_last_pass{};
     Stats stats;
+    std::vector<WalkEpisode> walks;
     SmpCounts smp;
     std::vector<HiddenPass> hidden_passes;
     std::vector<UnwindGhost> unwind_ghosts;

@@ -243,10 +243,8 @@ void check_stats(Env& env) {
       session_stats[s][i] = env.read(SAFETY, reg::SESSION_STATS_BASE + s * reg::SESSION_STATS_STRIDE + 4 * i);
   for (int i = 0; i < 4; i++) feed[i] = env.read(SAFETY, 0x1280 + 4 * i);
   env.model->check_stats(port_stats, session_stats, feed, env.cycle);
-  uint32_t lane_ops[kLanes];
-  for (int l = 0; l < kLanes; l++) lane_ops[l] = env.read(SAFETY, reg::LANE_OPS + 4 * l);
-  uint32_t paired = env.read(SAFETY, reg::LANE_PAIRED);
-  env.model->check_lane_stats(lane_ops, paired, env.cycle);
+
+  env.check_lane_counters();
   report.info("[%8llu] statistics counters checked", (unsigned long long)env.cycle);
 }
 
