@@ -1607,11 +1607,18 @@ std::string Model::walk_reads(const WalkEpisode& w, uint64_t now, uint32_t* per_
   if (w.late_join) return "a scope joined after the walk may have read";
   if (w.timeout) return "a walk timeout may have cut the walk";
   if (w.range_moved) return "a never-used counter rose during the walk";
-  bool pinned = stats.probe[0] == 1 && stats.probe[1] == 1 && stats.skip_found < w.start;
-  if (stats.unseen_new && stats.last_unseen_new <= std::min(w.end, now) && !pinned)
-    return "a new order killed on egress may have taken a never-used handle";
-  uint64_t end = std::min(w.end, now);
   uint32_t range = std::max(w.fresh[0], w.fresh[1]);
+
+  // The probes confirm the counters at the trip when nothing was found taken unseen since, or the counters now
+  // when no handle was taken from them after the walk's first read
+  bool probed = stats.probe[0] == 1 && stats.probe[1] == 1;
+  bool pinned = probed && stats.skip_found < w.start;
+  bool settled = probed && stats.last_counter_take < w.start + 6 &&
+                 (!stats.unseen_new || stats.last_unseen_new < w.start + 8);
+  if (stats.unseen_new && stats.last_unseen_new <= std::min(w.end, now) && !pinned && !settled)
+    return "a new order killed on egress may have taken a never-used handle";
+  if (!pinned && settled) range = std::max(fresh[0], fresh[1]);
+  uint64_t end = std::min(w.end, now);
   if (!range) return "no handle was ever allocated";
   *pass_reads = range;
 
@@ -2089,10 +2096,14 @@ void Model::decide(Sent& s, uint64_t cycle) {
     uint32_t gen = token_generation(token);
     if (!o.allocated && index >= fresh[lane_of(h)]) {
       fresh[lane_of(h)] = index + 1;
-      if (walk_open()) walks.back().range_moved = true;
 
       // A generation above 0 shows that an unseen new order took the handle from the counter before
-      if (gen) stats.skip_found = cycle;
+      if (gen) {
+        stats.skip_found = cycle;
+      } else {
+        stats.last_counter_take = cycle;
+        if (walk_open()) walks.back().range_moved = true;
+      }
     }
     if (!handle_uncertain && !unseen_before && gen != o.generation)
       report.fail(cycle, "handle %u issued with generation %u, expected %u (Handles)", h, gen, o.generation);

@@ -311,6 +311,7 @@ class Model {
     uint64_t last_unseen_new = 0;
     bool unseen_new = false;
     uint64_t skip_found = 0;
+    uint64_t last_counter_take = 0;
     int probe[kLanes] = {};
   } stats;
 
