@@ -638,10 +638,58 @@ must be the counter's value in the lane of the order's slot, a freed handle
 is not issued again before 4 cycles after its free, and QUOTA and TABLE_FULL
 count a freed handle until then.
 
-The lane statistics (LANE_OPS of each lane and LANE_PAIRED) are checked
-exactly when no message was killed, no walk ran and every report was seen in
-the ring, and otherwise within the range those unseen operations allow,
-without an upper bound after a walk.
+Every run ends with a check of the lane statistics (LANE_OPS of each lane and
+LANE_PAIRED) once the gate is quiet and no walk runs, and the scenarios that
+read the other statistics check them at that point too. A run that ends with
+traffic in flight or a walk running says so in its log and skips this last
+check. The model counts every strategy message, drop-copy record, report,
+table command and unwind in the lane that the specification routes it to, and
+the reads of every walk. Before the counters are read, the harness probes
+each lane's never-used counter by reading the order table entry at the counter
+as the model holds it. That entry reads all zero only when no new order killed
+on egress took a handle from the counter unseen.
+
+A KILLED reject may come from its lane's decision or from egress, which drops
+the message at its write or marks it dead and then sends an unwind through the
+lane. The model places a KILLED reject as follows:
+
+* in the lane, when a scope of the message was already closed 2 cycles before
+  the stamp, because egress stamps a drop 2 cycles after the pass and a dead
+  mark in the marking cycle;
+* in egress, when its first beat is out less than 4 cycles after the stamp,
+  which a lane reject cannot be;
+* in egress, when its lane decided another strategy message or a drop-copy
+  record in the stamp cycle, and for all but one of the KILLED rejects of one
+  lane that share a stamp;
+* by the order of its port's messages of the same class and session, which
+  are decided in arrival order.
+
+A KILLED reject that none of these places adds zero or one operation to its
+lane, and the log names how many there are.
+
+A walk makes passes from handle 0 over 2 x max(*U0*, *U1*) handles, half of
+them in each lane. With no scope joined after its first possible read and no
+walk timeout, the model finds its reads in one of three ways:
+
+* exactly, as one pass, when no session can have held all its credits during
+  the walk, counting every message of the session from its first beat and
+  every gate cancel from 14 + *h* cycles after the trip for handle *h*, and
+  the counters that the passes wrap at are known. They are the counters at
+  the trip when the probes find nothing taken unseen since, or the counters
+  at the probes when no new order took a handle from them after the walk
+  could first read;
+* as a whole number of such passes in both lanes, when the credits are the only
+  open figure;
+* as the same number of reads in both lanes, at least one pass, when a new
+  order took a handle from a counter during the walk or an unseen one may
+  have.
+
+A walk joined late or cut by its timeout leaves its reads open, and the lane
+counts are then checked from below. LANE_PAIRED is checked from below by the
+cycles in which the ports showed two decisions, and from above by the selects
+that the ports do not show: the passes and unwinds behind KILLED rejects, a
+walk read beside each lone record or report, reports discarded at their
+decision and reports still waiting.
 
 Missed ack deadlines
 --------------------
