@@ -3,7 +3,8 @@
 WHEEL_BUILD := build/wheel
 WHEEL_TB := dv/wheel/pl_ack_wheel_tb.sv
 WHEEL_SOURCES := rtl/pl_pkg.sv rtl/common/pl_ram_1r1w.sv rtl/lane/pl_ack_wheel_ram.sv \
-  rtl/lane/pl_ack_wheel_start_queue.sv rtl/lane/pl_ack_wheel_engine.sv rtl/lane/pl_ack_wheel.sv \
+  rtl/lane/pl_ack_wheel_start_queue.sv rtl/lane/pl_ack_wheel_lap.sv \
+  rtl/lane/pl_ack_wheel_engine.sv rtl/lane/pl_ack_wheel.sv \
   rtl/lane/checkers/pl_ack_wheel_checker.sv rtl/lane/checkers/pl_ack_wheel_binds.sv $(WHEEL_TB)
 
 # Build the testbench at one size. Arguments: name, parameter overrides.

@@ -14,6 +14,7 @@ rtl/lane/pl_lane_output.sv
 rtl/lane/pl_lane_walk.sv
 rtl/lane/pl_ack_wheel_ram.sv
 rtl/lane/pl_ack_wheel_start_queue.sv
+rtl/lane/pl_ack_wheel_lap.sv
 rtl/lane/pl_ack_wheel_engine.sv
 rtl/lane/pl_ack_wheel.sv
 rtl/lane/pl_ack_wheel_pair.sv

@@ -362,6 +362,37 @@ module pl_ack_wheel_engine
   assign removing = restart || (write_active && write_linked &&
       (write_op_q == OP_REMOVE || (write_op_q == OP_STEP && (step_due || step_move))));
 
+  // ---------------------------------------------------------------------------
+  // Bucket laps
+  // ---------------------------------------------------------------------------
+
+  logic write_load;
+  logic load_pass;
+
+  assign write_load = write_active && write_op_q == OP_LOAD;
+
+  pl_ack_wheel_lap #(
+      .BUCKET_W(BUCKET_W),
+      .DUE_W   (DUE_W)
+  ) u_lap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (!running || stop),
+      .read_enable    (head_read),
+      .read_bucket    (issue_bucket),
+      .walk_tick      (walk_tick_q),
+      .walk_loaded    (walk_loaded_q),
+      .link           (write_link),
+      .link_bucket    (write_bucket_q),
+      .link_due       (write_due_q),
+      .link_head_valid(head_valid_link),
+      .load           (write_load),
+      .load_pass      (load_pass),
+      .step_pass      (step_pass),
+      .step_due       (state_data.due),
+      .end_bucket     (end_bucket)
+  );
+
   assign report_push = write_active && write_op_q == OP_STEP && write_linked && step_due &&
       !step_suppressed;
   assign report_timer = write_timer_q;
@@ -437,14 +468,14 @@ module pl_ack_wheel_engine
       end
 
       // Walk position
-      if (skip_bucket || end_bucket) begin
+      if (skip_bucket || end_bucket || load_pass) begin
         walk_tick_q   <= walk_tick_q + 1'b1;
         walk_loaded_q <= 1'b0;
       end
       if (issue && issue_op == OP_LOAD) begin
         walk_loaded_q <= 1'b1;
       end
-      if (write_active && write_op_q == OP_LOAD) begin
+      if (write_load) begin
         cursor_valid_q <= head_valid_q[walk_bucket];
         cursor_q       <= head_data.timer;
       end
