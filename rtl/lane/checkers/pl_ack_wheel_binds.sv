@@ -59,5 +59,18 @@ bind pl_ack_wheel pl_ack_wheel_checker #(
     .walk_loaded_q           (u_engine.walk_loaded_q),
     .cursor_valid_q          (u_engine.cursor_valid_q),
     .step_due                (u_engine.step_due),
-    .step_move               (u_engine.step_move)
+    .step_move               (u_engine.step_move),
+    .walk_tick_q             (u_engine.walk_tick_q),
+    .write_due_q             (u_engine.write_due_q),
+    .write_load              (u_engine.write_load),
+    .step_pass               (u_engine.step_pass),
+    .load_pass               (u_engine.load_pass),
+    .bucket_lap              (u_engine.u_lap.bucket_lap),
+    .link_lower              (u_engine.u_lap.link_lower),
+    .lap_write               (u_engine.u_lap.lap_write),
+    .lap_write_bucket        (u_engine.u_lap.lap_write_bucket),
+    .lap_write_data          (u_engine.u_lap.lap_write_data),
+    .end_write_q             (u_engine.u_lap.end_write_q),
+    .running_valid_q         (u_engine.u_lap.running_valid_q),
+    .running_lap_q           (u_engine.u_lap.running_lap_q)
 );

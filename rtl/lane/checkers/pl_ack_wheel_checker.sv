@@ -61,7 +61,20 @@ module pl_ack_wheel_checker
     input logic                                  walk_loaded_q,
     input logic                                  cursor_valid_q,
     input logic                                  step_due,
-    input logic                                  step_move
+    input logic                                  step_move,
+    input logic [         DUE_W-1:0]             walk_tick_q,
+    input logic [         DUE_W-1:0]             write_due_q,
+    input logic                                  write_load,
+    input logic                                  step_pass,
+    input logic                                  load_pass,
+    input logic [DUE_W-BUCKET_W-1:0]             bucket_lap,
+    input logic                                  link_lower,
+    input logic                                  lap_write,
+    input logic [      BUCKET_W-1:0]             lap_write_bucket,
+    input logic [DUE_W-BUCKET_W-1:0]             lap_write_data,
+    input logic                                  end_write_q,
+    input logic                                  running_valid_q,
+    input logic [DUE_W-BUCKET_W-1:0]             running_lap_q
 );
 
   localparam int unsigned TIMER_W = HANDLE_ADDR_W + 1;
@@ -88,13 +101,19 @@ module pl_ack_wheel_checker
   timer_t              shadow_head      [BUCKETS];
   longint              cycle_q;
 
+  // Each bucket's timers as a list, and the due tick of each linked timer
+  timer_t              member_next      [TIMERS];
+  logic                member_next_valid[TIMERS];
+  timer_t              member_prev      [TIMERS];
+  logic                member_prev_valid[TIMERS];
+  logic [   DUE_W-1:0] shadow_tick      [TIMERS];
+
   timer_t              prev_timer;
   timer_t              next_timer;
   logic                next_valid;
   logic [BUCKET_W-1:0] state_bucket;
   timer_t              report_timer;
   timer_t              head_timer;
-  logic                write_load;
   logic                write_step;
   logic                timeout_on;
 
@@ -104,7 +123,6 @@ module pl_ack_wheel_checker
   assign state_bucket = state_data[BUCKET_W-1:0];
   assign head_timer = head_data[TIMER_W-1:0];
   assign report_timer = {wheel_lane_report_cancel, wheel_lane_report_handle[HANDLE_ADDR_W-1:0]};
-  assign write_load = write_active && write_op_q == OP_LOAD;
   assign write_step = write_active && write_op_q == OP_STEP;
   assign timeout_on = cfg_ack_timeout != '0;
 
@@ -143,15 +161,31 @@ module pl_ack_wheel_checker
           shadow_linked[write_timer_q] <= 1'b0;
           if (shadow_head_valid[shadow_bucket[write_timer_q]] &&
               shadow_head[shadow_bucket[write_timer_q]] == write_timer_q) begin
-            shadow_head_valid[shadow_bucket[write_timer_q]] <= next_valid;
-            shadow_head[shadow_bucket[write_timer_q]]       <= next_timer;
+            shadow_head_valid[shadow_bucket[write_timer_q]] <= member_next_valid[write_timer_q];
+            shadow_head[shadow_bucket[write_timer_q]]       <= member_next[write_timer_q];
+          end
+          if (member_prev_valid[write_timer_q]) begin
+            member_next[member_prev[write_timer_q]]       <= member_next[write_timer_q];
+            member_next_valid[member_prev[write_timer_q]] <= member_next_valid[write_timer_q];
+          end
+          if (member_next_valid[write_timer_q]) begin
+            member_prev[member_next[write_timer_q]]       <= member_prev[write_timer_q];
+            member_prev_valid[member_next[write_timer_q]] <= member_prev_valid[write_timer_q];
           end
         end
         if (write_link) begin
           shadow_linked[write_timer_q]      <= 1'b1;
           shadow_bucket[write_timer_q]      <= write_bucket_q;
+          shadow_tick[write_timer_q]        <= write_due_q;
           shadow_head_valid[write_bucket_q] <= 1'b1;
           shadow_head[write_bucket_q]       <= write_timer_q;
+          member_next[write_timer_q]        <= shadow_head[write_bucket_q];
+          member_next_valid[write_timer_q]  <= shadow_head_valid[write_bucket_q];
+          member_prev_valid[write_timer_q]  <= 1'b0;
+          if (shadow_head_valid[write_bucket_q]) begin
+            member_prev[shadow_head[write_bucket_q]]       <= write_timer_q;
+            member_prev_valid[shadow_head[write_bucket_q]] <= 1'b1;
+          end
           if (write_start_q) begin
             shadow_due[write_timer_q] <= start_due[write_timer_q];
           end
@@ -206,6 +240,14 @@ module pl_ack_wheel_checker
       shadow_linked[next_timer] && shadow_bucket[next_timer] == shadow_bucket[write_timer_q])
   else $error("pl_ack_wheel_checker: next link leaves the bucket");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      removing |-> next_valid == member_next_valid[write_timer_q] &&
+      (!next_valid || next_timer == member_next[write_timer_q]) &&
+      write_is_head == !member_prev_valid[write_timer_q] &&
+      (write_is_head || prev_timer == member_prev[write_timer_q]))
+  else $error("pl_ack_wheel_checker: neighbours of timer %0d disagree with the lists",
+              write_timer_q);
+
   // A start that finds its timer linked removes it and stays queued
   assert property (@(posedge clk) disable iff (!rst_n)
       restart |-> write_start_q && removing && !start_take)
@@ -231,6 +273,190 @@ module pl_ack_wheel_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       write_step && step_move |-> !step_due)
   else $error("pl_ack_wheel_checker: due timer moved");
+
+  // ---------------------------------------------------------------------------
+  // Bucket laps
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LAP_W = DUE_W - BUCKET_W;
+
+  typedef logic [LAP_W-1:0] lap_t;
+
+  function automatic logic lap_after(lap_t a, lap_t b);
+    lap_t difference;
+    difference = a - b;
+    return difference != '0 && !difference[LAP_W-1];
+  endfunction
+
+  function automatic lap_t lap_of(logic [DUE_W-1:0] tick);
+    return tick[DUE_W-1:BUCKET_W];
+  endfunction
+
+  lap_t walk_lap;
+  lap_t link_lap;
+  lap_t step_lap;
+  logic link_loaded;
+  logic link_to_lap;
+
+  assign walk_lap = lap_of(walk_tick_q);
+  assign link_lap = lap_of(write_due_q);
+  assign step_lap = lap_of(shadow_tick[write_timer_q]);
+  assign link_loaded = walk_loaded_q && write_bucket_q == walk_bucket;
+  assign link_to_lap = write_link && !link_loaded && head_valid_link;
+
+  // Reference laps, kept by the rules from the links, passed steps, loads and ends
+  lap_t expect_lap             [BUCKETS];
+  logic expect_set             [BUCKETS];
+  logic expect_running_valid_q;
+  lap_t expect_running_q;
+  logic expect_running_valid;
+  lap_t expect_running;
+
+  always_comb begin
+    expect_running_valid = expect_running_valid_q;
+    expect_running = expect_running_q;
+    if (write_link && link_loaded &&
+        (!expect_running_valid_q || lap_after(expect_running_q, link_lap))) begin
+      expect_running_valid = 1'b1;
+      expect_running = link_lap;
+    end
+    if (step_pass && (!expect_running_valid_q || lap_after(expect_running_q, step_lap))) begin
+      expect_running_valid = 1'b1;
+      expect_running = step_lap;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_running_valid_q <= 1'b0;
+      for (int unsigned i = 0; i < BUCKETS; i++) begin
+        expect_set[i] <= 1'b0;
+      end
+    end else if (!running || !timeout_on) begin
+      expect_running_valid_q <= 1'b0;
+      if (!running) begin
+        for (int unsigned i = 0; i < BUCKETS; i++) begin
+          expect_set[i] <= 1'b0;
+        end
+      end
+    end else begin
+      expect_running_valid_q <= expect_running_valid;
+      expect_running_q       <= expect_running;
+      if (write_link && !link_loaded && (!shadow_head_valid[write_bucket_q] ||
+                                         lap_after(expect_lap[write_bucket_q], link_lap))) begin
+        expect_lap[write_bucket_q] <= link_lap;
+        expect_set[write_bucket_q] <= 1'b1;
+      end
+      if (write_load && !load_pass) begin
+        expect_running_valid_q <= 1'b0;
+      end
+      if (end_bucket) begin
+        expect_running_valid_q <= 1'b0;
+        if (expect_running_valid) begin
+          expect_lap[walk_bucket] <= expect_running;
+          expect_set[walk_bucket] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Walk the list of the bucket that a lap is read from or written to, for the earliest
+  // lap of its timers and for a timer whose lap has come
+  logic                scan_enable;
+  logic [BUCKET_W-1:0] scan_bucket;
+  lap_t                scan_lap;
+  logic                scan_ok;
+  logic                scan_due;
+
+  always_comb begin
+    timer_t timer;
+    logic   more;
+    scan_enable = 1'b1;
+    scan_bucket = walk_bucket;
+    scan_lap = bucket_lap;
+    if (link_to_lap) begin
+      scan_bucket = write_bucket_q;
+    end else if (end_write_q) begin
+      scan_bucket = lap_write_bucket;
+      scan_lap = lap_write_data;
+    end else if (!write_load) begin
+      scan_enable = 1'b0;
+    end
+    scan_ok = 1'b1;
+    scan_due = 1'b0;
+    more = scan_enable && shadow_head_valid[scan_bucket];
+    timer = shadow_head[scan_bucket];
+    for (int unsigned i = 0; i < TIMERS && more; i++) begin
+      if (lap_after(scan_lap, lap_of(shadow_tick[timer]))) begin
+        scan_ok = 1'b0;
+      end
+      if (!lap_after(lap_of(shadow_tick[timer]), walk_lap)) begin
+        scan_due = 1'b1;
+      end
+      more  = member_next_valid[timer];
+      timer = member_next[timer];
+    end
+  end
+
+  // Never pass a bucket that holds a timer due in the walk's lap
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_load && load_pass |-> !scan_due)
+  else $error("pl_ack_wheel_checker: walk passed bucket %0d holding a timer due by its lap",
+              walk_bucket);
+
+  // A bucket's lap is never after the lap of a timer in it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_load || link_to_lap || end_write_q |-> scan_ok)
+  else $error("pl_ack_wheel_checker: lap of bucket %0d is after the lap of one of its timers",
+              scan_bucket);
+
+  // Laps follow the rules, and a load reads only a lap set since the last stop
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_load |-> expect_set[walk_bucket] && bucket_lap == expect_lap[walk_bucket] &&
+      load_pass == lap_after(expect_lap[walk_bucket], walk_lap))
+  else $error("pl_ack_wheel_checker: load of bucket %0d read lap %0d, expected %0d",
+              walk_bucket, bucket_lap, expect_lap[walk_bucket]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_to_lap |-> bucket_lap == expect_lap[write_bucket_q])
+  else $error("pl_ack_wheel_checker: link into bucket %0d read lap %0d, expected %0d",
+              write_bucket_q, bucket_lap, expect_lap[write_bucket_q]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_loaded_q |-> running_valid_q == expect_running_valid_q &&
+      (!running_valid_q || running_lap_q == expect_running_q))
+  else $error("pl_ack_wheel_checker: running lap disagrees with the rules");
+
+  // The running lap is never after the lap of a passed timer or one linked into the
+  // loaded bucket, and never rises while the bucket is loaded
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_pass |=> running_valid_q && !lap_after(running_lap_q, $past(step_lap)))
+  else $error("pl_ack_wheel_checker: running lap after the lap of a passed timer");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_link && link_loaded |=> running_valid_q && !lap_after(running_lap_q, $past(link_lap)))
+  else $error("pl_ack_wheel_checker: running lap after the lap of a timer linked behind it");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_valid_q && walk_loaded_q && running && timeout_on |=>
+      running_valid_q && !lap_after(running_lap_q, $past(running_lap_q)))
+  else $error("pl_ack_wheel_checker: running lap rose");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_valid_q |-> walk_loaded_q || end_write_q)
+  else $error("pl_ack_wheel_checker: running lap kept outside a loaded bucket");
+
+  // An end of a bucket that still holds timers writes its lap in the next cycle, when the
+  // write port is free
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_bucket && timeout_on &&
+      (shadow_head_valid[walk_bucket] || (write_link && link_loaded)) |=>
+      end_write_q && lap_write && lap_write_bucket == $past(walk_bucket))
+  else $error("pl_ack_wheel_checker: end of a bucket holding timers wrote no lap");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_write_q |-> !link_lower && !write_active)
+  else $error("pl_ack_wheel_checker: end's lap write met a link's");
 
   // ---------------------------------------------------------------------------
   // Report window
