@@ -387,6 +387,7 @@ module pl_ack_wheel_engine
       .link_due       (write_due_q),
       .link_head_valid(head_valid_link),
       .load           (write_load),
+      .load_head_valid(head_valid_q[walk_bucket]),
       .load_pass      (load_pass),
       .step_pass      (step_pass),
       .step_due       (state_data.due),

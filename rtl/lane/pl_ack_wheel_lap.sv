@@ -17,6 +17,7 @@ module pl_ack_wheel_lap #(
     input  logic [   DUE_W-1:0] link_due,
     input  logic                link_head_valid,
     input  logic                load,
+    input  logic                load_head_valid,
     output logic                load_pass,
     input  logic                step_pass,
     input  logic [   DUE_W-1:0] step_due,
@@ -77,8 +78,10 @@ module pl_ack_wheel_lap #(
       .sweep_row   ('0)
   );
 
-  // Pass a loaded bucket whose lap has not come
-  assign load_pass = load && after(bucket_lap, walk_lap);
+  // Pass a loaded bucket whose lap has not come. A bucket left empty in the load's write
+  // stage is never passed, because a restart aimed at it can have it loaded with a lap
+  // that no link has set since the last stop.
+  assign load_pass = load && load_head_valid && after(bucket_lap, walk_lap);
 
   // Set the lap of an emptied bucket, lower it otherwise
   assign link_loaded = walk_loaded && link_bucket == walk_tick[BUCKET_W-1:0];

@@ -410,10 +410,12 @@ module pl_ack_wheel_checker
   else $error("pl_ack_wheel_checker: lap of bucket %0d is after the lap of one of its timers",
               scan_bucket);
 
-  // Laps follow the rules, and a load reads only a lap set since the last stop
+  // Laps follow the rules, and a load of a bucket holding timers reads a lap set since
+  // the last stop. A restart can have an empty bucket loaded, which is never passed.
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_load |-> expect_set[walk_bucket] && bucket_lap == expect_lap[walk_bucket] &&
-      load_pass == lap_after(expect_lap[walk_bucket], walk_lap))
+      write_load |-> (!shadow_head_valid[walk_bucket] && !load_pass) ||
+      (expect_set[walk_bucket] && bucket_lap == expect_lap[walk_bucket] &&
+       load_pass == lap_after(expect_lap[walk_bucket], walk_lap)))
   else $error("pl_ack_wheel_checker: load of bucket %0d read lap %0d, expected %0d",
               walk_bucket, bucket_lap, expect_lap[walk_bucket]);
 
