@@ -45,6 +45,7 @@ module pl_ack_wheel_lap #(
   lap_t    step_lap;
   lap_t    bucket_lap;
   logic    link_loaded;
+  logic    link_write;
   logic    link_lower;
   logic    running_lower;
   lap_t    running_next;
@@ -83,16 +84,25 @@ module pl_ack_wheel_lap #(
   // that no link has set since the last stop.
   assign load_pass = load && load_head_valid && after(bucket_lap, walk_lap);
 
-  // Set the lap of an emptied bucket, lower it otherwise
+  // Set the lap of an emptied bucket, lower it otherwise. The link writes the word back
+  // when its lap is not earlier, which keeps the compare off the write enable.
   assign link_loaded = walk_loaded && link_bucket == walk_tick[BUCKET_W-1:0];
-  assign link_lower = link && !link_loaded && (!link_head_valid || after(bucket_lap, link_lap));
+  assign link_write = link && !link_loaded;
+  assign link_lower = !link_head_valid || after(bucket_lap, link_lap);
 
   // Share the write port with the end, whose write is held one cycle. Nothing is issued
   // in an end's cycle, so no link writes in the next, and the wrapper forwards the word
   // to a read in that cycle.
-  assign lap_write = link_lower || end_write_q;
+  assign lap_write = link_write || end_write_q;
   assign lap_write_bucket = end_write_q ? end_bucket_q : link_bucket;
-  assign lap_write_data = end_write_q ? running_lap_q : link_lap;
+  always_comb begin
+    lap_write_data = bucket_lap;
+    if (end_write_q) begin
+      lap_write_data = running_lap_q;
+    end else if (link_lower) begin
+      lap_write_data = link_lap;
+    end
+  end
 
   // Lower the running lap on a passed step or a link into the loaded bucket
   always_comb begin
@@ -111,10 +121,10 @@ module pl_ack_wheel_lap #(
       running_valid_q <= 1'b0;
       end_write_q     <= 1'b0;
     end else begin
-      end_write_q <= end_bucket && !clear && (running_valid_q || running_lower);
+      end_write_q <= end_bucket && !clear && (running_valid_q || (link && link_loaded));
       if (clear || end_write_q || (load && !load_pass)) begin
         running_valid_q <= 1'b0;
-      end else if (running_lower) begin
+      end else if (step_pass || (link && link_loaded)) begin
         running_valid_q <= 1'b1;
       end
     end

@@ -66,7 +66,7 @@ bind pl_ack_wheel pl_ack_wheel_checker #(
     .step_pass               (u_engine.step_pass),
     .load_pass               (u_engine.load_pass),
     .bucket_lap              (u_engine.u_lap.bucket_lap),
-    .link_lower              (u_engine.u_lap.link_lower),
+    .link_write              (u_engine.u_lap.link_write),
     .lap_write               (u_engine.u_lap.lap_write),
     .lap_write_bucket        (u_engine.u_lap.lap_write_bucket),
     .lap_write_data          (u_engine.u_lap.lap_write_data),

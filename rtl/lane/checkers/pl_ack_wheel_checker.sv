@@ -68,7 +68,7 @@ module pl_ack_wheel_checker
     input logic                                  step_pass,
     input logic                                  load_pass,
     input logic [DUE_W-BUCKET_W-1:0]             bucket_lap,
-    input logic                                  link_lower,
+    input logic                                  link_write,
     input logic                                  lap_write,
     input logic [      BUCKET_W-1:0]             lap_write_bucket,
     input logic [DUE_W-BUCKET_W-1:0]             lap_write_data,
@@ -457,7 +457,7 @@ module pl_ack_wheel_checker
   else $error("pl_ack_wheel_checker: end of a bucket holding timers wrote no lap");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_write_q |-> !link_lower && !write_active)
+      end_write_q |-> !link_write && !write_active)
   else $error("pl_ack_wheel_checker: end's lap write met a link's");
 
   // ---------------------------------------------------------------------------
