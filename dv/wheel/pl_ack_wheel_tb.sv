@@ -62,6 +62,68 @@ module pl_ack_wheel_tb;
   always #1 clk = ~clk;
 
   // ---------------------------------------------------------------------------
+  // Cycle model, checked against every report offer and hold bit
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MODEL_DUE_W = TIMEOUT_W - TICK_W + 2;
+
+  pl_ack_wheel_model_pkg::pl_ack_wheel_model model;
+  int              model_errors = 0;
+  longint unsigned model_offers = 0;
+  bit              model_hold_check = 1'b1;
+  longint unsigned model_trace = 0;
+
+  function automatic void model_fail(string what);
+    model_errors++;
+    if (model_errors <= 20) $display("[%0d] ERROR model cycle %0d: %s", cycle, model.cycle, what);
+  endfunction
+
+  // Step the model with what the wheel samples at this edge, and compare the offer it made
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model.reset();
+    end else begin
+      bit valid[NUM_SESSIONS];
+      int timer[NUM_SESSIONS];
+      int offered;
+      if (model_hold_check) begin
+        for (int s = 0; s < NUM_SESSIONS; s++) begin
+          if (hold[s] != model.hold(s, longint'(ack_timeout))) begin
+            model_fail($sformatf("hold of session %0d is %0d, model %0d (sweep end %0d, queue %0d)", s,
+                                 hold[s], !hold[s], model.sweep_end, model.starts[s].size()));
+          end
+        end
+      end
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        valid[s] = start_valid[s];
+        timer[s] = {start_cancel[s], start_handle[s][HANDLE_ADDR_W-1:0]};
+      end
+      offered = {report_cancel, report_handle[HANDLE_ADDR_W-1:0]};
+      if (model_trace != 0 && model.cycle + 4 >= model_trace && model.cycle <= model_trace + 4) begin
+        $display("[%0d] trace cycle %0d: starts %b, unlink %0d timer %0d, dut start issue %0d",
+                 cycle, model.cycle, start_valid, unlink_valid,
+                 {unlink_cancel, unlink_handle[HANDLE_ADDR_W-1:0]}, dut.u_engine.start_issue);
+        model.show();
+      end
+      model.step(longint'(ack_timeout), valid, timer, unlink_valid,
+                 {unlink_cancel, unlink_handle[HANDLE_ADDR_W-1:0]}, report_take && report_valid);
+      if (model.offer_valid) model_offers++;
+      if (dut.u_engine.start_issue != model.start_issued) begin
+        model_fail($sformatf("start issue %0d, model %0d", dut.u_engine.start_issue,
+                             model.start_issued));
+        if (model_errors <= 6) model.show();
+      end
+      if (report_valid != model.offer_valid) begin
+        model_fail($sformatf("report offered %0d (timer %0d), model %0d (timer %0d)", report_valid,
+                             offered, model.offer_valid, model.offer_timer));
+      end else if (report_valid && offered != model.offer_timer) begin
+        model_fail($sformatf("report of timer %0d offered, model timer %0d", offered,
+                             model.offer_timer));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Model
   // ---------------------------------------------------------------------------
 
@@ -729,6 +791,357 @@ module pl_ack_wheel_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bucket laps
+  // ---------------------------------------------------------------------------
+
+  localparam longint unsigned BUCKETS = 2 ** BUCKET_W;
+  localparam int FILL_FIRST = TIMERS / 2;
+
+  longint unsigned offer_at    [TIMERS];
+  int              offer_total [TIMERS];
+  int              fill_next = FILL_FIRST;
+  bit              feeding = 1'b0;
+  longint unsigned feed_timeout = 0;
+  longint unsigned window_from = 0;
+  longint unsigned window_to = 0;
+  int              window_issues = 0;
+  int              laps_checks = 0;
+
+  // Note each offer taken by the lane in model cycles, and the wheel's start issues in a window
+  always @(posedge clk) begin
+    if (rst_n && report_valid && report_take) begin
+      int timer;
+      timer = {report_cancel, report_handle[HANDLE_ADDR_W-1:0]};
+      offer_at[timer] = model.cycle;
+      offer_total[timer]++;
+    end
+    if (rst_n && model.cycle >= window_from && model.cycle < window_to &&
+        dut.u_engine.start_issue) begin
+      window_issues++;
+    end
+  end
+
+  // Model cycle that the inputs set now are sampled in
+  function automatic longint unsigned now_cycle();
+    return model.cycle;
+  endfunction
+
+  function automatic longint unsigned timeout_to(longint unsigned due_tick, longint unsigned slack);
+    return due_tick * TICK - now_cycle() - slack;
+  endfunction
+
+  // Move to the cycle given, feeding filler starts while asked
+  task automatic laps_cycle();
+    directed_cycle();
+    if (feeding) begin
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        if (model.starts[s].size() < 2 && !hold[s] && fill_next < TIMERS) begin
+          ack_timeout = TIMEOUT_W'(feed_timeout);
+          directed_start(s, fill_next);
+          fill_next++;
+        end
+      end
+    end
+  endtask
+
+  task automatic laps_wait(longint unsigned at);
+    if (now_cycle() > at) fail($sformatf("laps: cycle %0d already past", at));
+    while (now_cycle() < at) laps_cycle();
+  endtask
+
+  // Start one timer due in the tick given, in the cycle it is called for
+  task automatic laps_start(int session, int timer, longint unsigned due_tick, longint unsigned slack);
+    ack_timeout = TIMEOUT_W'(timeout_to(due_tick, slack));
+    directed_start(session, timer);
+    offer_total[timer] = 0;
+  endtask
+
+  function automatic void laps_expect(string name, int timer, longint unsigned at);
+    laps_checks++;
+    if (offer_total[timer] != 1) begin
+      fail($sformatf("laps: %s timer %0d offered %0d times, expected once in cycle %0d", name, timer,
+                     offer_total[timer], at));
+    end else if (offer_at[timer] != at) begin
+      fail($sformatf("laps: %s timer %0d offered in cycle %0d, expected %0d", name, timer,
+                     offer_at[timer], at));
+    end
+  endfunction
+
+  function automatic void laps_expect_none(string name, int timer);
+    laps_checks++;
+    if (offer_total[timer] != 0) begin
+      fail($sformatf("laps: %s timer %0d offered in cycle %0d, expected no report", name, timer,
+                     offer_at[timer]));
+    end
+  endfunction
+
+  // Keep every session supplied with starts through the visit of tick, and count the wheel's
+  // start issues in its first cycles. A passed bucket costs the starts one cycle, its load.
+  task automatic laps_window(string name, longint unsigned tick, int length, int expected);
+    feed_timeout = 5 * SPAN + 8 * TICK;
+    laps_wait(tick * TICK - 8);
+    feeding = 1'b1;
+    window_issues = 0;
+    window_from = tick * TICK;
+    window_to = tick * TICK + longint'(length);
+    laps_wait(window_to + 1);
+    feeding = 1'b0;
+    laps_checks++;
+    $display("[%0d] laps: %s, %0d start issues in the %0d cycles from %0d, expected %0d", cycle, name,
+             window_issues, length, window_from, expected);
+    if (window_issues != expected) begin
+      fail($sformatf("laps: %s, %0d start issues in the window, expected %0d", name, window_issues,
+                     expected));
+    end
+    window_to = 0;
+    if (fill_next >= TIMERS) fail("laps: filler timers ran out");
+
+    // Answer the fillers, one every 4 cycles, so they can start again
+    for (int t = FILL_FIRST; t < fill_next; t++) begin
+      directed_unlink(t);
+      repeat (4) laps_cycle();
+    end
+    fill_next = FILL_FIRST;
+  endtask
+
+  // EW-3: a bucket keeps lap C from an unlinked timer and holds a timer of lap C + 15. The
+  // timeout is then rewritten short, and a start linked while the walk is in the bucket must
+  // lower the lap that the end of the bucket writes.
+  task automatic case_laps_ew3();
+    longint unsigned bucket;
+    longint unsigned lap_c;
+    longint unsigned tick_u;
+    longint unsigned tick_a;
+    longint unsigned tick_n;
+    longint unsigned load;
+    int              unlinked;
+    int              kept;
+    int              late;
+    directed_begin("laps: a start linked into the loaded bucket lowers its lap", TIMEOUT_W'(SPAN));
+    bucket = 5;
+    lap_c = 2;
+    tick_u = lap_c * BUCKETS + bucket;
+    tick_a = (lap_c + 15) * BUCKETS + bucket;
+    tick_n = (lap_c + 1) * BUCKETS + bucket;
+    unlinked = 1;
+    kept = 2;
+    late = 3;
+
+    // Timer U sets the lap, A joins at lap C + 15, then U is answered
+    laps_wait(2 * TICK);
+    laps_start(0, unlinked, tick_u, 0);
+    laps_cycle();
+    laps_start(1, kept, tick_a, 7);
+    laps_cycle();
+    laps_wait(4 * TICK);
+    directed_unlink(unlinked);
+    laps_cycle();
+
+    // The walk loads the bucket at lap C. A start captured in the load's issue cycle is linked
+    // in the cycle after the load's write stage, with ACK_TIMEOUT below the span.
+    load = tick_u * TICK;
+    laps_wait(load);
+    laps_start(2, late, tick_n, 100);
+    if (longint'(ack_timeout) >= SPAN) fail("laps: EW-3 timeout not below the span");
+    laps_cycle();
+    laps_wait(tick_n * TICK + 16);
+    laps_expect("EW-3 late-lap start", late, tick_n * TICK + 4);
+    laps_expect_none("EW-3 answered", unlinked);
+    if (model.link_beside[1] == 0) fail("laps: EW-3 start not linked after the load's write stage");
+    laps_wait(tick_a * TICK + 16);
+    laps_expect("EW-3 lap C + 15", kept, tick_a * TICK + 4);
+    directed_end();
+  endtask
+
+  // EW-4: after reset, and after the wheel is turned off and on, timers between one and two
+  // spans out are passed one span before they are due, however their lap words were left
+  task automatic case_laps_ew4();
+    longint unsigned due;
+    int              count;
+    count = 24;
+    directed_begin("laps: links after reset with timeouts between one and two spans",
+                   TIMEOUT_W'(SPAN));
+    fill_next = FILL_FIRST;
+
+    // A burst into bucket 12 at lap 1 while the walk is at lap 0, one start a cycle so that
+    // the timers are linked in order
+    due = BUCKETS + 12;
+    laps_wait(TICK + 2);
+    for (int i = 0; i < count; i++) begin
+      laps_start(i % NUM_SESSIONS, 8 + i, due, longint'(i));
+      laps_cycle();
+    end
+    laps_cycle();
+    if (timeout_to(due, 0) <= SPAN || timeout_to(due, 0) >= 2 * SPAN) begin
+      fail("laps: EW-4 burst not between one and two spans");
+    end
+    laps_window("EW-4 after reset, bucket passed one span early", 12, 32, 31);
+
+    // Every timer of the burst reported at its due tick, two cycles apart, last linked first
+    laps_wait(due * TICK + 4 + 2 * longint'(count) + 8);
+    for (int i = 0; i < count; i++) begin
+      laps_expect("EW-4 burst", 8 + i, due * TICK + 4 + 2 * longint'(count - 1 - i));
+    end
+
+    // Leave a lap word behind, turn the wheel off and on, then fill the bucket again
+    $display("[%0d] directed: laps after an off and on sweep", cycle);
+    laps_wait(30 * TICK);
+    laps_start(0, 40, 34, 0);
+    laps_cycle();
+    laps_wait(31 * TICK);
+    ack_timeout = '0;
+    laps_cycle();
+    ack_timeout = TIMEOUT_W'(SPAN);
+    laps_cycle();
+    laps_wait(model.sweep_end + 2);
+    due = 4 * BUCKETS + 2;
+    laps_wait(40 * TICK);
+    for (int i = 0; i < count; i++) begin
+      laps_start(i % NUM_SESSIONS, 8 + i, due, 0);
+      laps_cycle();
+    end
+    laps_cycle();
+    laps_window("EW-4 after an off and on sweep, bucket passed one span early", 50, 32, 31);
+    laps_wait(due * TICK + 4 + 2 * longint'(count) + 8);
+    laps_expect_none("EW-4 stopped", 40);
+    for (int i = 0; i < count; i++) begin
+      laps_expect("EW-4 burst after the sweep", 8 + i, due * TICK + 4 + 2 * longint'(count - 1 - i));
+    end
+    directed_end();
+  endtask
+
+  // A bucket holding due timers and timers of later laps. The walk reports the due ones,
+  // passes the others and writes the earliest of their laps, which it then passes until due.
+  task automatic case_laps_mixed();
+    longint unsigned bucket;
+    longint unsigned lap_c;
+    longint unsigned due_tick [6];
+    longint unsigned load;
+    int              position;
+    directed_begin("laps: a bucket of due and not yet due timers", TIMEOUT_W'(SPAN));
+    fill_next = FILL_FIRST;
+    bucket = 9;
+    lap_c = 3;
+    due_tick[0] = lap_c * BUCKETS + bucket;
+    due_tick[1] = (lap_c + 2) * BUCKETS + bucket;
+    due_tick[2] = lap_c * BUCKETS + bucket;
+    due_tick[3] = (lap_c + 5) * BUCKETS + bucket;
+    due_tick[4] = (lap_c + 3) * BUCKETS + bucket;
+    due_tick[5] = lap_c * BUCKETS + bucket;
+    laps_wait(2 * TICK);
+    for (int i = 0; i < 6; i++) begin
+      laps_start(i % NUM_SESSIONS, 16 + i, due_tick[i], 3);
+      laps_cycle();
+    end
+
+    // Lap C: the list runs from the last linked, a step of two cycles each
+    load = due_tick[0] * TICK;
+    laps_wait(load + 40);
+    for (int i = 0; i < 6; i++) begin
+      position = 5 - i;
+      if (due_tick[i] == due_tick[0]) begin
+        laps_expect("mixed, due at lap C", 16 + i, load + 4 + 2 * longint'(position));
+      end
+    end
+
+    // Lap C + 1 is passed; at C + 2 the list holds timers 4, 3 and 1 in that order
+    laps_window("mixed, lap C + 1 passed", due_tick[1] - BUCKETS, 32, 31);
+    laps_wait(due_tick[1] * TICK + 40);
+    laps_expect("mixed, due at lap C + 2", 17, due_tick[1] * TICK + 4 + 4);
+    laps_wait(due_tick[4] * TICK + 40);
+    laps_expect("mixed, due at lap C + 3", 20, due_tick[4] * TICK + 4);
+    laps_window("mixed, lap C + 4 passed", due_tick[3] - BUCKETS, 32, 31);
+    laps_wait(due_tick[3] * TICK + 40);
+    laps_expect("mixed, due at lap C + 5", 19, due_tick[3] * TICK + 4);
+    directed_end();
+  endtask
+
+  // Links to one bucket while the walk loads it, at every offset around the load and the end.
+  // The bucket holds one due timer, and each link is of the next lap, reported one span later.
+  task automatic case_laps_beside_load();
+    int trial;
+    trial = 0;
+    directed_begin("laps: links beside the load and the end of a bucket", TIMEOUT_W'(SPAN));
+    for (int offset = -4; offset <= 6; offset++) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        longint unsigned tick;
+        longint unsigned load;
+        int              due_timer;
+        int              first;
+        tick = BUCKETS + 2 + longint'(trial) * 3;
+        load = tick * TICK;
+        due_timer = 32 + 3 * trial;
+        first = due_timer + 1;
+        laps_wait(load - 6 * TICK);
+        laps_start(0, due_timer, tick, 0);
+        laps_cycle();
+
+        // One link, or two back to back from two sessions
+        laps_wait(longint'(load) + longint'(offset));
+        laps_start(1, first, tick + BUCKETS, 0);
+        if (pair == 1) laps_start(2, first + 1, tick + BUCKETS, 1);
+        laps_cycle();
+        laps_wait(load + 40);
+        laps_checks++;
+        if (offer_total[due_timer] != 1 || offer_at[due_timer] < load + 4 ||
+            offer_at[due_timer] > load + 12) begin
+          fail($sformatf("laps: beside, due timer %0d offered %0d times, last in cycle %0d", due_timer,
+                         offer_total[due_timer], offer_at[due_timer]));
+        end
+        trial++;
+      end
+    end
+    laps_wait((BUCKETS + 2 + longint'(trial) * 3 + BUCKETS) * TICK + 64);
+    $display("[%0d] laps: links beside a load: %0d in its issue cycle, %0d after its write stage, %0d in the end cycle",
+             cycle, model.link_beside[0], model.link_beside[1], model.link_beside[2]);
+    if (model.link_beside[0] == 0 || model.link_beside[1] == 0 || model.link_beside[2] == 0) begin
+      fail("laps: a link beside the load or the end was not reached");
+    end
+    for (int t = 0; t < trial; t++) begin
+      laps_checks++;
+      if (offer_total[33 + 3 * t] != 1) fail($sformatf("laps: beside, timer %0d not reported once", 33 + 3 * t));
+    end
+    directed_end();
+  endtask
+
+  // ACK_TIMEOUT 0xFFFF_FFFF, in a bucket with a short timer. The bucket is passed lap after lap.
+  task automatic case_laps_longest();
+    longint unsigned short_tick;
+    int              longest;
+    int              short_timer;
+    directed_begin("laps: ACK_TIMEOUT 0xFFFF_FFFF", TIMEOUT_W'(SPAN));
+    fill_next = FILL_FIRST;
+    longest = 3;
+    short_timer = 4;
+    laps_wait(TICK + 5);
+    ack_timeout = '1;
+    directed_start(0, longest);
+    offer_total[longest] = 0;
+    laps_cycle();
+    short_tick = (now_cycle() - 1 + 64'hFFFF_FFFF + TICK - 4) / TICK % BUCKETS + BUCKETS;
+    laps_start(1, short_timer, short_tick, 0);
+    laps_cycle();
+    laps_wait(short_tick * TICK + 20);
+    laps_expect("longest, short timer beside it", short_timer, short_tick * TICK + 4);
+    laps_window("longest, bucket passed a lap later", short_tick + BUCKETS, 32, 31);
+    laps_window("longest, bucket passed two laps later", short_tick + 2 * BUCKETS, 32, 31);
+    laps_wait((short_tick + 4 * BUCKETS) * TICK);
+    laps_expect_none("longest", longest);
+    directed_unlink(longest);
+    laps_cycle();
+    directed_end();
+  endtask
+
+  task automatic case_laps();
+    case_laps_ew3();
+    case_laps_ew4();
+    case_laps_mixed();
+    case_laps_beside_load();
+    case_laps_longest();
+    $display("[%0d] laps: %0d checks", cycle, laps_checks);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Timeouts longer than the span
   // ---------------------------------------------------------------------------
 
@@ -998,6 +1411,8 @@ module pl_ack_wheel_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles));
     void'($urandom(seed));
+    model = new(BUCKET_W, TICK_W, MODEL_DUE_W, TIMERS, !$test$plusargs("nolaps"));
+    void'($value$plusargs("model_trace=%d", model_trace));
     timeout_max = 3 * SPAN;
     for (int s = 0; s < NUM_SESSIONS; s++) session_free_at[s] = 0;
     clear_model();
@@ -1017,6 +1432,8 @@ module pl_ack_wheel_tb;
       case_long_timeouts();
     end else if ($test$plusargs("behind")) begin
       case_link_behind_walk();
+    end else if ($test$plusargs("laps")) begin
+      case_laps();
     end else begin
       $display("[%0d] random starts, answers and timeouts", cycle);
       run(phase);
@@ -1122,6 +1539,10 @@ module pl_ack_wheel_tb;
       end
     end
 
+    $display("model: %0d offers compared, %0d loads, %0d passes, %0d steps, %0d ends, %0d skips, %0d mismatches",
+             model_offers, model.count_loads, model.count_passes, model.count_steps,
+             model.count_ends, model.count_skips, model_errors);
+    errors += model_errors;
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1, "wheel test failed");

@@ -1,7 +1,7 @@
 # Ack-deadline wheel tests
 
 WHEEL_BUILD := build/wheel
-WHEEL_TB := dv/wheel/pl_ack_wheel_tb.sv
+WHEEL_TB := dv/wheel/pl_ack_wheel_model.sv dv/wheel/pl_ack_wheel_tb.sv
 WHEEL_SOURCES := rtl/pl_pkg.sv rtl/common/pl_ram_1r1w.sv rtl/lane/pl_ack_wheel_ram.sv \
   rtl/lane/pl_ack_wheel_start_queue.sv rtl/lane/pl_ack_wheel_engine.sv rtl/lane/pl_ack_wheel.sv \
   rtl/lane/checkers/pl_ack_wheel_checker.sv rtl/lane/checkers/pl_ack_wheel_binds.sv $(WHEEL_TB)
@@ -21,16 +21,17 @@ endef
 $(eval $(call wheel_build,small,-GHANDLE_DEPTH=64 -GBUCKET_W=4 -GTICK_W=7))
 $(eval $(call wheel_build,full,-GHANDLE_DEPTH=256 -GBUCKET_W=10 -GTICK_W=8))
 
-TESTS += test-wheel-small test-wheel-full test-wheel-long test-wheel-behind
+TESTS += test-wheel-small test-wheel-full test-wheel-long test-wheel-behind test-wheel-laps
 TEST_BUILDS += $(WHEEL_BUILD)/small/Vtb $(WHEEL_BUILD)/full/Vtb
 .PHONY: test-wheel-small test-wheel-full test-wheel-long test-wheel-behind
 .PHONY: build-test-wheel-small build-test-wheel-full build-test-wheel-long
-.PHONY: build-test-wheel-behind
+.PHONY: build-test-wheel-behind test-wheel-laps build-test-wheel-laps
 
 build-test-wheel-small: $(WHEEL_BUILD)/small/Vtb
 build-test-wheel-full: $(WHEEL_BUILD)/full/Vtb
 build-test-wheel-long: $(WHEEL_BUILD)/full/Vtb
 build-test-wheel-behind: $(WHEEL_BUILD)/small/Vtb $(WHEEL_BUILD)/full/Vtb
+build-test-wheel-laps: $(WHEEL_BUILD)/small/Vtb
 
 # Two seeds on the small wheel, one long run on the full one
 test-wheel-small: build-test-wheel-small
@@ -48,6 +49,11 @@ test-wheel-long: build-test-wheel-long
 test-wheel-behind: build-test-wheel-behind
 	$(WHEEL_BUILD)/small/Vtb +behind +seed=5 +verilator+rand+reset+2 +verilator+seed+5
 	$(WHEEL_BUILD)/full/Vtb +behind +seed=6 +verilator+rand+reset+2 +verilator+seed+6
+
+# Bucket laps on the small wheel: the two faults of the design review, a bucket of due and
+# later timers, links beside a load and an end, and the largest ACK_TIMEOUT
+test-wheel-laps: build-test-wheel-laps
+	$(WHEEL_BUILD)/small/Vtb +laps +seed=8 +verilator+rand+reset+2 +verilator+seed+8
 
 # The two wheels of the lanes, each holding its own lane's handles
 WHEEL_PAIR_TB := dv/wheel/pl_ack_wheel_pair_tb.sv
