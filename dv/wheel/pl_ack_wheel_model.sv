@@ -295,7 +295,8 @@ package pl_ack_wheel_model_pkg;
         end
         OP_REMOVE: remove_timer(op.timer);
         OP_LOAD: begin
-          if (laps_on && lap_after(op.lap, lap_of(walk_tick))) begin
+          if (laps_on && head[bucket_of_tick(walk_tick)] >= 0 &&
+              lap_after(op.lap, lap_of(walk_tick))) begin
             count_passes++;
             walk_tick++;
             loaded = 1'b0;
@@ -439,7 +440,8 @@ package pl_ack_wheel_model_pkg;
         if (run) begin
           bit turn;
           turn = turn_walk;
-          void'(choose(dropping, end_chosen));
+          issue = choose(dropping, end_chosen);
+          start_issued = issue.kind == OP_LINK_START;
           turn_walk = turn;
         end
         was_on = 1'b0;

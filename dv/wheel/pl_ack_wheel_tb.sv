@@ -1072,7 +1072,7 @@ module pl_ack_wheel_tb;
         load = tick * TICK;
         due_timer = 32 + 3 * trial;
         first = due_timer + 1;
-        laps_wait(load - 6 * TICK);
+        laps_wait(load - 2 * TICK);
         laps_start(0, due_timer, tick, 0);
         laps_cycle();
 
