@@ -2,7 +2,7 @@
 # as concurrent assertions in a simulation of the same harness
 
 FORMAL_BUILD := build/formal
-FORMAL_PROOFS := kill arb_grant arb_network arbiter smp pair_sequencer
+FORMAL_PROOFS := kill arb_grant arb_network arbiter smp pair_sequencer wheel
 FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SIM_SEED ?= 1
 
@@ -35,6 +35,12 @@ FORMAL_pair_sequencer_SOURCES := rtl/pl_pkg.sv rtl/lane/pl_lane_pkg.sv \
   rtl/lane/pl_pair_sequencer.sv formal/pair_sequencer/pl_pair_sequencer_formal.sv \
   formal/pair_sequencer/pl_pair_sequencer_formal_bench.sv \
   formal/pair_sequencer/pl_pair_sequencer_formal_tb.sv
+
+# The wheel's engine is checked to a bounded depth with four timers, two buckets and 4-bit ticks
+FORMAL_wheel_SOURCES := rtl/pl_pkg.sv rtl/common/pl_ram_1r1w.sv rtl/lane/pl_ack_wheel_ram.sv \
+  rtl/lane/pl_ack_wheel_engine.sv formal/wheel/pl_wheel_formal.sv \
+  formal/wheel/pl_wheel_formal_bench.sv formal/wheel/pl_wheel_formal_tb.sv
+FORMAL_wheel_TASKS := bmc cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
 
