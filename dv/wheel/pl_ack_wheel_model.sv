@@ -102,8 +102,9 @@ package pl_ack_wheel_model_pkg;
     longint unsigned count_start_issues;
 
     // Links into the bucket of a load whose write stage is in the load's issue cycle, in the
-    // cycle after the load's write stage, or in the end cycle
-    longint unsigned link_beside     [3];
+    // cycle after the load's write stage, or in the end cycle, and links into another bucket
+    // in the end cycle
+    longint unsigned link_beside     [4];
     longint unsigned load_issued_at;
     int              load_bucket;
 
@@ -139,7 +140,7 @@ package pl_ack_wheel_model_pkg;
       count_reports = 0;
       count_lap_writes = 0;
       count_start_issues = 0;
-      for (int k = 0; k < 3; k++) link_beside[k] = 0;
+      for (int k = 0; k < 4; k++) link_beside[k] = 0;
       reset();
     endfunction
 
@@ -481,6 +482,7 @@ package pl_ack_wheel_model_pkg;
         if (issue.kind == OP_LOAD && writing.bucket == issue.bucket) link_beside[0]++;
         if (cycle == load_issued_at + 2 && writing.bucket == load_bucket) link_beside[1]++;
         if (end_chosen && writing.bucket == walk_bucket) link_beside[2]++;
+        if (end_chosen && writing.bucket != walk_bucket) link_beside[3]++;
       end
       if (issue.kind == OP_LOAD) begin
         load_issued_at = cycle;

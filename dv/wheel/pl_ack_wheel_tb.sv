@@ -1104,6 +1104,52 @@ module pl_ack_wheel_tb;
     directed_end();
   endtask
 
+  // A start linked behind the walk into the next bucket, in the cycle of the end of the
+  // walk's bucket. The next bucket last held a timer of a later lap that was answered, so its
+  // lap word must be set by the link, or the walk bypasses the due start.
+  task automatic case_laps_end_next();
+    longint unsigned tick;
+    longint unsigned load;
+    int              later;
+    int              due_timer;
+    int              behind;
+    longint unsigned end_next_before;
+    directed_begin("laps: a link behind the walk into the next bucket in the end cycle",
+                   TIMEOUT_W'(SPAN));
+    end_next_before = model.link_beside[3];
+    tick = 2 * BUCKETS + 6;
+    later = 50;
+    due_timer = 51;
+    behind = 52;
+
+    // Leave lap C + 5 in the next bucket, then empty it
+    laps_wait(TICK + 3);
+    laps_start(0, later, tick + 1 + 5 * BUCKETS, 0);
+    laps_cycle();
+    laps_wait(2 * TICK);
+    directed_unlink(later);
+    laps_cycle();
+
+    // One due timer in the walk's bucket, and a start due by the walk's tick captured two
+    // cycles after the load, so that its link is in its write stage in the end's cycle
+    laps_wait((tick - 4) * TICK);
+    laps_start(1, due_timer, tick, 0);
+    laps_cycle();
+    load = tick * TICK;
+    laps_wait(load + 2);
+    ack_timeout = TIMEOUT_W'(1);
+    directed_start(2, behind);
+    offer_total[behind] = 0;
+    laps_cycle();
+    laps_wait((tick + 1) * TICK + 16);
+    laps_expect("end-next, due timer", due_timer, load + 4);
+    laps_expect("end-next, start behind the walk", behind, (tick + 1) * TICK + 4);
+    if (model.link_beside[3] != end_next_before + 1) fail("laps: end-next link not in the end cycle");
+    laps_wait((tick + 1 + 6 * BUCKETS) * TICK);
+    laps_expect_none("end-next, answered", later);
+    directed_end();
+  endtask
+
   // ACK_TIMEOUT 0xFFFF_FFFF, in a bucket with a short timer. The bucket is passed lap after lap.
   task automatic case_laps_longest();
     longint unsigned short_tick;
@@ -1137,6 +1183,7 @@ module pl_ack_wheel_tb;
     case_laps_ew4();
     case_laps_mixed();
     case_laps_beside_load();
+    case_laps_end_next();
     case_laps_longest();
     $display("[%0d] laps: %0d checks", cycle, laps_checks);
   endtask
