@@ -470,6 +470,13 @@ Exposure unit boundary and forwarding           test-exposure-directed, test-exp
 Arbiter boundary and finish tag lead range      test-arbiter-directed, test-arbiter-random
 Ack-deadline timers longer than the wheel span  test-wheel-long
 Starts due at or before the walk position       test-wheel-behind
+Bucket laps: a link into the loaded bucket,     test-wheel-laps
+laps set after reset and after a stop, a
+bucket of due and later timers, links beside a
+load and an end, ACK_TIMEOUT 0xFFFF_FFFF
+Every report offer and start issue of the wheel test-wheel-small, test-wheel-full,
+at its exact cycle, against the cycle model     test-wheel-long, test-wheel-behind,
+                                                test-wheel-laps
 Self-match ladders empty after reset, under     test-smp-directed, test-smp-full-size,
 traffic too, and the length of the sweep        test-smp-random, test-smp-random-4state
 A self-match side filled to SMP_LEVELS levels,  test-smp-directed,
