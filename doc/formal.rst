@@ -2,11 +2,12 @@
 Formal Proofs
 ==============
 
-Six proofs are run with SymbiYosys: the two-key reset machine, in the kill
+Seven proofs are run with SymbiYosys: the two-key reset machine, in the kill
 controller that holds the scope states, the arbiter's grant stage with its
 session credit counters, the arbiter's sort and merge networks, the arbiter as
-a whole, the self-match ladder update and check, and the pair sequencer that
-feeds the two check lanes. The last four run at a reduced size. Each proof is a
+a whole, the self-match ladder update and check, the pair sequencer that
+feeds the two check lanes, and the bucket walk of the ack-deadline wheel. The
+last five run at a reduced size. Each proof is a
 harness in ``formal/<name>/`` that instantiates the RTL unchanged, constrains
 its inputs with assumptions, keeps any history it needs in small registers of
 its own and states every property as a clocked assertion of a single
@@ -30,6 +31,8 @@ Target                             What it runs
 ``make formal-smp``                Self-match ladder proof and covers at 2
                                    levels, then at 3 levels
 ``make formal-pair_sequencer``     Pair sequencer proof, then its covers
+``make formal-wheel``              Wheel walk check to a bounded depth, then
+                                   its covers
 ``make formal-sim-kill``           The kill harness in simulation, 20,000 cycles
 ``make formal-sim-arb_grant``      The grant harness in simulation, 20,000 cycles
 ``make formal-sim-arb_network``    The network harness in simulation at full
@@ -39,6 +42,9 @@ Target                             What it runs
 ``make formal-sim-smp``            The ladder harness in simulation at 2, 3
                                    and 8 levels, 20,000 cycles each
 ``make formal-sim-pair_sequencer`` The sequencer harness in simulation at the
+                                   proof size and a larger one, 20,000 cycles
+                                   each
+``make formal-sim-wheel``          The wheel harness in simulation at the
                                    proof size and a larger one, 20,000 cycles
                                    each
 ================================== ==============================================
@@ -54,8 +60,10 @@ the simulation runs.
 Results
 =======
 
-Every proof is unbounded. k-induction closes at the depth given, so the
-properties hold in every reachable state and not only within that many cycles.
+Every proof but the wheel's is unbounded. k-induction closes at the depth
+given, so the properties hold in every reachable state and not only within
+that many cycles. The wheel's check is bounded: its properties hold for the
+first 14 cycles after reset and no further (see `Ack-deadline wheel`_).
 The times were measured on a machine shared with other jobs.
 
 ================== ============================ ======== ========== ==============
@@ -81,6 +89,8 @@ covers
 ``pair_sequencer`` k-induction, bitwuzla        16       Unbounded  118 s
 ``pair_sequencer`` BMC, bitwuzla                24       8 of 8     64 s
 covers
+``wheel``          BMC, ABC bmc3                14       Bounded    211 s
+``wheel`` covers   BMC, yices                   14       7 of 7     4 s
 ================== ============================ ======== ========== ==============
 
 Each simulation run takes about a second. The whole of ``make formal`` took
@@ -595,6 +605,76 @@ commit stage by ``pl_lane_pair_checker`` in every simulation of the lanes. The
 wait of a drop-copy record is zero by construction and is proved, but the
 fixed latency of the ingest is checked in simulation only.
 
+Ack-deadline wheel
+==================
+
+The harness ``pl_wheel_formal`` instantiates ``pl_ack_wheel_engine`` with 4
+timers, 2 buckets, 4-bit due ticks (so 3-bit laps that wrap every 16 ticks)
+and 2 banks, and stands in for the rest of the wheel. It keeps the unlink
+queue, 2 deep, and drives the engine's ``step_suppressed`` from it and from
+the unlink arriving in the cycle. The stop input is free and ``off`` is the
+stop registered, as the wheel does. The tick starts at any value and
+advances by 0 or 1 a cycle. Reset is asserted in the first cycle only. The
+inputs are free within these assumptions:
+
+* the tick is never more than one tick ahead of the walk;
+* a start's due tick lies from the current tick to 3 ticks after it, so that
+  every lap the engine compares lies within the exact range of the 3-bit
+  compare, as the specification requires of the 16-bit one;
+* a session does not offer a start in the cycle its start is in the write
+  stage, and no start names a timer whose unlink is queued or arriving;
+* no unlink arrives while the queue is full.
+
+The harness keeps a shadow of the linked timers from the starts that the
+engine takes, the reports it pushes and the unlinks. For each timer it holds
+the due tick and the tick by which the specification requires the report: the
+due tick when it is after the walk's tick at the link's issue, and otherwise
+the walk's tick, or the next tick when the walk has loaded its bucket. The
+walk's tick and loaded flag are read from the engine.
+
+=========================== ===================================================
+Property                    Statement
+=========================== ===================================================
+Take                        A start is taken only in the write stage of its
+                            issue
+Report                      A report names a linked timer with no unlink
+                            queued or arriving
+Never early                 A report's due tick is not after the walk's tick,
+                            and the walk's tick is not after the clock's
+Walk position               The walk's tick is never more than one tick after
+                            the clock's
+Never late                  The walk never leaves a tick while a linked timer
+                            without an unlink is required by that tick
+=========================== ===================================================
+
+The never-late property covers the bucket laps: a bypass of a bucket that
+holds a due timer, or a lap word that hides one, leaves that tick with the
+timer still linked. The harness states no progress bound, because the walk
+waits for report space that the lane may withhold.
+
+Covers reach a report, a report after the due ticks have wrapped, a report of
+a timer linked behind the walk, and for each timer the walk leaving its bucket
+a lap before the timer is due.
+
+The check is bounded because no unbounded engine closed it. ABC's
+property-directed reachability engine had not finished after 12 minutes on
+this harness, at frame 8. k-induction was not run, because no invariants that
+tie the harness's shadow to the engine's RAM words have been written, and
+without them its induction step starts from states that the engine never
+reaches. BMC with
+ABC's ``bmc3`` to depth 14 took 211 s, and deeper runs were not made. The 14
+cycles include reset and the 2 cycles of the sweep, so they cover a link, a
+load with the step or bypass after it, and a report, and, because the tick
+starts anywhere, a wrap of the due ticks and laps, but not a second lap of a
+timer. The simulation runs below cover the longer sequences.
+
+In simulation the bench ``pl_wheel_formal_bench`` drives two copies of the
+harness, one at the proof size and one with 16 timers, 8 buckets, 7-bit due
+ticks, a tick up to 4 ticks ahead of the walk and due ticks from 2 ticks before
+the clock to 24 after it. Each copy fails unless it sees a report, a stop, a
+tick wrap with timers linked and a timer left linked as the walk leaves its
+bucket a lap early.
+
 Checking the proofs
 ===================
 
@@ -657,6 +737,25 @@ A buy compares only the low 16     Fails ``ast_cross``
 bits of the sell prices
 Depth reported for a price that    Fails ``ast_depth``
 already has a level
+================================== ============================================
+
+The wheel harness was checked against the two faults of the bucket laps that
+the design review names, each planted in a copy of the engine's lap logic by a
+wrapper that changes one of its inputs, so that the lap logic itself was not
+edited.
+
+================================== ============================================
+Fault in the copy                  Result
+================================== ============================================
+A link into the bucket that the    BMC to depth 14 passes, because the fault
+walk has loaded writes the lap     needs a passed timer, a link and an end
+word, and the end then writes the  after the load. The harness fails
+walk's running lap over it         never-late in simulation, and
+                                   ``test-wheel-laps`` fails its first case
+A link into an empty bucket only   Fails never-late at step 8 of BMC, and in
+lowers its lap word                simulation. ``test-wheel-laps`` fails the
+                                   start-issue window after the off and on
+                                   sweep
 ================================== ============================================
 
 No fault was found in the RTL.
