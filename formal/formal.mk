@@ -38,6 +38,7 @@ FORMAL_pair_sequencer_SOURCES := rtl/pl_pkg.sv rtl/lane/pl_lane_pkg.sv \
 
 # The wheel's engine is checked to a bounded depth with four timers, two buckets and 4-bit ticks
 FORMAL_wheel_SOURCES := rtl/pl_pkg.sv rtl/common/pl_ram_1r1w.sv rtl/lane/pl_ack_wheel_ram.sv \
+  rtl/lane/pl_ack_wheel_lap.sv \
   rtl/lane/pl_ack_wheel_engine.sv formal/wheel/pl_wheel_formal.sv \
   formal/wheel/pl_wheel_formal_bench.sv formal/wheel/pl_wheel_formal_tb.sv
 FORMAL_wheel_TASKS := bmc cover
