@@ -2053,8 +2053,11 @@ Each session's queue offers its oldest start, and the sessions that offer one
 are served round robin, beginning with the session after the last one issued
 (session 0 after reset). A session whose start is in its write stage offers
 nothing, so one session issues a start at most every other cycle. A withdrawn
-start that reaches the head of its queue is dropped in one cycle, in which its
-session offers nothing.
+start that heads its queue at the start of a cycle is dropped in that cycle,
+in which its session offers nothing. That cycle can be the write stage of the
+start's own first issue, when an unlink withdrew a restarted start in the
+cycle of that issue, and the session then offers nothing in that one cycle
+only.
 
 A drop-copy record that clears a request or a cancel whose expired bit is
 clear sends an unlink of that timer to the wheel of its lane 2 cycles after
