@@ -23,7 +23,11 @@ specification by concrete cases. Rows LN-1 to LN-5 come from a review of the
 plan for the second check lane, before its RTL was written, in which the
 throughput of its rules was also modelled cycle by cycle, and rows LN-6 to
 LN-13 from a review of its specification by concrete cases. Row LN-14 was
-found with the harness after the second lane was built, and is still open.
+found with the harness after the second lane was built. Rows EW-3 and EW-4
+come from a review of the plan for bucket laps in the ack-deadline wheel,
+before its RTL was written, rows LAP-1 to LAP-7 from a review of its
+specification by concrete cases, and row LAP-8 from the wheel testbench's
+cycle model once the RTL was built.
 The last column names the test or run that covers each row.
 
 .. list-table::
@@ -850,9 +854,105 @@ The last column names the test or run that covers each row.
        cycles the lowest session sent 85.3 percent of the MAC's message rate
        in a cancel run. New orders with 263,500 cycles reached 89.0 percent.
      - High
-     - Keep for each bucket the earliest lap in which one of its timers is
-       due, raised at each link, so that the walk passes a bucket with nothing
-       due in the current lap in one action. Left open, because it changes the
-       wheel's report timing, which the specification must give first.
-     - test-top-throughput-cancels-ack and test-top-throughput-orders-ack,
-       both listed as known failures
+     - Each bucket keeps a lap that is not after the lap of any of its
+       timers, and the walk bypasses a bucket whose lap is after its own in
+       one load (specification, section "Ack-deadline wheel", subsection
+       "Bucket laps").
+     - test-top-throughput-orders-ack, -cancels-ack and their -271k, -533k,
+       -4m, -263k, -off-on and -smp forms, and the -cancels-dc- forms
+   * - EW-3
+     - With ``ACK_TIMEOUT`` at 4,000,000 a bucket kept lap C from an
+       answered timer and held timer A of lap C+15. ``ACK_TIMEOUT`` was
+       written to 261,944, the walk loaded the bucket, and a start in the
+       walk's third cycle was linked into it with lap C+1, which did not
+       lower the stored C. The end then wrote C+15, the lowest lap the walk
+       had met, so the new timer was reported about 14 spans (7 ms) late.
+     - High
+     - A link into the bucket that the walk has loaded lowers the walk's
+       running lap, which the end writes.
+     - test-wheel-laps (EW-3 case) and test-top-deadline-rewrite
+   * - EW-4
+     - Laps cleared to zero made the walk step over every timer in the first
+       span after reset. With ``ACK_TIMEOUT`` one span plus 2,560 cycles,
+       every start after reset fell into a bucket whose lap stayed 0, because
+       a link only lowered it. A wheel needed about 1.125 actions a cycle,
+       the start queues filled and sessions fell to 85 percent. The same
+       followed a wheel off and on sweep.
+     - Medium
+     - A link into a bucket whose head-valid bit is clear sets its lap.
+     - test-wheel-laps (EW-4 cases after reset and after an off and on
+       sweep), test-top-throughput-orders-ack, -cancels-ack-263k,
+       -cancels-dc-ack-263k and the three -off-on tests
+   * - LAP-1
+     - A start issued in the free cycle after a bucket's last step has its
+       write stage in the cycle of the walk's end. With EW-3's set-up the
+       text left open whether the bucket still counted as loaded then, and
+       either reading left the lap at C+15, so the new timer of lap C+1 was
+       bypassed for 14 laps.
+     - High
+     - The bucket counts as loaded up to and including the end's cycle, and
+       the end writes the running lap with that link's lap included. A row
+       in "Requests that meet in one cycle" gives the case.
+     - test-wheel-laps (links in the end's cycle)
+   * - LAP-2
+     - For a loaded bucket emptied by reports or unlinks, the rule for an
+       empty bucket (set the lap) and the rule for the loaded bucket (lower
+       the running lap) both applied to a link. Setting the word and then
+       writing an older running lap at the end left a lap after a timer's.
+     - Low
+     - The loaded-bucket rule applies whatever the head-valid bit.
+     - test-wheel-laps (links in the end's cycle)
+   * - LAP-3
+     - A restart aimed at an empty bucket in the first cycle of its tick made
+       the walk load the bucket, but removed its timer elsewhere instead of
+       linking it. The load read a lap word that no link had written since
+       reset, and the bypass decision rested on it.
+     - Medium
+     - The load's write stage bypasses a bucket only when its head-valid bit
+       is set, and a load of an empty bucket ends it. The sweep leaves the
+       lap RAM alone, because an unwritten word is never used.
+     - test-wheel-laps (restart into an empty bucket) and the wheel
+       checker's lap assertions
+   * - LAP-4
+     - A lap stays early when the timer that set it is answered after a
+       later timer joined its bucket, so the walk loads the bucket once more
+       and steps over timers that are not due. The text called the word the
+       earliest lap.
+     - Low
+     - The word is stated as a lap not after that of any timer of its
+       bucket, and the cost is stated: one more load and one step a timer,
+       after which the end makes the lap exact.
+     - test-wheel-laps (early lap after an answer)
+   * - LAP-5
+     - The step row said the running lap takes a passed timer's lap when it
+       is earlier, and left out the case in which it is none, so a bucket
+       holding only a later timer would keep its old lap.
+     - Low
+     - The step sets the running lap when it is none.
+     - test-wheel-laps (EW-3 and mixed-bucket cases)
+   * - LAP-6
+     - The bound on a timer's lap used 250 where a start late in its tick
+       adds 507, and two sentences named the load where the end writes.
+     - Low
+     - The bound is 2^24 + 1 ticks and 2^14 + 2 laps, and the sentences name
+       the end.
+     - None needed, the compare's range is checked by the wheel formal
+       harness's assumptions
+   * - LAP-7
+     - "Pass" meant a bucket passed in one action, a timer stepped over and a
+       tick gone beyond, so a start after a one-action pass could be read as
+       going into the next bucket.
+     - Low
+     - The one-action pass is called a bypass, and a tick the walk has left
+       is one it has gone beyond.
+     - test-wheel-laps (links after a bypass)
+   * - LAP-8
+     - A restart whose unlink arrived in the cycle of its first issue left a
+       withdrawn start at the head of its queue. The text did not say
+       whether the write stage of that issue could be the cycle in which it
+       is dropped. The wheel drops it there, and the models one cycle later,
+       so the session's next start was issued a cycle apart.
+     - Low
+     - A withdrawn start that heads its queue at the start of a cycle is
+       dropped in that cycle, the write stage included.
+     - test-wheel-small and test-wheel-full
