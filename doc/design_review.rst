@@ -24,7 +24,8 @@ plan for the second check lane, before its RTL was written, in which the
 throughput of its rules was also modelled cycle by cycle, and rows LN-6 to
 LN-13 from a review of its specification by concrete cases. Row LN-14 was
 found with the harness after the second lane was built, and is still open.
-The last column names the test or run that covers each row.
+Row LN-15 was found by the model's lane-counter check after the second lane
+was built. The last column names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -856,3 +857,27 @@ The last column names the test or run that covers each row.
        wheel's report timing, which the specification must give first.
      - test-top-throughput-cancels-ack and test-top-throughput-orders-ack,
        both listed as known failures
+   * - LN-15
+     - Session 2's MAC was held with 8 messages queued, and port 3's new order
+       (seq 13) of account 7 was the eighth. The desk tripped account 7 and the
+       entry was marked dead in cycle 14660. The specification wrote the
+       KILLED reject in the marking cycle, so its first beat was due in 14662,
+       but it came out in 14664. The reject passes through the session's
+       KILLED queue before the response mux takes it. The text gave no order
+       or cycle for several dead entries, drops in the same cycles, a full
+       KILLED queue or unwind queue, or the removal of a dead entry at the
+       head, and it said that nothing but the echo hold and a full ack queue
+       delays a start.
+     - Medium
+     - The specification now states the rule of the RTL, which loses and
+       duplicates nothing and never waits on the kill path. A reject enters
+       its session's KILLED queue of 2 from the cycle after the drop or
+       marking, drops first and then dead entries nearest the FIFO head, one
+       per cycle, and is written into the response FIFO from the cycle after
+       that, as the session's alternation with acks and the response mux's
+       round robin allow. An unwind enters the unwind queue of 3 from the cycle
+       after, drops first and then dead entries round robin across the
+       sessions. A drop leaves its queue once both have gone, and a dead entry
+       is removed at the head once both have gone, which delays the next
+       start. The RTL is unchanged.
+     - test-top-lane-counters

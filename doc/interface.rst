@@ -761,7 +761,7 @@ Table command            Initialization done. A slot table write is not ready
                          lane in the next cycle. An order table command is not
                          ready while a new order is in the 4 stages after
                          select of its lane
-Walk read                No unwind is queued, ready or not, and no walk read
+Walk read                No unwind is offered, ready or not, and no walk read
                          was selected in the cycle before while any admission
                          queue holds a message
 Strategy message         Not held back by an order table command (below)
@@ -782,9 +782,12 @@ Drop-copy record         Cycle *c* + 3 for a record whose last beat is
 Missed-deadline report   The cycle after the write stage of its step, or the
                          cycle after the report ahead of it in its wheel's
                          queue is selected or dropped, whichever is later
-Unwind                   The third cycle after its drop or marking, or the
-                         cycle after the unwind ahead of it is selected,
-                         whichever is later
+Unwind                   The second cycle after it enters the unwind queue
+                         (see `Killed messages`_), or the cycle after the
+                         unwind ahead of it is selected, whichever is later.
+                         It enters in the cycle after its drop or marking at
+                         the earliest, so it is offered no earlier than the
+                         third cycle after
 Table command            The third cycle after its go write is applied (the
                          second after ``bvalid`` rises), or the second cycle
                          after the command ahead of it is selected, whichever
@@ -793,14 +796,9 @@ Walk read                As under `Mass-cancel walk`_
 Strategy message         The cycle its message heads its admission queue
 ======================== =====================================================
 
-The unwind queue takes the unwinds of dropped writes first, in the order of
-their drops and lane 0's ahead of lane 1's in one cycle. A dropped write's
-unwind also waits until the KILLED reject of the drop ahead of it has been
-taken by its session's response path. The unwinds of dead entries follow,
-round robin across the sessions from the session after the last one served
-(session 0 after reset), and oldest first within a session. When both
-control ports have a go write applied in one cycle, the desk's command is
-ahead.
+The unwinds are selected in the order in which they enter the unwind queue.
+When both control ports have a go write applied in one cycle, the desk's
+command is ahead.
 
 Operations on one handle
 ------------------------
@@ -1600,11 +1598,12 @@ gets no response. When the last beat of any message leaves, its session
 credit returns and its CRC-32 is pushed into the session's in-flight FIFO.
 
 A session holds back its next start while the echo comparator holds it (see
-`Echo comparison`_), and while its queue of 4 acks waiting for the response
-mux is full, which happens only when a response port is congested. No other
-condition delays a start. A kill state that changes in cycle *K* blocks every
-first beat not yet presented and marks entries dead in *K*, so no new message
-of the scope starts from *K* + 1.
+`Echo comparison`_), while its queue of 4 acks waiting for the response mux
+is full, which happens only when a response port is congested, and while a
+dead entry ahead of it has not been removed (see `Killed messages`_). No
+other condition delays a start. A kill state that changes in cycle *K*
+blocks every first beat not yet presented and marks entries dead in *K*, so
+no new message of the scope starts from *K* + 1.
 
 Killed messages
 ---------------
@@ -1618,15 +1617,63 @@ never closed.
   dropped at the write. Its session credit returns at once.
 * When a scope becomes closed, every message of the scope that is queued and
   has not started is marked dead in the same cycle. A dead entry keeps its
-  session credit until it is removed from the FIFO, and it is removed when it
-  reaches the head, without being sent.
+  session credit until it is removed from the FIFO without being sent.
 
-For each dropped or dead message the egress mux writes one KILLED reject
-(stamp of the drop or marking cycle) and queues one unwind, both at the time
-of the drop or marking. One unwind queue feeds both lanes, and each unwind
-goes to the lane of its message's handle (see `Routing`_). The unwind undoes
-the message's commit as listed under `Order lifecycle`_. Tokens taken from the
-rate buckets are not given back.
+Each dropped or dead message gets one KILLED reject, stamped with the cycle
+of its drop or marking, and one unwind. Neither leaves in that cycle. From the
+cycle after, the egress mux passes the reject into the KILLED queue of the
+message's session and the unwind into the unwind queue, by the rules below,
+and the KILLED queue offers the reject to the response mux (see `Response
+order`_). With nothing else waiting, the reject of a message dropped or marked
+in cycle *K* enters the KILLED queue in *K* + 1 and is written into the
+response FIFO in *K* + 2, so its first beat is out in *K* + 4. Its unwind
+enters the unwind queue in *K* + 1 and is offered to the lanes from *K* + 3.
+
+One unwind queue feeds both lanes, and each unwind goes to the lane of its
+message's handle (see `Routing`_). The unwind undoes the message's commit as
+listed under `Order lifecycle`_. Tokens taken from the rate buckets are not
+given back.
+
+Dropped messages wait in one drop queue of 32 entries for all four sessions,
+in the order of their drops, lane 0's ahead of lane 1's in one cycle. Only
+the head is served. A drop becomes the head in the cycle after its drop, or
+in the cycle after the drop ahead of it leaves, whichever is later. It leaves
+in the cycle in which the later of its reject and its unwind is passed on, and
+both can be passed on in the same cycle. A drop whose reject waits for room
+in its KILLED queue therefore holds back the rejects and unwinds of every
+later drop, in all sessions.
+
+A dead entry stays in its egress FIFO while its reject and unwind are passed
+on, which can happen in any order and anywhere in the FIFO. It reaches the
+head in the cycle in which the last beat of the message ahead of it is first
+presented, or in the cycle after the entry ahead of it is removed. It is
+removed in the first cycle in which it is at the head and both its reject and
+its unwind were passed on in earlier cycles. The entry behind it is at the
+head from the next cycle.
+
+Each session has a KILLED queue of 2 rejects. In each cycle that begins with
+fewer than 2 rejects in it, the queue takes one reject, the first of:
+
+1. the reject of the head drop, when that drop is of this session and its
+   reject has not yet been passed on;
+2. the reject of this session's dead entry nearest the head of the FIFO whose
+   reject has not yet been passed on.
+
+The unwind queue holds 3 unwinds, one at its input in the egress mux and two
+at its output in front of the lanes. In each cycle that begins with fewer
+than 3 unwinds in it, the egress mux puts one unwind into it, the first of:
+
+1. the unwind of the head drop, when it has not yet been passed on;
+2. the unwind of a dead entry, from the sessions in round-robin order. The
+   order starts at the session after the one whose dead entry was served last
+   (session 1 after reset), and within a session the entry nearest the head
+   of the FIFO goes first.
+
+A reject or unwind that leaves a full queue in a cycle makes room from the
+next cycle. Every reject and unwind therefore goes out within a bounded time,
+which the response mux (see `Response order`_) and the selection (see
+`Selection`_) set. Marking and the blocking of starts do not wait for them,
+so the kill bound is not affected.
 
 Response order
 --------------
@@ -1648,12 +1695,27 @@ response, which is one of:
 Responses from one source to one port keep the order of the events that
 produce them. The framer's rejects follow the framer's decisions, and the lane
 rejects of one port follow their decisions, in both lanes. A session's egress
-mux writes acks in start order and KILLED rejects in marking order, but a
-KILLED reject can overtake an ack of an earlier message. Between sources the
-order is free, so a lane reject can overtake an earlier message's ack. The
-response mux takes a lane reject at once and serves the other sources round
-robin, and the first beat of a response is out 2 cycles after it is written.
-Match responses to messages by type and sequence number.
+mux writes acks in start order and KILLED rejects in the order in which they
+enter its KILLED queue, and a KILLED reject can overtake an ack of an earlier
+message. Between sources the order is free, so a lane reject can overtake an
+earlier message's ack. Match responses to messages by type and sequence
+number.
+
+Each session offers the response mux one response at a time, from its ack
+queue or its KILLED queue (see `Killed messages`_). An ack can be offered
+from the cycle in which its message starts, and a KILLED reject from the
+cycle after it enters the KILLED queue. When only one queue holds a response,
+its oldest is offered. When both do, the session offers from the queue it did
+not take from last, which is the ack queue after reset. An offered response
+stays offered until the response mux takes it.
+
+In each cycle a port's response FIFO takes the lane reject for the port, when
+there is one. Otherwise it takes one of the responses offered to it by the
+port's framer and the four sessions, round robin in the order framer, session
+0, 1, 2 and 3, starting at the source after the one taken last (session 0
+after reset). A response is written in the cycle in which it is taken, and
+its first beat is out 2 cycles after it is written when the FIFO holds
+nothing ahead of it and the response stream is not stalled.
 
 A port whose response stream stalls holds back only its own ingress, once its
 credits are used up.
@@ -2968,6 +3030,14 @@ Egress FIFOs: writes from both    Always for different sessions. Each is
 lanes                             written as if it came alone
 Egress FIFO: a start and the      A message that has not started by the
 marking of its scope              marking cycle is marked dead
+KILLED queue: the reject of a     The drop's reject is taken first. Dead
+drop and those of dead entries    entries follow one per cycle, nearest the
+                                  FIFO head first (`Killed messages`_)
+Unwind queue: the unwind of a     The drop's unwind is taken first. Dead
+drop and those of dead entries    entries follow one per cycle, round robin
+in several sessions               across the sessions
+Session response: an ack and a    Offered from the queue not taken from
+KILLED reject both waiting        last (`Response order`_)
 Response FIFO: framer, a lane and The lane's reject is written at once. The
 up to four egress responses       others wait and are served round robin.
                                   The two lanes never write rejects for one
