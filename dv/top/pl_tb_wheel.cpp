@@ -358,10 +358,7 @@ void Wheel::write_stage(const Op& op, uint64_t at, const Op& issued, bool was_lo
 
 Wheel::Op Wheel::choose(uint64_t at, std::array<bool, kSessions>& dropping) {
   Op issue;
-  for (int s = 0; s < kSessions; s++) {
-    bool in_write = writing.kind == OP_LINK_START && writing.session == s;
-    dropping[s] = !in_write && !starts[s].empty() && starts[s].front().withdrawn;
-  }
+  for (int s = 0; s < kSessions; s++) dropping[s] = !starts[s].empty() && starts[s].front().withdrawn;
   bool walk_busy = writing.kind == OP_LOAD || writing.kind == OP_STEP || relink_pending;
   bool walk_ready = !walk_busy && ((!loaded && walk_tick <= tick_of(at)) ||
                                    (loaded && (!has_cursor || reports.size() < kReportQueue)));
@@ -458,6 +455,9 @@ void Wheel::step_cycle() {
   bool was_loaded = loaded;
   uint64_t was_tick = walk_tick;
   if (run) issue = choose(at, dropping);
+  std::array<Start, kSessions> dropped{};
+  for (int s = 0; s < kSessions; s++)
+    if (dropping[s]) dropped[s] = starts[s].front();
 
   // Queue the unlinks arriving now
   std::vector<Key> arrived;
@@ -476,8 +476,12 @@ void Wheel::step_cycle() {
   if (ending_bucket >= 0) running_lap_valid = false;
   ending_bucket = -1;
 
-  for (int s = 0; s < kSessions; s++)
-    if (dropping[s]) starts[s].pop_front();
+  // Drop withdrawn heads. A start that its write stage linked has already left its queue
+  for (int s = 0; s < kSessions; s++) {
+    if (!dropping[s] || starts[s].empty()) continue;
+    const Start& head = starts[s].front();
+    if (head.withdrawn && head.key == dropped[s].key && head.captured == dropped[s].captured) starts[s].pop_front();
+  }
 
   // Capture the starts of this cycle
   for (auto it = arriving.begin(); it != arriving.end() && it->first <= at;) {

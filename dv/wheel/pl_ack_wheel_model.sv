@@ -347,11 +347,7 @@ package pl_ack_wheel_model_pkg;
       int  chosen;
       issue.kind = OP_NONE;
       end_chosen = 1'b0;
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        bit in_write;
-        in_write = writing.kind == OP_LINK_START && writing.session == s;
-        dropping[s] = !in_write && starts[s].size() != 0 && starts[s][0].withdrawn;
-      end
+      foreach (dropping[s]) dropping[s] = starts[s].size() != 0 && starts[s][0].withdrawn;
       walk_busy = writing.kind == OP_LOAD || writing.kind == OP_STEP || relink_pending;
       walk_ready = !walk_busy && ((!loaded && walk_tick <= tick_of(cycle)) ||
                                   (loaded && (cursor < 0 || reports.size() < REPORT_DEPTH)));
@@ -419,6 +415,7 @@ package pl_ack_wheel_model_pkg;
       bit  stopping;
       bit  run;
       bit  dropping[NUM_SESSIONS];
+      start_t dropped[NUM_SESSIONS];
       bit  end_chosen;
       bit  walk_loaded;
       int  walk_bucket;
@@ -466,6 +463,7 @@ package pl_ack_wheel_model_pkg;
       end_chosen = 1'b0;
       foreach (dropping[s]) dropping[s] = 1'b0;
       if (run) issue = choose(dropping, end_chosen);
+      foreach (dropped[s]) if (dropping[s]) dropped[s] = starts[s][0];
 
       // Queue the unlink arriving now
       if (run && unlink_valid) begin
@@ -499,8 +497,13 @@ package pl_ack_wheel_model_pkg;
       if (end_chosen) running_lap_valid = 1'b0;
       if (!run) issue.kind = OP_NONE;
       writing = issue;
+
+      // Drop withdrawn heads. A start that its write stage linked has already left its queue.
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        if (dropping[s]) void'(starts[s].pop_front());
+        if (dropping[s] && starts[s].size() != 0 && starts[s][0].withdrawn &&
+            starts[s][0].captured == dropped[s].captured && starts[s][0].timer == dropped[s].timer) begin
+          void'(starts[s].pop_front());
+        end
       end
 
       // Capture the starts of this cycle
