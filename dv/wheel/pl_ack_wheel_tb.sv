@@ -73,9 +73,35 @@ module pl_ack_wheel_tb;
   bit              model_hold_check = 1'b1;
   longint unsigned model_trace = 0;
 
+  // Start issues of the wheel in model cycles, noted while a laps case asks
+  bit              issue_watch = 1'b0;
+  longint unsigned issue_cycles [$];
+  int              issue_timers [$];
+
   function automatic void model_fail(string what);
     model_errors++;
     if (model_errors <= 20) $display("[%0d] ERROR model cycle %0d: %s", cycle, model.cycle, what);
+  endfunction
+
+  // Check the start issues noted since the watch began against the cycles and timers given
+  function automatic void expect_issues(string name, longint unsigned at[], int timer[]);
+    string seen;
+    string expected;
+    seen = "";
+    expected = "";
+    foreach (issue_cycles[i]) seen = {seen, $sformatf(" %0d (timer %0d)", issue_cycles[i], issue_timers[i])};
+    foreach (at[i]) expected = {expected, $sformatf(" %0d (timer %0d)", at[i], timer[i])};
+    $display("[%0d] %s: start issues in cycles%s, expected%s", cycle, name, seen, expected);
+    if (issue_cycles.size() != at.size()) begin
+      fail($sformatf("%s: %0d start issues, expected %0d", name, issue_cycles.size(), at.size()));
+      return;
+    end
+    foreach (at[i]) begin
+      if (issue_cycles[i] != at[i] || issue_timers[i] != timer[i]) begin
+        fail($sformatf("%s: start issue %0d of timer %0d in cycle %0d, expected timer %0d in %0d", name, i,
+                       issue_timers[i], issue_cycles[i], timer[i], at[i]));
+      end
+    end
   endfunction
 
   // Step the model with what the wheel samples at this edge, and compare the offer it made
@@ -104,6 +130,10 @@ module pl_ack_wheel_tb;
                  cycle, model.cycle, start_valid, unlink_valid,
                  {unlink_cancel, unlink_handle[HANDLE_ADDR_W-1:0]}, dut.u_engine.start_issue);
         model.show();
+      end
+      if (issue_watch && dut.u_engine.start_issue) begin
+        issue_cycles.push_back(model.cycle);
+        issue_timers.push_back(int'(dut.u_engine.issue_timer));
       end
       model.step(longint'(ack_timeout), valid, timer, unlink_valid,
                  {unlink_cancel, unlink_handle[HANDLE_ADDR_W-1:0]}, report_take && report_valid);
@@ -595,20 +625,37 @@ module pl_ack_wheel_tb;
 
   // An answer in the cycle a restart is first issued withdraws the start
   task automatic case_answer_at_restart();
-    int timer;
-    bit restarted;
+    int              timer;
+    int              next;
+    bit              restarted;
+    longint unsigned first;
+    longint unsigned at [];
+    int              issued [];
     timer = 7;
+    next = 9;
     directed_begin("an answer in the cycle a restart is first issued", TIMEOUT_W'(TICK));
     directed_start(2, timer);
     directed_cycle();
     repeat (8) directed_cycle();
     directed_start(2, timer);
     directed_cycle();
+    directed_start(2, next);
     while (!(dut.u_engine.start_issue && dut.u_engine.issue_timer == timer)) directed_cycle();
+
+    // The withdrawn restart is dropped in the write stage of its first issue, so the session's
+    // next start is issued two cycles after it
+    first = model.cycle;
+    issue_cycles.delete();
+    issue_timers.delete();
+    issue_watch = 1'b1;
     directed_unlink(timer);
     directed_cycle();
     restarted = dut.u_engine.restart;
     repeat (8) directed_cycle();
+    issue_watch = 1'b0;
+    at = '{first, first + 2};
+    issued = '{timer, next};
+    expect_issues("restart", at, issued);
     if (!restarted) fail("restart: the first issue did not find the timer linked");
     if (dut.u_ack_wheel_checker.shadow_linked[timer]) fail("restart: answered timer linked");
     repeat (2 * SPAN) directed_cycle();
@@ -1178,13 +1225,162 @@ module pl_ack_wheel_tb;
     directed_end();
   endtask
 
+  // A link in its write stage in the cycle of the end of its bucket, with a lap earlier than
+  // the running lap of a timer passed in the bucket. The end must write the link's lap, so the
+  // next lap's visit reports the link rather than bypassing the bucket.
+  task automatic case_laps_end_link();
+    longint unsigned bucket;
+    longint unsigned lap_c;
+    longint unsigned tick;
+    longint unsigned load;
+    longint unsigned end_links_before;
+    int              due_timer;
+    int              passed;
+    int              linked_late;
+    directed_begin("laps: a link in the end cycle with a lap before the running lap", TIMEOUT_W'(SPAN));
+    bucket = 11;
+    lap_c = 2;
+    tick = lap_c * BUCKETS + bucket;
+    load = tick * TICK;
+    due_timer = 24;
+    passed = 25;
+    linked_late = 26;
+
+    // Timer due at lap C, then one of lap C + 2 at the head of the bucket
+    laps_wait(2 * TICK);
+    laps_start(0, due_timer, tick, 0);
+    laps_cycle();
+    laps_start(1, passed, tick + 2 * BUCKETS, 0);
+    laps_cycle();
+
+    // The walk loads in the tick's first cycle, passes the head in load + 2, reports the due
+    // timer in load + 4 and ends in load + 6. A start captured in load + 4 is issued in
+    // load + 5, so its write stage is the end's cycle.
+    end_links_before = model.link_beside[2];
+    laps_wait(load + 4);
+    laps_start(2, linked_late, tick + BUCKETS, 0);
+    laps_cycle();
+    laps_wait(load + 16);
+    laps_expect("end-link, due at lap C", due_timer, load + 6);
+    if (model.link_beside[2] != end_links_before + 1) fail("laps: end-link start not in its write stage at the end");
+
+    // Lap C + 1 reports the link first, then passes the lap C + 2 timer again
+    laps_wait((tick + BUCKETS) * TICK + 16);
+    laps_expect("end-link, link of lap C + 1", linked_late, (tick + BUCKETS) * TICK + 4);
+    laps_wait((tick + 2 * BUCKETS) * TICK + 16);
+    laps_expect("end-link, passed at lap C and C + 1", passed, (tick + 2 * BUCKETS) * TICK + 4);
+    directed_end();
+  endtask
+
+  // A restart aimed at an empty bucket, with its write stage in the first cycle of that
+  // bucket's tick. The walk loads the bucket, finds it empty and ends it, which takes a cycle
+  // from the starts. The first bucket's lap word is left as the simulator filled the RAM. The
+  // second's holds a lap after the walk's from a timer that was answered, so a bypass there
+  // would save that cycle.
+  task automatic case_laps_restart_empty();
+    longint unsigned tick [2];
+    int              restarted;
+    int              other;
+    int              answered;
+    tick[0] = 4;
+    tick[1] = 10;
+    restarted = 40;
+    other = 41;
+    answered = 42;
+    directed_begin("laps: a restart aimed at an empty bucket in its tick's first cycle", TIMEOUT_W'(SPAN));
+    for (int trial = 0; trial < 2; trial++) begin
+      longint unsigned first;
+      longint unsigned at [];
+      int              timer [];
+      first = tick[trial] * TICK;
+
+      // Link the timer far from the bucket, and leave a later lap in the second bucket
+      laps_wait((tick[trial] - 3) * TICK + 10);
+      laps_start(0, restarted, tick[trial] + 3, 0);
+      if (trial == 1) laps_start(1, answered, tick[trial] + 3 * BUCKETS, 0);
+      laps_cycle();
+      if (trial == 1) begin
+        laps_wait((tick[trial] - 3) * TICK + 20);
+        directed_unlink(answered);
+        laps_cycle();
+      end
+
+      // The restart is captured two cycles before the tick and issued in its last cycle. The
+      // other start, captured a cycle later, waits for the load and is issued in its write
+      // stage, then the end takes first + 2 and the restart's second issue first + 3.
+      laps_wait(first - 2);
+      issue_cycles.delete();
+      issue_timers.delete();
+      issue_watch = 1'b1;
+      laps_start(0, restarted, tick[trial], 0);
+      laps_cycle();
+      laps_start(1, other, tick[trial] + 1, 0);
+      laps_cycle();
+      laps_wait(first + 8);
+      issue_watch = 1'b0;
+      at = '{first - 1, first + 1, first + 3};
+      timer = '{restarted, other, restarted};
+      laps_checks++;
+      expect_issues(trial == 0 ? "laps: restart-empty, lap word from reset" :
+                    "laps: restart-empty, later lap word", at, timer);
+
+      // Both go into the next bucket, the restart at its head
+      laps_wait((tick[trial] + 1) * TICK + 16);
+      laps_expect("restart-empty, restarted timer", restarted, (tick[trial] + 1) * TICK + 4);
+      laps_expect("restart-empty, other start", other, (tick[trial] + 1) * TICK + 6);
+    end
+    laps_wait((tick[1] + 3 * BUCKETS) * TICK + 16);
+    laps_expect_none("restart-empty, answered", answered);
+    directed_end();
+  endtask
+
+  // A bucket keeps lap C from a timer that is answered after a timer of lap C + 3 joined. The
+  // walk loads it at lap C, passes that timer and ends, writing lap C + 3, so the visits of
+  // laps C + 1 and C + 2 are bypassed in one load.
+  task automatic case_laps_answered_first();
+    longint unsigned bucket;
+    longint unsigned lap_c;
+    longint unsigned tick_u;
+    longint unsigned tick_a;
+    int              unlinked;
+    int              kept;
+    directed_begin("laps: a bucket whose lap was set by an answered timer", TIMEOUT_W'(SPAN));
+    fill_next = FILL_FIRST;
+    bucket = 6;
+    lap_c = 2;
+    tick_u = lap_c * BUCKETS + bucket;
+    tick_a = (lap_c + 3) * BUCKETS + bucket;
+    unlinked = 28;
+    kept = 29;
+    laps_wait(2 * TICK);
+    laps_start(0, unlinked, tick_u, 0);
+    laps_cycle();
+    laps_start(1, kept, tick_a, 0);
+    laps_cycle();
+    laps_wait(4 * TICK);
+    directed_unlink(unlinked);
+    laps_cycle();
+
+    // Lap C costs the starts the load, the step and the end, later laps only the load
+    laps_window("answered-first, lap C loaded and the later timer passed", tick_u, 32, 29);
+    laps_window("answered-first, lap C + 1 passed", tick_u + BUCKETS, 32, 31);
+    laps_window("answered-first, lap C + 2 passed", tick_u + 2 * BUCKETS, 32, 31);
+    laps_wait(tick_a * TICK + 16);
+    laps_expect("answered-first, lap C + 3", kept, tick_a * TICK + 4);
+    laps_expect_none("answered-first, answered", unlinked);
+    directed_end();
+  endtask
+
   task automatic case_laps();
+    case_laps_restart_empty();
     case_laps_ew3();
     case_laps_ew4();
     case_laps_mixed();
     case_laps_beside_load();
     case_laps_end_next();
     case_laps_longest();
+    case_laps_end_link();
+    case_laps_answered_first();
     $display("[%0d] laps: %0d checks", cycle, laps_checks);
   endtask
 
