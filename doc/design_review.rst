@@ -870,7 +870,8 @@ built. The last column names the test or run that covers each row.
      - High
      - A link into the bucket that the walk has loaded lowers the walk's
        running lap, which the end writes.
-     - test-wheel-laps (EW-3 case) and test-top-deadline-rewrite
+     - test-wheel-laps, case "a start linked into the loaded bucket lowers
+       its lap", and test-top-deadline-rewrite
    * - EW-4
      - Laps cleared to zero made the walk step over every timer in the first
        span after reset. With ``ACK_TIMEOUT`` one span plus 2,560 cycles,
@@ -880,8 +881,8 @@ built. The last column names the test or run that covers each row.
        followed a wheel off and on sweep.
      - Medium
      - A link into a bucket whose head-valid bit is clear sets its lap.
-     - test-wheel-laps (EW-4 cases after reset and after an off and on
-       sweep), test-top-throughput-orders-ack, -cancels-ack-263k,
+     - test-wheel-laps, cases "links after reset with timeouts between one
+       and two spans" and "laps after an off and on sweep", test-top-throughput-orders-ack, -cancels-ack-263k,
        -cancels-dc-ack-263k and the three -off-on tests
    * - LAP-1
      - A start issued in the free cycle after a bucket's last step has its
@@ -893,7 +894,8 @@ built. The last column names the test or run that covers each row.
      - The bucket counts as loaded up to and including the end's cycle, and
        the end writes the running lap with that link's lap included. A row
        in "Requests that meet in one cycle" gives the case.
-     - test-wheel-laps (links in the end's cycle)
+     - test-wheel-laps, case "a link in the end cycle with a lap before the
+       running lap"
    * - LAP-2
      - For a loaded bucket emptied by reports or unlinks, the rule for an
        empty bucket (set the lap) and the rule for the loaded bucket (lower
@@ -901,7 +903,8 @@ built. The last column names the test or run that covers each row.
        writing an older running lap at the end left a lap after a timer's.
      - Low
      - The loaded-bucket rule applies whatever the head-valid bit.
-     - test-wheel-laps (links in the end's cycle)
+     - test-wheel-laps, case "a link in the end cycle with a lap before the
+       running lap"
    * - LAP-3
      - A restart aimed at an empty bucket in the first cycle of its tick made
        the walk load the bucket, but removed its timer elsewhere instead of
@@ -911,8 +914,8 @@ built. The last column names the test or run that covers each row.
      - The load's write stage bypasses a bucket only when its head-valid bit
        is set, and a load of an empty bucket ends it. The sweep leaves the
        lap RAM alone, because an unwritten word is never used.
-     - test-wheel-laps (restart into an empty bucket) and the wheel
-       checker's lap assertions
+     - test-wheel-laps, case "a restart aimed at an empty bucket in its
+       tick's first cycle", and the wheel checker's lap assertions
    * - LAP-4
      - A lap stays early when the timer that set it is answered after a
        later timer joined its bucket, so the walk loads the bucket once more
@@ -922,14 +925,16 @@ built. The last column names the test or run that covers each row.
      - The word is stated as a lap not after that of any timer of its
        bucket, and the cost is stated: one more load and one step a timer,
        after which the end makes the lap exact.
-     - test-wheel-laps (early lap after an answer)
+     - test-wheel-laps, case "a bucket whose lap was set by an answered
+       timer"
    * - LAP-5
      - The step row said the running lap takes a passed timer's lap when it
        is earlier, and left out the case in which it is none, so a bucket
        holding only a later timer would keep its old lap.
      - Low
      - The step sets the running lap when it is none.
-     - test-wheel-laps (EW-3 and mixed-bucket cases)
+     - test-wheel-laps, cases "a start linked into the loaded bucket lowers
+       its lap" and "a bucket of due and not yet due timers"
    * - LAP-6
      - The bound on a timer's lap used 250 where a start late in its tick
        adds 507, and two sentences named the load where the end writes.
@@ -945,7 +950,8 @@ built. The last column names the test or run that covers each row.
      - Low
      - The one-action pass is called a bypass, and a tick the walk has left
        is one it has gone beyond.
-     - test-wheel-laps (links after a bypass)
+     - test-wheel-laps, case "links beside the load and the end of a
+       bucket"
    * - LAP-8
      - A restart whose unlink arrived in the cycle of its first issue left a
        withdrawn start at the head of its queue. The text did not say
