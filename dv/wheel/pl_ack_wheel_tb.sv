@@ -821,6 +821,17 @@ module pl_ack_wheel_tb;
     end
   end
 
+  // Check that no lap word is written while the wheel sweeps
+  function automatic void check_lap_sweep();
+    if (dut.u_engine.sweep_q && dut.u_engine.u_lap.lap_write) begin
+      fail($sformatf("lap of bucket %0d written during a sweep", dut.u_engine.u_lap.lap_write_bucket));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) check_lap_sweep();
+  end
+
   // Model cycle that the inputs set now are sampled in
   function automatic longint unsigned now_cycle();
     return model.cycle;
@@ -1150,6 +1161,75 @@ module pl_ack_wheel_tb;
     directed_end();
   endtask
 
+  // A link into another bucket in its write stage in the end cycle of a bucket whose walk
+  // passed a timer. The end must write the running lap into the walk's bucket, not the
+  // bucket of the link, or the link's due timer is bypassed.
+  task automatic case_laps_end_other();
+    longint unsigned tick     [3];
+    int              passed   [3];
+    int              due_timer[3];
+    int              other    [3];
+    longint unsigned end_other_before;
+    directed_begin("laps: a link into another bucket in the end cycle after a passed timer",
+                   TIMEOUT_W'(SPAN));
+    end_other_before = model.link_beside[3];
+    for (int trial = 0; trial < 3; trial++) begin
+      tick[trial] = 2 * BUCKETS + 3 + 4 * longint'(trial);
+      passed[trial] = 20 + 3 * trial;
+      due_timer[trial] = passed[trial] + 1;
+      other[trial] = passed[trial] + 2;
+    end
+
+    // Link a timer of the next lap, then a due one that heads the list
+    laps_wait(TICK + 3);
+    for (int trial = 0; trial < 3; trial++) begin
+      laps_start(0, passed[trial], tick[trial] + BUCKETS, 0);
+      laps_cycle();
+      laps_start(1, due_timer[trial], tick[trial], 0);
+      laps_cycle();
+    end
+
+    // Capture a start due two buckets ahead, 3 to 5 cycles after each load
+    for (int trial = 0; trial < 3; trial++) begin
+      laps_wait(tick[trial] * TICK + 3 + longint'(trial));
+      laps_start(2, other[trial], tick[trial] + 2, 0);
+      laps_cycle();
+    end
+
+    // Check each report at its tick
+    laps_wait((tick[2] + BUCKETS) * TICK + 16);
+    for (int trial = 0; trial < 3; trial++) begin
+      laps_expect("end-other, due timer", due_timer[trial], tick[trial] * TICK + 4);
+      laps_expect("end-other, link into another bucket", other[trial], (tick[trial] + 2) * TICK + 4);
+      laps_expect("end-other, passed timer", passed[trial], (tick[trial] + BUCKETS) * TICK + 4);
+    end
+    if (model.link_beside[3] == end_other_before) fail("laps: end-other link not in an end cycle");
+    directed_end();
+  endtask
+
+  // A turn-off with no link since the reset sweep leaves every lap word and RAM as it is, so
+  // the wheel does not sweep again and holds no session when it is turned on
+  task automatic case_laps_off_unlinked();
+    longint unsigned sweep_before;
+    directed_begin("laps: a turn-off with no link since reset", TIMEOUT_W'(SPAN));
+    sweep_before = model.sweep_end;
+    laps_wait(TICK);
+    ack_timeout = '0;
+    laps_cycle();
+    laps_cycle();
+    ack_timeout = TIMEOUT_W'(SPAN);
+    for (int i = 0; i < TIMERS; i++) begin
+      laps_cycle();
+      if (dut.u_engine.sweep_q || hold != '0) begin
+        fail("laps: a turn-off with no link since reset swept the wheel");
+        break;
+      end
+    end
+    laps_checks++;
+    if (model.sweep_end != sweep_before) fail("laps: model swept after a turn-off with no link");
+    directed_end();
+  endtask
+
   // ACK_TIMEOUT 0xFFFF_FFFF, in a bucket with a short timer. The bucket is passed lap after lap.
   task automatic case_laps_longest();
     longint unsigned short_tick;
@@ -1184,6 +1264,8 @@ module pl_ack_wheel_tb;
     case_laps_mixed();
     case_laps_beside_load();
     case_laps_end_next();
+    case_laps_end_other();
+    case_laps_off_unlinked();
     case_laps_longest();
     $display("[%0d] laps: %0d checks", cycle, laps_checks);
   endtask
