@@ -27,6 +27,7 @@ from_reset=0
 miter=""
 slang_options=""
 method=eqy
+flatten=0
 
 # Settings of rows whose fault only dies past the module of the mutated file
 case $id in
@@ -84,6 +85,18 @@ case $id in
     # by one. Yosys' own equivalence passes match the two sides by name and prove them
     # in one run instead, in minutes.
     method=equiv
+    ;;
+  M056 | M062)
+    # Both faults are hidden by the engine around the changed line, so the proof runs at
+    # the engine, flattened, at a small size whose RAMs map to registers. M056 reads the
+    # head-valid bit at the bucket of the write stage, which in a load's write stage is
+    # the walk's bucket after one clock from any state, so temporal induction closes it.
+    # M062 gates a report on the removal signal, which a step's write stage raises under
+    # the same conditions as the report.
+    top=${2:-pl_ack_wheel_engine}
+    slang_options="-G TIMER_W=4 -G BUCKET_W=3 -G DUE_W=8 "
+    method=equiv
+    flatten=1
     ;;
 esac
 
@@ -145,8 +158,11 @@ if [ "$method" = equiv ]; then
     for side in gold gate; do
       list=$gold
       [ $side = gate ] && list=$gate
-      printf 'read_slang %s--top %s %s\nprep -top %s\nrename %s %s\ndesign -stash %s\n' \
-        "$slang_options" "$top" "$list" "$top" "$top" "$side" "$side"
+      printf 'read_slang %s--top %s %s\nprep -top %s\n' "$slang_options" "$top" "$list" "$top"
+      if [ "$flatten" = 1 ]; then
+        printf 'flatten\n'
+      fi
+      printf 'rename %s %s\ndesign -stash %s\n' "$top" "$side" "$side"
     done
     printf 'design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n'
     printf 'memory_map\nopt_clean\nasync2sync\nequiv_make gold gate equiv\nhierarchy -top equiv\n'
