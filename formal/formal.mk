@@ -36,12 +36,13 @@ FORMAL_pair_sequencer_SOURCES := rtl/pl_pkg.sv rtl/lane/pl_lane_pkg.sv \
   formal/pair_sequencer/pl_pair_sequencer_formal_bench.sv \
   formal/pair_sequencer/pl_pair_sequencer_formal_tb.sv
 
-# The wheel's engine is checked to a bounded depth with four timers, two buckets and 4-bit ticks
+# The wheel's engine is proved by k-induction with 4 timers, 2 buckets and 4-bit ticks, then
+# with 8 timers, 4 buckets and 6-bit ticks, and covered at the smaller size
 FORMAL_wheel_SOURCES := rtl/pl_pkg.sv rtl/common/pl_ram_1r1w.sv rtl/lane/pl_ack_wheel_ram.sv \
   rtl/lane/pl_ack_wheel_lap.sv \
   rtl/lane/pl_ack_wheel_engine.sv formal/wheel/pl_wheel_formal.sv \
   formal/wheel/pl_wheel_formal_bench.sv formal/wheel/pl_wheel_formal_tb.sv
-FORMAL_wheel_TASKS := bmc cover
+FORMAL_wheel_TASKS := prove prove_8 cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
 
