@@ -31,8 +31,8 @@ Target                             What it runs
 ``make formal-smp``                Self-match ladder proof and covers at 2
                                    levels, then at 3 levels
 ``make formal-pair_sequencer``     Pair sequencer proof, then its covers
-``make formal-wheel``              Wheel walk check to a bounded depth, then
-                                   its covers
+``make formal-wheel``              Wheel walk proof at 4 timers, then at 8
+                                   timers, then its covers
 ``make formal-sim-kill``           The kill harness in simulation, 20,000 cycles
 ``make formal-sim-arb_grant``      The grant harness in simulation, 20,000 cycles
 ``make formal-sim-arb_network``    The network harness in simulation at full
@@ -60,11 +60,9 @@ the simulation runs.
 Results
 =======
 
-Every proof but the wheel's is unbounded. k-induction closes at the depth
-given, so the properties hold in every reachable state and not only within
-that many cycles. The wheel's check is bounded: its properties hold for the
-first 14 cycles after reset and no further (see `Ack-deadline wheel`_).
-The times were measured on a machine shared with other jobs.
+Every proof is unbounded. k-induction closes at the depth given, so the
+properties hold in every reachable state and not only within that many
+cycles. The times were measured on a machine shared with other jobs.
 
 ================== ============================ ======== ========== ==============
 Proof              Engine                       Depth    Result     Time
@@ -89,8 +87,9 @@ covers
 ``pair_sequencer`` k-induction, bitwuzla        16       Unbounded  118 s
 ``pair_sequencer`` BMC, bitwuzla                24       8 of 8     64 s
 covers
-``wheel``          BMC, ABC bmc3                14       Bounded    211 s
-``wheel`` covers   BMC, yices                   14       7 of 7     4 s
+``wheel``          k-induction, bitwuzla        4        Unbounded  6 to 9 s
+``wheel`` 8 timers k-induction, bitwuzla        4        Unbounded  69 to 75 s
+``wheel`` covers   BMC, yices                   14       7 of 7     5 to 6 s
 ================== ============================ ======== ========== ==============
 
 Each simulation run takes about a second. The whole of ``make formal`` took
@@ -608,19 +607,32 @@ fixed latency of the ingest is checked in simulation only.
 Ack-deadline wheel
 ==================
 
-The harness ``pl_wheel_formal`` instantiates ``pl_ack_wheel_engine`` with 4
-timers, 2 buckets, 4-bit due ticks (so 3-bit laps that wrap every 16 ticks)
-and 2 banks, and stands in for the rest of the wheel. It keeps the unlink
+The harness ``pl_wheel_formal`` instantiates ``pl_ack_wheel_engine`` and
+stands in for the rest of the wheel. The proof runs at the two sizes below,
+and the covers at the first.
+
+=========== ====== ======= ======== ===== =========== ========================
+Task        Timers Buckets Due tick Banks Clock ahead Start due tick
+                           width          of walk
+=========== ====== ======= ======== ===== =========== ========================
+``prove``   4      2       4 bits   2     1 tick      The clock to 3 ticks
+                                                      after it
+``prove_8`` 8      4       6 bits   2     2 ticks     1 tick before the clock
+                                                      to 8 ticks after it
+=========== ====== ======= ======== ===== =========== ========================
+
+Laps are 3 bits wide at the first size, so they wrap every 16 ticks, and 4
+bits at the second, where they wrap every 64. The harness keeps the unlink
 queue, 2 deep, and drives the engine's ``step_suppressed`` from it and from
 the unlink arriving in the cycle. The stop input is free and ``off`` is the
 stop registered, as the wheel does. The tick starts at any value and
 advances by 0 or 1 a cycle. Reset is asserted in the first cycle only. The
 inputs are free within these assumptions:
 
-* the tick is never more than one tick ahead of the walk;
-* a start's due tick lies from the current tick to 3 ticks after it, so that
-  every lap the engine compares lies within the exact range of the 3-bit
-  compare, as the specification requires of the 16-bit one;
+* the tick is never further ahead of the walk than the table gives;
+* a start's due tick lies within the range in the table, so that every lap
+  the engine compares lies within the exact range of the compare, as the
+  specification requires of the 16-bit one;
 * a session does not offer a start in the cycle its start is in the write
   stage, and no start names a timer whose unlink is queued or arriving;
 * no unlink arrives while the queue is full.
@@ -656,17 +668,65 @@ Covers reach a report, a report after the due ticks have wrapped, a report of
 a timer linked behind the walk, and for each timer the walk leaving its bucket
 a lap before the timer is due.
 
-The check is bounded because no unbounded engine closed it. ABC's
-property-directed reachability engine had not finished after 12 minutes on
-this harness, at frame 8. k-induction was not run, because no invariants that
-tie the harness's shadow to the engine's RAM words have been written, and
-without them its induction step starts from states that the engine never
-reaches. BMC with
-ABC's ``bmc3`` to depth 14 took 211 s, and deeper runs were not made. The 14
-cycles include reset and the 2 cycles of the sweep, so they cover a link, a
-load with the step or bypass after it, and a report, and, because the tick
-starts anywhere, a wrap of the due ticks and laps, but not a second lap of a
-timer. The simulation runs below cover the longer sequences.
+Invariants
+----------
+
+k-induction needs invariants that tie the shadow to the engine, because its
+induction step may start from any state in which the assertions hold. The
+harness reads the engine's state, previous, next, head and lap words, its
+head-valid bits, write stage, cursor and running lap through hierarchical
+references. It also keeps two records of its own: the order in which the
+timers were linked, and the timers that the walk has met in the bucket it
+has loaded, that is, passed by a step or linked into that bucket while it
+was loaded. The invariants are assertions like the properties, so the
+simulation checks them as well.
+
+=========== ==================================================================
+Invariant   Statement
+=========== ==================================================================
+Stopped     While the wheel is stopped, the head-valid bits, the write stage,
+            the walk, the running lap, the unlink queue and the shadow are
+            clear. No state word is linked unless a link has come since the
+            last sweep, and a sweep has cleared every row below its counter
+Clock       The clock is at most one tick behind the walk, no further ahead
+            than the table gives, and never behind a loaded bucket
+Write stage The words that the operation read at issue equal the words held
+            now. A load finds no met timer and no running lap, and a step's
+            timer is the cursor or is no longer linked
+Start       No moved timer waits, because every due tick lies within range of
+            the walk. A link in the write stage is therefore a start, with
+            the shadow's due tick and bucket
+Lists       A linked head is named by its bucket's head word, with its mark,
+            and the bucket's head-valid bit is set. Every other linked timer
+            is named by the next word of its previous timer. A next word names
+            an older linked timer of the same bucket, with no linked timer of
+            the bucket between them in link order. A bucket whose head-valid
+            bit is clear holds no timer
+Shadow      A linked state word holds the shadow's due tick and the bucket of
+            its deadline, and the walk is not past that deadline. An
+            unanswered timer of the shadow is linked, and a linked timer that
+            is answered has its unlink queued or in the write stage
+Laps        A bucket's lap, counting the end's pending write, is not after the
+            lap of any timer of the bucket that the walk has not met. It lies
+            from 2 laps before to 2 laps after the lap in which the walk next
+            loads the bucket (3 after at the second size). A met timer is
+            due after the walk's tick, and the running lap is set and not
+            after its lap
+Cursor      In a loaded bucket the cursor names a linked timer that the walk
+            has not met, the met timers are exactly those linked after it,
+            and with no cursor every timer of the bucket is met
+=========== ==================================================================
+
+The proof closes at depth 4 at both sizes. Without these invariants the
+check was bounded: BMC with ABC's ``bmc3`` reached depth 14 in 211 s, ABC's
+property-directed reachability engine had not finished after 12 minutes,
+and at 2 timers it had not finished after 14 minutes. A run at the size of
+the larger simulation (16 timers, 8 buckets, 7-bit due ticks) passed its base
+case but had not closed the induction step after 4 minutes and was stopped,
+so that size is checked only in simulation. The covers are the only bounded
+task. Note that the harness replaces the start queues and the report queue
+of the wheel with free inputs and stands for the full-size engine only
+through its parameters.
 
 In simulation the bench ``pl_wheel_formal_bench`` drives two copies of the
 harness, one at the proof size and one with 16 timers, 8 buckets, 7-bit due
@@ -739,23 +799,43 @@ Depth reported for a price that    Fails ``ast_depth``
 already has a level
 ================================== ============================================
 
-The wheel harness was checked against the two faults of the bucket laps that
-the design review names, each planted in a copy of the engine's lap logic by a
-wrapper that changes one of its inputs, so that the lap logic itself was not
-edited.
+The wheel harness was checked against the faults below, each planted in a
+copy of the engine or of its lap logic. Each copy was run with the
+``prove`` task, which fails on every one of them in the induction step, and
+with BMC (ABC ``bmc3``) on the harness as it stood before the invariants
+were added, which holds the properties alone, to see the property itself
+fail on a trace from reset. The simulation was run on the four lap faults.
 
 ================================== ============================================
 Fault in the copy                  Result
 ================================== ============================================
-A link into the bucket that the    BMC to depth 14 passes, because the fault
-walk has loaded writes the lap     needs a passed timer, a link and an end
-word, and the end then writes the  after the load. The harness fails
-walk's running lap over it         never-late in simulation, and
-                                   ``test-wheel-laps`` fails its first case
-A link into an empty bucket only   Fails never-late at step 8 of BMC, and in
-lowers its lap word                simulation. ``test-wheel-laps`` fails the
-                                   start-issue window after the off and on
-                                   sweep
+A load bypasses its bucket when    ``prove`` fails the shadow invariant in 11
+the bucket's lap equals the walk's s. BMC fails never-late at step 7, and the
+                                   simulation fails it
+A link into the loaded bucket does ``prove`` fails the met-timer invariant in
+not lower the running lap          12 s. BMC with 2 timers fails never-late at
+                                   step 12, and the simulation fails it
+A link into the loaded bucket is   ``prove`` fails the met-timer invariant in
+taken for one into another bucket, 8 s. BMC with 2 timers reached depth 15 in
+so it writes the lap word and the  5 minutes without a failure and was
+end writes the running lap over it stopped. The simulation fails never-late
+                                   at the larger size
+A link into an empty bucket only   ``prove`` fails the bucket lap range in 7
+lowers its lap word                s. BMC fails never-late at step 8, and the
+                                   simulation fails it
+A step reports every timer found   ``prove`` fails never-early in 10 s. BMC
+in its own bucket, whatever its    fails it at step 10
+lap
+The walk loads a bucket up to one  ``prove`` fails the clock invariant in 6
+tick ahead of the clock            s. BMC fails the walk position at step 6
+A report ignores                   ``prove`` fails the report property in 6
+``step_suppressed``                s. BMC fails it at step 8
+``start_issue`` is withheld while  ``prove`` fails the start invariant in 7 s.
+it is the walk's turn              BMC fails the take property at step 7
 ================================== ============================================
+
+The third and fourth rows stand for the two faults of the bucket laps that
+the design review names. They were planted here by editing the lap logic
+rather than through a wrapper.
 
 No fault was found in the RTL.
