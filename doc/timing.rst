@@ -160,6 +160,33 @@ the rows of ``pl_smp``, ``pl_pair_sequencer``, ``pl_lane_shared`` and ``pl_lane_
 It does not change what is synthesized. ``pl_lane`` is now the two-lane wrapper, which
 holds both lane cores, the pair sequencer, the shared unit and the self-match unit.
 
+Release 1.2.1 changed only the ack-deadline wheel, which gained a lap RAM per wheel
+(``pl_ack_wheel_lap``). Its two runs below were made on commit ``6df553f``, whose RTL is
+this tree's, with a clean tree. The table above keeps the other rows of release 1.2,
+because ``make synth-table`` writes only a complete set of runs and no other unit changed.
+
+=====================================  =====  ==========  =======  =========  =================================
+Make target                            Slack  Unrepaired  Cells    Registers  Worst path by the estimate
+=====================================  =====  ==========  =======  =========  =================================
+``make synth``                         33.3   -752.9      751,139  163,138    ``price_after_s3_q[18]`` of lane
+                                                                              0's order match to
+                                                                              ``after_partial_s4_q[127]`` of
+                                                                              the shared unit
+``make synth-unit UNIT=pl_ack_wheel``  6.2    -905.1      32,062   3,844      a read-bank register of the
+                                                                              previous RAM to its held write
+                                                                              data
+=====================================  =====  ==========  =======  =========  =================================
+
+The full design's worst unrepaired path is still the ladder bank net described below.
+In the wheel's own run it is now the issue bucket address, which reaches the bucket head
+and bucket lap RAMs and their forwarding compares (20 loads, about 92 fF) through one
+unbuffered gate, and arrives after 2.7 ns at the lap RAM's forward register. The layout
+buffers that net. The head and lap RAMs keep their 1,024 words at the layout sizes, so
+the layout below carries this net at its full load and met the clock. The full design
+holds 2,208 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros, 16 more than release
+1.2, because each lap RAM of 1,024 words of 16 bits takes 8 macros, as the bucket head
+RAM does.
+
 No run has a negative slack by the layout estimate. The full design meets the clock
 with 41.5 ps. Five units are met by less than 5 ps:
 
@@ -314,6 +341,24 @@ at WC / BC, 570,112 cells and 48 macros, in 29 minutes on 6 cores. Release 1.0
 with the port delays taken from the ideal clock edge found 29,329 endpoints that missed
 hold by up to 423 ps after the clock tree and inserted 57,833 hold buffers there.
 
+Release 1.2.1 was laid out with ``make pnr NUM_CORES=4 SYN_THREADS=4`` on commit
+``6df553f``, whose RTL, constraints and layout settings are this tree's, in 29 minutes
+(about 5 of synthesis and 24 of layout) on a machine shared with other jobs. Its lap RAMs
+add 16 ``fakeregfile_128x64`` macros. It passes the check:
+
+==========================================  ===========================================
+Figure                                      Value
+==========================================  ===========================================
+Router DRC violations                       0
+Signal nets / unrouted nets                 827,669 / 0
+Cells in the synthesized netlist / macros   704,519 / 108 (40 ``fakeregfile_128x64``,
+                                            64 ``fakeregfile_64x64``, 4 ``fakeram7``)
+Registers                                   165,154
+Core area (um2)                             337,702
+Setup worst slack, WC / BC (ps)             118.7 / 812.3
+Hold worst slack, WC / BC (ps)              33.6 / 12.3
+==========================================  ===========================================
+
 Equivalence
 -----------
 
@@ -351,8 +396,13 @@ writes into the enable logic of registers loaded by an ``if``/``else if`` chain
 lane's order table). The register keeps its value whenever that default is selected, so the x
 never reaches it.
 
-The table gives the run of ``make equiv EQUIV_THREADS=3`` on the layout of a copy of
-commit ``b4af481``, whose shipped RTL is this tree's, at ``SLOT_DEPTH=64
+The first two rows of the table are the run of ``make equiv EQUIV_THREADS=3`` on the
+layout of commit ``6df553f`` above, whose RTL is this tree's, in 22 minutes with other
+jobs on the machine. Its reference again named the one source of x described above, and
+each proof compared the 108 macros at their pins. The routed row's cell and register
+counts were not taken. The rows that follow are the run of ``make equiv
+EQUIV_THREADS=3`` on the layout of a copy of commit ``b4af481``, whose shipped RTL is
+that of release 1.2, at ``SLOT_DEPTH=64
 SYMBOL_DEPTH=256 HANDLE_DEPTH=64``, on a shared machine of 8 cores. The whole target
 took 30 minutes, each proof peaked at about 11 GB, and the report of each proof says
 that the stage hints served. The synthesized proof compared 14,320 points (1,428
@@ -368,6 +418,8 @@ don't care.
 ==============================  =========  =========  ==========  ===========
 Netlist                         Cells      Registers  Proof time  Result
 ==============================  =========  =========  ==========  ===========
+Synthesized, ``6df553f``        704,519    165,154    627 s       Equivalent
+Routed, ``6df553f``                                   579 s       Equivalent
 Synthesized, ``b4af481``        700,584    164,944    1,019 s     Equivalent
 Routed, ``b4af481``             808,951    164,912    709 s       Equivalent
 Synthesized, ``2f0833c``        570,112    139,240    451 s       Equivalent
@@ -421,7 +473,39 @@ out) with the platform's RVT cell models and the macro models of ``dv/macros``:
   output is unknown on any of the 2,000 cycles after release, or if the ingress ports
   never become ready.
 
-The runs of the first four rows below were made on a copy of commit ``b4af481`` with
+Release 1.2.1 ran both targets on commit ``6df553f``, with its harness and the netlist
+that ``make pnr`` synthesized from it and laid out (704,519 cells and 165,154 registers).
+``make gls-top`` ran ``--scenario=idle-latency`` first and built the harness, and the
+other scenarios then ran that harness (``build/gls/top/Vpl_top_tb``) by hand with their
+options. The last row sets ``ACK_TIMEOUT`` to 263,500 cycles, one span and 1,356 cycles,
+so the wheels link every timer into a bucket of a later lap and bypass those buckets,
+which the model counted (4 buckets).
+
+=========================================================  ======  =========
+Options of ``make gls-top`` or its harness, or the target  Result  Time (s)
+=========================================================  ======  =========
+``make gls-reset``                                         Pass    not taken
+``--scenario=idle-latency``                                Pass    22
+``--scenario=idle-latency +verilator+rand+reset+2``        Pass    22
+``--scenario=one-port +verilator+rand+reset+2``            Pass    42
+``--scenario=idle-latency --smp +verilator+rand+reset+2``  Pass    25
+Throughput at the layout sizes, seed 107                   Pass    64
+Throughput at the layout sizes, long timeout, seed 109     Pass    39
+=========================================================  ======  =========
+
+The two throughput rows ran the following, the second with ``--ack-timeout=263500``,
+``--seed=109`` and ``+verilator+seed+109`` in place of the seed options:
+
+.. code-block:: sh
+
+   build/gls/top/Vpl_top_tb --scenario=throughput --mac=100g --mix=cancels \
+     --layout-sizes --sessions=port --seed=107 +verilator+seed+107 +verilator+rand+reset+2
+
+``make gls-reset`` found every ingress port ready 260 cycles after release. The
+throughput run at the layout sizes decided two operations in 271 cycles, and with the
+long timeout in 262, and matched the model on every response, record and lane
+counter. The runs of the first four rows of the next table were made on a copy of
+commit ``b4af481`` with
 the harness of commit ``918b68e``, whose shipped RTL is the same, with the netlist that
 ``make pnr`` synthesized at the sizes of ``PNR_PARAMS`` (700,584 cells and 164,944
 registers), the one that was laid out. The runs of the last three rows were made with
