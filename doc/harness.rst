@@ -513,8 +513,8 @@ Long ack timeouts
 The throughput targets hold for any ``ACK_TIMEOUT`` longer than the run,
 including values above the wheel span of 262,144 cycles. A timer that is not
 yet due when the walk reaches its bucket stays there while the walk comes
-round. Each bucket keeps the earliest lap in which one of its timers can fall
-due, so the walk passes a bucket whose lap has not come in one action
+round. Each bucket keeps a lap that is not after the lap of any of its timers,
+so the walk bypasses a bucket whose lap has not come in one action
 (*Puelo-PTR Interface Specification*, section *Bucket laps*).
 
 With a timeout *T* above the span, the walk first reaches the bucket of a

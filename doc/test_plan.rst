@@ -46,6 +46,9 @@ Module                    Bound into            Observes
                                                 their forwarding from either
                                                 lane, the bank crossbar, the
                                                 check answers and the readback
+``pl_ack_wheel_checker``  ``pl_ack_wheel``      Bucket laps: loads, bypasses,
+                                                lap writes of links and ends
+                                                and the walk's running lap
 ========================= ===================== ==============================
 
 A Verilator build made with ``--coverage-user`` writes every labelled point
@@ -274,6 +277,27 @@ Trip causes from both lanes in one cycle         test-top-lane-two-trips        
 Both lane trips applied by the kill controller   test-top-lane-two-trips        pl_control_cover.cover_trip_both_lanes
 Both lane trips of one scope in one cycle        test-top-lane-two-trips-scope  pl_control_cover.cover_trip_both_lanes_one_scope
 ================================================ ============================== =====================================
+
+Bucket laps
+-----------
+
+Each lap point is counted in the write stage of the link or load it names, or
+in the cycle of the end's lap write. The wheel's checker holds them beside
+its lap assertions.
+
+================================================ ============================== ==============================
+Case                                             Test                           Cover point
+================================================ ============================== ==============================
+A load that bypasses a bucket of a later lap     test-wheel-laps                cover_wheel_lap_bypass
+A load that finds its bucket empty               test-wheel-laps                cover_wheel_lap_load_empty
+A link that sets the lap of an empty bucket      test-wheel-laps                cover_wheel_lap_link_set
+A link that lowers the lap of a bucket           test-wheel-laps                cover_wheel_lap_link_lower
+A link into the loaded bucket that lowers the    test-wheel-laps                cover_wheel_lap_link_loaded
+running lap
+A link into the loaded bucket in the end's cycle test-wheel-laps                cover_wheel_lap_link_end
+A passed step that lowers the running lap        test-wheel-laps                cover_wheel_lap_step_lower
+An end that writes a later lap                   test-wheel-laps                cover_wheel_lap_end_write
+================================================ ============================== ==============================
 
 Corner cases
 ============

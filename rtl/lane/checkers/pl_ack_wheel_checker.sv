@@ -588,4 +588,22 @@ module pl_ack_wheel_checker
       $rose(init_done) |-> $past(sweep_q && sweep_row_q == '1))
   else $error("pl_ack_wheel_checker: initialization done before the sweep ended");
 
+  // Bucket lap cover points
+  cover_wheel_lap_bypass: cover property (@(posedge clk) disable iff (!rst_n)
+      write_load && load_pass);
+  cover_wheel_lap_load_empty: cover property (@(posedge clk) disable iff (!rst_n)
+      write_load && !head_valid_walk);
+  cover_wheel_lap_link_set: cover property (@(posedge clk) disable iff (!rst_n)
+      write_link && !link_loaded && !head_valid_link);
+  cover_wheel_lap_link_lower: cover property (@(posedge clk) disable iff (!rst_n)
+      link_to_lap && lap_after(bucket_lap, link_lap));
+  cover_wheel_lap_link_loaded: cover property (@(posedge clk) disable iff (!rst_n)
+      write_link && link_loaded && running_valid_q && lap_after(running_lap_q, link_lap));
+  cover_wheel_lap_link_end: cover property (@(posedge clk) disable iff (!rst_n)
+      write_link && link_loaded && end_bucket);
+  cover_wheel_lap_step_lower: cover property (@(posedge clk) disable iff (!rst_n)
+      step_pass && running_valid_q && lap_after(running_lap_q, step_lap));
+  cover_wheel_lap_end_write: cover property (@(posedge clk) disable iff (!rst_n)
+      end_write_q && lap_after(lap_write_data, walk_lap));
+
 endmodule
