@@ -580,36 +580,57 @@ throughput-cancels-dc-ack-smp   cancels-dc As above                        106
 
 Each test prints one figure per session, as in the table under `100GbE
 session model`_, and the count of running timers whose bucket the walk
-reached inside the window (Met in the table below). The figures were measured
-by the make target ``test-top-`` followed by the test's name, on commit
-``e604743``, whose wheel keeps no bucket laps and steps over each such timer.
-A FAIL is the 95 percent check alone, failed on all four sessions. The failing
-tests are listed in ``dv/known_failures.txt``.
+reached inside the window (Met in the table below). The rows with laps kept
+were measured by the make target ``test-top-`` followed by the test's name, in
+the clean-clone run of ``.ci/run`` on commit ``7c5ca3d``, which differs from
+this tree only in the wheel's cover points and in documents, and each passed. The rows without laps were measured on
+commit ``e604743``, whose wheel keeps no bucket laps and steps over each such
+timer. There a FAIL is the 95 percent check alone, failed on all four
+sessions, and the Met column is that of the run with laps. No long-timeout
+test is listed in ``dv/known_failures.txt``.
 
-=============================== ====== ====== ============== =====
-Test                            Result Lowest Range          Met
-=============================== ====== ====== ============== =====
-throughput-orders-ack           FAIL   89.0   89.0 to 93.7   3,027
-throughput-orders-ack-271k      FAIL   82.4   82.4 to 91.0   4,092
-throughput-orders-ack-533k      FAIL   88.3   88.3 to 88.6   3,988
-throughput-orders-ack-4m        FAIL   82.4   82.4 to 91.0   4,092
-throughput-cancels-ack-263k     FAIL   88.8   88.8 to 91.7   3,894
-throughput-cancels-ack-271k     FAIL   85.1   85.1 to 93.5   4,096
-throughput-cancels-ack          FAIL   85.3   85.3 to 93.0   4,096
-throughput-cancels-ack-4m       FAIL   85.1   85.1 to 93.5   4,096
-throughput-cancels-dc-ack-263k  FAIL   86.4   86.4 to 91.7   3,895
-throughput-cancels-dc-ack-271k  FAIL   86.5   86.5 to 94.8   4,096
-throughput-cancels-dc-ack-533k  FAIL   86.5   86.5 to 94.8   4,096
-throughput-cancels-dc-ack-4m    FAIL   86.5   86.5 to 94.8   4,096
-throughput-orders-off-on        FAIL   90.4   90.4 to 93.6   2,931
-throughput-cancels-off-on       FAIL   90.8   90.8 to 94.0   3,761
-throughput-cancels-dc-off-on    FAIL   90.4   90.4 to 92.6   3,742
-throughput-orders-ack-smp       FAIL   86.4   86.4 to 90.5   3,984
-throughput-cancels-ack-smp      FAIL   86.5   86.5 to 93.7   4,096
-throughput-cancels-dc-ack-smp   FAIL   88.9   88.9 to 91.2   4,096
-=============================== ====== ====== ============== =====
+============================== ==== ====== ====== ======= =====
+Test                           Laps Result Lowest Highest Met
+============================== ==== ====== ====== ======= =====
+throughput-orders-ack          kept PASS   100.0  100.0   3,182
+                               none FAIL   89.0
+throughput-orders-ack-271k     kept PASS   100.0  100.0   4,092
+                               none FAIL   82.4
+throughput-orders-ack-533k     kept PASS   100.0  100.0   3,988
+                               none FAIL   88.3
+throughput-orders-ack-4m       kept PASS   100.0  100.0   4,092
+                               none FAIL   82.4
+throughput-cancels-ack-263k    kept PASS   99.9   100.0   4,199
+                               none FAIL   88.8
+throughput-cancels-ack-271k    kept PASS   99.9   100.0   4,096
+                               none FAIL   85.1
+throughput-cancels-ack         kept PASS   99.9   100.0   4,096
+                               none FAIL   85.3
+throughput-cancels-ack-4m      kept PASS   99.9   100.0   4,096
+                               none FAIL   85.1
+throughput-cancels-dc-ack-263k kept PASS   99.9   100.0   4,199
+                               none FAIL   86.4
+throughput-cancels-dc-ack-271k kept PASS   99.9   100.0   4,096
+                               none FAIL   86.5
+throughput-cancels-dc-ack-533k kept PASS   99.9   100.0   4,096
+                               none FAIL   86.5
+throughput-cancels-dc-ack-4m   kept PASS   99.9   100.0   4,096
+                               none FAIL   86.5
+throughput-orders-off-on       kept PASS   100.0  100.0   3,060
+                               none FAIL   90.4
+throughput-cancels-off-on      kept PASS   99.9   100.0   3,943
+                               none FAIL   90.8
+throughput-cancels-dc-off-on   kept PASS   99.9   100.0   3,944
+                               none FAIL   90.4
+throughput-orders-ack-smp      kept PASS   100.0  100.0   3,984
+                               none FAIL   86.4
+throughput-cancels-ack-smp     kept PASS   99.9   100.0   4,096
+                               none FAIL   86.5
+throughput-cancels-dc-ack-smp  kept PASS   99.9   100.0   4,096
+                               none FAIL   88.9
+============================== ==== ====== ====== ======= =====
 
-deadline-laps and deadline-rewrite passed on the same commit.
+deadline-laps and deadline-rewrite passed on both commits.
 
 Lane runs
 ---------
