@@ -156,22 +156,21 @@ Results
 =======
 
 The figures below were measured on a fresh clone of this tree, on a machine of 8
-cores, by ``.ci/run``, on commit ``67a6c10`` of release 1.2, which differs from this
-tree only in documents. ``make test`` ran 194 tests: 192 passed and the 2 listed in
-``dv/known_failures.txt`` failed as listed. ``make coverage`` counted the runs of the
-177 tests that run in Verilator on the harness with coverage counters, the two known
-failures among them, and found all 221 cover points hit.
+cores, by ``.ci/run``, on commit ``56a1264`` of release 1.2.1, which differs from this
+tree only in documents. ``make test`` ran 214 tests and all passed, with none listed in
+``dv/known_failures.txt``. ``make coverage`` counted the runs of the 197 tests that run
+in Verilator with coverage counters, and found all 229 cover points hit.
 
 ============= ================= ============ ================= ============
 Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
 common        98 of 98          100.0%       55 of 55          100.0%
 ingress       300 of 300        100.0%       161 of 161        100.0%
-lane          1683 of 1696      99.2%        711 of 723        98.3%
+lane          1719 of 1732      99.2%        728 of 740        98.4%
 output        410 of 410        100.0%       171 of 171        100.0%
 control       726 of 726        100.0%       371 of 373        99.5%
 top level     10 of 10          100.0%       none
-**Total**     **3227 of 3240**  **99.6%**    **1469 of 1483**  **99.1%**
+**Total**     **3263 of 3276**  **99.6%**    **1486 of 1500**  **99.1%**
 ============= ================= ============ ================= ============
 
 The top level is ``rtl/pl_top.sv``. The files that hold only declarations,
@@ -181,18 +180,19 @@ continuous assignments or package functions have no points at all, among them
 (``pl_ack_wheel_engine.sv``, 95.5% of lines and 91.4% of branches).
 
 The times below are from the same run, with nothing else running on the machine.
-``.ci/run`` took 24 minutes (1,423 s).
+``.ci/run`` took 26 minutes (1,536 s). The step times are taken from the times of the
+run's log files.
 
 =================================== ==========================================
 Step of the run                     Time
 =================================== ==========================================
-Packages and lint                   under 1 minute
-Model builds before the tests       8 minutes (461 s)
-Top-level harness, alone            98 s of those 8 minutes
-Harness at the layout sizes, alone  76 s of those 8 minutes
+Packages and lint                   about 3 minutes
+Model builds before the tests       8 minutes (500 s)
+Top-level harness, alone            97 s of those 8 minutes
+Harness at the layout sizes, alone  81 s of those 8 minutes
 Test runs, 8 at a time              7 minutes
 Coverage report and elab            under 1 minute
-Mutant step, 41 rows run            7 minutes (398 s)
+Mutant step, 51 rows run            6 minutes (351 s)
 Formal proofs, side by side         2 minutes
 =================================== ==========================================
 
@@ -230,7 +230,7 @@ Missed lines                    Missed branches at  Cause
 86, 87, 89                      86, 88              Arms of ``bucket_of`` that end
                                                     in ``return``, which Verilator
                                                     does not count
-464, 470, 493, 494              463, 469, 492       Move of a timer that the walk
+496, 502, 525, 526              495, 501, 524       Move of a timer that the walk
                                                     finds not yet due, which the
                                                     lane's slot rate rules out
 =============================== =================== ==============================
