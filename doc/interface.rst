@@ -699,7 +699,8 @@ changes, and they change nothing in common, so both orders give the same
 state and the same outcomes. A model can therefore apply the operations of
 each cycle in either order and then go on to the next cycle.
 
-Three rules of other sections depart from the serial order, and a model must
+Scrub reads (see `Scrubbing`_) change nothing that a model sees but the
+memory protection counters. Three rules of other sections depart from the serial order, and a model must
 apply them:
 
 * A handle freed by a decision in cycle *d* returns to its lane's free list,
@@ -709,7 +710,8 @@ apply them:
   just ahead in its lane is treated as unknown (see `Operations on one
   handle`_).
 * A trip caused by a lane decision in cycle *c* is seen by the lanes from
-  *c* + 2, so decisions in *c* + 1 do not see it (see `Kill bound`_).
+  *c* + 2, so decisions in *c* + 1 do not see it (see `Kill bound`_). A
+  MEMORY_ERROR trip raised by a decision in cycle *c* is seen from *c* + 3.
 
 Selection
 ---------
@@ -725,6 +727,9 @@ The sources of operations, highest priority first, are:
 6. reads of the mass-cancel walk;
 7. granted strategy messages from the heads of the four admission queues.
 
+Scrub reads (see `Scrubbing`_) come below all of these until they are urgent,
+and then between walk reads and strategy messages.
+
 Each cycle the sequencer selects in four steps.
 
 1. A drop-copy record whose last beat was accepted ``DC_LANE_LATENCY``
@@ -739,7 +744,11 @@ Each cycle the sequencer selects in four steps.
 4. Otherwise the unwind, the walk read and the strategy messages are taken in
    that order. Each one that is ready, whose lane is still empty and that may
    pair with every operation already selected in the cycle is selected, until
-   both lanes are taken or the candidates run out.
+   both lanes are taken or the candidates run out. An urgent scrub read of
+   each lane is taken after the walk read.
+
+A scrub read that is not urgent is then selected into its lane if the lane is
+still empty and the cycle holds no table command.
 
 The strategy messages are taken in round-robin order. The admission queues
 are scanned from a pointer, which is queue 0 after reset. The first queue in
@@ -816,8 +825,11 @@ checked against the filled quantity after that fill. A replace whose token
 names a handle of the other lane waits for that handle like any replace, but
 it reads no entry, so it holds back no later operation on the handle.
 
-While a missed-deadline report is offered, no unwind, walk read, table command
-or strategy message that names its handle is selected, and this includes a
+A scrub read that names a handle follows the same rule, and waits like a walk
+read in the cases below.
+
+While a missed-deadline report is offered, no unwind, walk read, scrub read,
+table command or strategy message that names its handle is selected, and this includes a
 replace whose token names the handle from the other lane. A report therefore
 waits only for operations selected before it was first offered, for
 drop-copy records on its handle, and for the even cycle and records of its
@@ -829,8 +841,8 @@ order table command that is not refused waits, no strategy message that names
 its handle is selected, and no new order is selected into its lane unless a
 drop-copy record on its handle is in the 4 stages after select or will enter
 within 4 cycles. New orders therefore go on while records on the command's
-order keep it waiting. Once the command has waited 8 cycles, no unwind or walk
-read that names its handle is selected either, so that none of them can take
+order keep it waiting. Once the command has waited 8 cycles, no unwind, walk
+read or scrub read that names its handle is selected either, so that none of them can take
 the handle in a cycle that a record fills. A replace or cancel behind a held new order in its
 admission queue waits with it, because each queue is taken in order. A
 command refused for its index and a command for another table neither wait
@@ -862,35 +874,39 @@ same fields of the message it undoes.
 * A walk read, which may write a gate cancel to any session, pairs only with
   a drop-copy record or a missed-deadline report.
 * A missed-deadline report pairs with any operation but a table command.
+* A scrub read pairs with any operation but a table command, because it
+  changes nothing that the other lane reads.
 * A table command goes alone.
 
 There is at most one drop-copy record, one unwind and one walk read in a
 cycle, because each comes from a single source. The table gives the rule for
 every pair of kinds: N is a new order or replace, C a cancel, U an unwind, D a
 drop-copy record, M a missed-deadline report, W a walk read and T a table
-command.
+command and S a scrub read.
 
-==== ================ ============== ================ ==== ==== ==== ====
-\    N                C              U                D    M    W    T
-==== ================ ============== ================ ==== ==== ==== ====
-N    Port, session,   Port, session  Port, session,   No   Yes  No   No
+==== ================ ============== ================ ==== ==== ==== ==== ====
+\    N                C              U                D    M    W    S    T
+==== ================ ============== ================ ==== ==== ==== ==== ====
+N    Port, session,   Port, session  Port, session,   No   Yes  No   Yes  No
      account, bank                   and for U of N
                                      or R account,
                                      bank
-C    Port, session    Port, session  Port, session    Yes  Yes  No   No
-U    Port, session,   Port, session  \-               No   Yes  No   No
+C    Port, session    Port, session  Port, session    Yes  Yes  No   Yes  No
+U    Port, session,   Port, session  \-               No   Yes  No   Yes  No
      and for U of N
      or R account,
      bank
-D    No               Yes            No               \-   Yes  Yes  No
-M    Yes              Yes            Yes              Yes  Yes  Yes  No
-W    No               No             No               Yes  Yes  \-   No
-T    No               No             No               No   No   No   \-
-==== ================ ============== ================ ==== ==== ==== ====
+D    No               Yes            No               \-   Yes  Yes  Yes  No
+M    Yes              Yes            Yes              Yes  Yes  Yes  Yes  No
+W    No               No             No               Yes  Yes  \-   Yes  No
+S    Yes              Yes            Yes              Yes  Yes  Yes  Yes  No
+T    No               No             No               No   No   No   No   \-
+==== ================ ============== ================ ==== ==== ==== ==== ====
 
 A cell that names fields means that the two must differ in each of them, and
 "bank" applies only when both may change the ladders. A dash marks a pair
-that a single source cannot form.
+that a single source cannot form. Two scrub reads are always in different
+lanes.
 
 So the two operations of a cycle never change the same slot, handle, account,
 port, session, egress FIFO, response FIFO or ladder bank.
@@ -919,6 +935,10 @@ Walk read                At most every other cycle while any admission queue
 Strategy messages        Each queue whose head stays ready is the leading
                          queue after at most 3 other queues have had their
                          leading head selected
+Scrub read               Urgent 16 cycles after its offer, and then selected
+                         in the first cycle in which it is ready and its lane
+                         is not taken by a drop-copy record, report, table
+                         command, unwind or walk read
 ======================== =====================================================
 
 The report and table-command bounds hold because reports go only in even
@@ -948,6 +968,9 @@ Code   Reason           Applies to   Rejected when
                                      (N, R) is cancel-only
 0x11   SESSION_MODE     N R C        The session is inhibited, or (N, R) the
                                      session is cancel-only
+0x2D   MEMORY_ERROR     N R C        The slot word (N, R) or the token's entry
+                                     (R, C) is uncorrectable (see `What an
+                                     uncorrectable word does`_)
 0x12   SLOT_OWNER       N R          The slot's account or symbol differs from
                                      the message's
 0x13   RESTRICTED       N R          The symbol's restricted flag is set
@@ -979,12 +1002,16 @@ Code   Reason           Applies to   Rejected when
                                      prevention`_)
 0x2C   SELF_MATCH_DEPTH N R          The price needs a ladder level and its
                                      side has none free
+0x2D   MEMORY_ERROR     N            The free-list word of the handle it would
+                                     take is uncorrectable
 ====== ================ ============ =========================================
 
 In the table, N is a new order, R a replace and C a cancel. A check that does
 not apply to a type is skipped. ORDER_MISMATCH appears twice because a
 replace across lanes is rejected with it ahead of UNKNOWN_ORDER and
-NOT_OWNER. Replaces are checked on their new price and
+NOT_OWNER. MEMORY_ERROR appears twice because an uncorrectable slot word or
+entry stops every check that would use it, and a free-list word is known only
+when the order has passed every other check. Replaces are checked on their new price and
 quantity. The exact conditions follow.
 
 Scopes of a message
@@ -1815,6 +1842,8 @@ DC_UNKNOWN_TOKEN            0x0C  See `Anomalies`_                 Global
 DC_FIELD_MISMATCH           0x0D  See `Anomalies`_                 Account
 DC_OVERFILL                 0x0E  See `Anomalies`_                 Account
 DC_ACK_DEADLINE             0x0F  See `Anomalies`_                 Account
+MEMORY_ERROR                0x10  See `What an uncorrectable word  Global
+                                  does`_
 =========================== ===== ================================ ===========
 
 Every trip sets its scope to TRIPPED, whatever its state, changes the nonce
@@ -1832,10 +1861,11 @@ Scope       Sources that must be clear
 Port *p*    Watchdog *p*
 Account     None, so an account's cause is always clear
 Session *s* The echo comparator of session *s* and watchdog 19 + *s*
-Global      Watchdogs 16, 17, 18 and 23
+Global      Watchdogs 16, 17, 18 and 23, and MEM_ERROR not held
 =========== ==================================================================
 
-Manual and drop-copy causes therefore clear at once. An echo comparator is
+Manual and drop-copy causes therefore clear at once, and MEMORY_ERROR when the
+desk clears MEM_ERROR. An echo comparator is
 clear except from the cycle after its trip until it has emptied its FIFO. A
 watchdog is clear except from its expiry until its source's next heartbeat or
 until its timeout is set to 0.
@@ -1857,6 +1887,7 @@ Echo             The cycle the echo's last beat is accepted, or the cycle the
                  head's age reaches the timeout
 Drop copy        The record's lane decision cycle
 Missed deadline  The report's lane decision cycle
+Memory error     The lane decision cycle of the operation that met the word
 ================ =============================================================
 
 The path is counted register by register from cause cycle *c*.
@@ -1881,7 +1912,9 @@ state 2 cycles later. Each lane presents its trip requests (drop-copy
 anomalies and missed deadlines) in the decision cycle itself, so for these
 causes every later step comes one cycle earlier. Both lanes can present one
 in the same cycle, and both are applied and recorded (see `Event ring`_).
-The first cycle in which no new message of the scope can start is *c* + 4,
+A MEMORY_ERROR follows the table above: its trip request register is at
+*c* + 1, so the lanes see it from *c* + 3. For the lane causes the first cycle
+in which no new message of the scope can start is *c* + 4,
 which leaves 4 cycles of the 8-cycle bound in hand. The lanes see the new
 kill state from *c* + 3 and reject later messages of the scope with KILLED. A
 message that a lane passed earlier is dropped when it is written into the
@@ -2508,6 +2541,273 @@ Initialization done  Wheel to lane         Set when the sweep after reset ends
 ==================== ===================== ===================================
 
 
+Memory protection
+=================
+
+A flipped bit in an order or position table would change a position, a
+limit, an owner or a handle without trace. Each lane therefore keeps its slot
+table, its order entries and its free list as SECDED codewords, corrects every
+single-bit error on the way out of the RAM, detects every double-bit error,
+and scrubs its words in the background. The symbol tables, the self-match
+ladders, the wheels' RAMs and the event ring are not protected.
+
+Codewords
+---------
+
+Every word of a protected RAM is one codeword of a Hsiao code: the check bits
+are chosen so that every column of the parity-check matrix has odd weight,
+and the check bits are the unit columns. A single flipped bit, data or check,
+gives the syndrome of its column and is corrected. Two flipped bits give a
+non-zero syndrome of even weight and are detected as uncorrectable. A
+syndrome of odd weight that is no column is also uncorrectable.
+
+=============== ====================================== ====== ===== =========
+RAM             Data                                   Data   Check Codeword
+                                                       bits   bits  bits
+=============== ====================================== ====== ===== =========
+Slot table      The stored slot entry: the fields of   247    9     256
+                the slot table layout and the two
+                35-bit headrooms
+Order entries   The fields of the order table layout   216    9     225
+Free list       Generation and local index of a free   23     6     29
+                handle
+=============== ====================================== ====== ===== =========
+
+Codeword bit *i* below the data width is data bit *i*; the check bits follow
+the data bits. The matrix is fixed by the design and given with it as a
+table. All-zero data encodes to all-zero check bits, so the initialization
+sweep leaves a valid codeword in every slot word. Entry words at or above a
+lane's never-used counter and free-list words that hold no free handle are
+never read as data, and their ECC results are ignored.
+
+Every write of a protected word writes the whole codeword, computed from the
+data written: no protected RAM has a write mask or a partial update.
+
+Reading a word
+--------------
+
+An operation reads the words it needs as before: a slot word where it reads
+its slot (new orders, replaces, drop-copy records and unwinds that change the
+slot, slot table commands, scrub reads), an entry where it names a handle
+(cancels, replaces, drop-copy records, unwinds, missed-deadline reports, walk
+reads, order table commands, scrub reads), and a free-list word where a new
+order takes a handle from the free list. What it reads is one of:
+
+* *clean*: the codeword is valid;
+* *corrected*: one bit was flipped and has been corrected;
+* *uncorrectable*: two bits were flipped, or the syndrome names no bit.
+
+A corrected word is used exactly as a clean one, so a single-bit error changes
+no decision, response, stamp, egress message or cycle. An operation that met
+a corrected slot word, or a corrected entry whose state is not free, writes
+the word back whole, with its own changes if it has any, in its commit stage,
+whether or not it changes anything else in it. It needs no extra port and is
+ordered with the other writes by the existing forwarding and handle spacing.
+A corrected free entry is not written back: a new order may take its handle
+after the read, since allocation is outside the handle spacing, and the
+allocation rewrites the entry whole. A free-list word is read once, when its
+handle is taken, and is not written back.
+
+A word with an uncorrectable error is never written from what was read: no
+operation writes a word that it met uncorrectable, changed or not, so no later
+read takes its contents for data.
+
+The operations behave as in the serial order (see `Serial order`_), whatever
+the distance between them: an operation that follows a write-back sees the
+clean word, and one that follows an operation that met an uncorrectable word
+meets it again. An error that injection plants into a write (see `Memory
+protection registers`_) is seen by every later operation on the word. An
+entry's ECC result counts only where the entry is needed:
+
+* for a cancel, replace or drop-copy record, when the token's epoch equals
+  EPOCH, its handle lies in the operation's lane and is below the never-used
+  counter, and no operation among the 4 ahead in the lane is allocating it;
+* for a walk read, scrub read or order table command, when the handle is
+  below the never-used counter and no operation among the 4 ahead in the
+  lane is allocating it;
+* always for an unwind and a missed-deadline report.
+
+Where an entry is not needed its ECC result is ignored: the operation treats
+the token as unknown, the handle as free, or the command as reading 0, as
+before. An operation whose entry is uncorrectable does not read the slot that
+the entry names, so it has no slot result.
+
+What an uncorrectable word does
+-------------------------------
+
+=============================== ==============================================
+Operation and word              Outcome
+=============================== ==============================================
+New order or replace, slot word Rejected MEMORY_ERROR, no change
+Cancel or replace, entry        Rejected MEMORY_ERROR, no change. The scopes
+                                checked ahead of it are those of a cancel with
+                                an unknown token: port, session and global
+New order, free-list word       When every other check passes: rejected
+                                MEMORY_ERROR, no change. The word and its
+                                handle are dropped from the free list and the
+                                handle is lost until reset
+Drop-copy record or unwind,     Discarded, no change and no anomaly
+entry
+Drop-copy record or unwind,     Every change outside the slot word is
+slot word, good entry           applied: entry, handle, port count, wheel,
+                                account notional, rate and cancel buckets,
+                                ladders. The slot word is left as it is.
+                                Anomaly checks, which use the entry, apply
+Missed-deadline report, entry   Discarded as a report whose timer is gone:
+                                no change and no trip of its own
+Walk read, entry                Discarded; the handle counts as walked
+Scrub read, either word         No change
+Table read, either table        Completes with TABLE_CMD error and memory
+                                error bits set and the word's raw data bits
+                                in TABLE_DATA
+Slot table write or order       Refused with the error and memory error bits
+table release                   set, no change
+=============================== ==============================================
+
+Every uncorrectable word that an operation meets counts once in the
+uncorrectable counter of its lane and table, and so does every corrected word
+in the corrected counter. A word that the rule above ignores counts nowhere.
+
+The first uncorrectable word raises the trip cause MEMORY_ERROR on the global
+scope and records the table, lane, index and syndrome in MEM_ERROR (see
+`Memory protection registers`_). The cause cycle is the decision cycle of the
+operation that met the word. The record is then held, and the cause stays
+set: later uncorrectable words are counted but raise no trip and leave the
+record, until the desk clears the record. While the record is held the cause
+of the global scope has not cleared (see `Trip causes`_), so the two-key reset
+of global waits for the clear. When both lanes meet their first uncorrectable
+word in one decision cycle, lane 0's is recorded and trips, and lane 1's is
+counted.
+
+The syndrome recorded is that of the word as read from the RAM. An operation
+can take a word from an operation ahead of it in its lane instead (a slot word
+from one of the 4 operations just ahead on the same slot, an entry from an
+operation on the same handle 5 to 7 cycles ahead), and an injected double
+error in that operation's write is then met through the forwarding. The
+syndrome recorded is then 0 and a table read returns the data bits as written.
+
+Repair
+------
+
+A word with an uncorrectable error stays so until it is written whole. The
+desk does that with a repair write, a table command with TABLE_CMD bits
+write and repair both set, for the slot table or the order table. It writes
+every field of the table layout from TABLE_DATA, the read-only fields
+included, with fresh check bits, and reads nothing: its lane reads no word for
+it, and meets no error. A slot repair computes the two headrooms from the
+limits, position and held quantities written, as a slot write does. An order
+repair writes every field of the entry, its state and generation included,
+and changes nothing else: no handle joins or leaves the free list, no port
+count, notional, timer or ladder changes. The desk reconciles positions and
+held quantities from its own records, and can then free a repaired entry with
+the release command. An order repair at or above the lane's never-used
+counter, a repair of the symbol table or the ladders, and a repair from the
+safety port end with the error bit set and change nothing. A repair is
+otherwise selected and spaced as a slot table write or an order table command
+of its table.
+
+A repair leaves the cause set. The desk clears MEM_ERROR, which clears the
+cause, and then resets global with the two keys.
+
+Scrubbing
+---------
+
+Each lane has a scrubber, which reads its slot words and its entries below the
+never-used counter in the background. A pass has *P* = max(SLOT_DEPTH,
+HANDLE_DEPTH)/2 scrub reads, 8,192 at full size. Scrub read *i* of a pass (*i*
+from 0 to *P* - 1) reads slot word *i* mod SLOT_DEPTH/2 of its lane, and,
+when *i* is below the lane's never-used counter at its select, the entry of
+local index *i*, which is handle 2 *i* + *L* in lane *L*. A read of an entry
+names that handle; a read of a slot word alone names none. The next read after
+read *P* - 1 is read 0 of the next pass. After reset the scrubber starts at
+read 0.
+
+A scrub read is an operation of its lane. It writes back what it corrected as
+every operation does, changes nothing else, produces no response, egress
+message, trip of its own other than MEMORY_ERROR, or event, and is not
+counted in the lane operation counters (see `Statistics`_).
+
+Each lane has a cycle counter, which starts at 0 when initialization is done
+and counts every cycle. When SCRUB_INTERVAL is not 0 and the count reaches
+SCRUB_INTERVAL, the count restarts at 0 and a scrub read becomes due. A due
+read is offered from the next cycle until it is selected. A read that falls
+due while the one before is still offered is not added, so at most one read
+per lane waits. With SCRUB_INTERVAL 0 no read falls due, and a read already
+offered is still selected.
+
+A scrub read is selected into its lane in the first cycle from its offer in
+which it is ready and its lane is still empty after the four steps of
+`Selection`_, with the other lane's operation, if any, not a table command.
+Once it has been offered for 16 cycles it is *urgent*: it is then taken in step
+4 after the walk read and before the strategy messages, whenever its lane is
+still empty. A scrub read is ready when initialization is done, the handle
+rule of `Operations on one handle`_ allows it (a scrub read that names a
+handle waits like a walk read, including for a missed-deadline report offered
+on the handle and for an order table command that has waited 8 cycles), and
+it is not the cycle after a slot table write in its lane.
+
+A scrub read pairs with any operation of the other lane except a table
+command, because it changes nothing that the other lane reads. The two
+scrub reads of both lanes can go in one cycle.
+
+The pass counter of a lane counts the scrub reads *P* - 1 selected, at their
+decision. At the default SCRUB_INTERVAL of 256, with both lanes fully loaded,
+a pass of 8,192 reads takes at most 8,192 x 256 cycles plus 1 percent, and the
+scrubber takes under half a percent of its lane's cycles.
+
+Memory protection registers
+---------------------------
+
+====== ================ ===== =========== =====================================
+Offset Name             Type  Reset       Fields
+====== ================ ===== =========== =====================================
+0x1400 SCRUB_INTERVAL   RW    256         Cycles between scrub reads, 0 off
+0x1404 MEM_ERROR        RO    0           First uncorrectable word: [31]
+                                          held, [29:28] table, [24] lane,
+                                          [21:13] syndrome, [12:0] local
+                                          index
+0x1408 MEM_ERROR_CLEAR  WD                Any write clears MEM_ERROR and the
+                                          cause
+0x140C INJECT_INDEX     RW    0           [12:0] local index, [16] lane,
+                                          [29:28] table (0 slot, 1 order
+                                          entries, 2 free list)
+0x1410 INJECT_BITS      RW    0           [7:0] first position, [15:8]
+                                          second position, [16] flip the
+                                          first, [17] flip the second, [31]
+                                          armed
+0x1440 MEM_COUNT        RW    0           Lane *L*, table *t*: at
+       + 0x20 *L*                         0x1440 + 0x20 *L* + 8 *t* the
+       + 8 *t*                            corrected words, at + 4 the
+                                          uncorrectable words
+0x1480 SCRUB_PASSES     RO    0           Lane *L* at 0x1480 + 4 *L*:
+       + 4 *L*                            completed scrub passes
+====== ================ ===== =========== =====================================
+
+In MEM_ERROR and INJECT_INDEX the table is 0 for the slot table, 1 for the
+order entries and 2 for the free list. The local index is the slot's or
+handle's number shifted right by one, or, for the free list, the RAM address
+of the word. A free-list syndrome fills [18:13]. Unnamed bits read 0.
+
+The MEM_COUNT counters are 32 bits and saturate at 0xFFFF_FFFF. A desk write
+sets a counter to the value written, and counting goes on from it. A counter
+shows a word 3 cycles after the decision of the operation that met it, and a
+write and a count in one cycle leave the written value. SCRUB_PASSES
+counters wrap and show a pass 3 cycles after the decision of its last read.
+
+Injection plants errors through the ports alone. A desk write of INJECT_BITS
+with [31] set arms it; a write with [31] clear disarms it. While armed, the
+first write of the word that INJECT_INDEX names, by any operation, whose
+commit stage is at least 2 cycles after the INJECT_BITS write is applied,
+flips the codeword bits at the enabled positions (a position at or above the
+codeword width flips nothing, and two equal enabled positions cancel), and
+the register disarms in that cycle: [31] then reads 0. For the free list the
+index is ignored, and the word flipped is that of the next handle pushed onto
+the lane's free list. A slot word written by the initialization sweep is not a
+write for injection. Injection acts only on the stored word: the operation
+that writes it and every operation that takes the word from it through the
+forwarding see the errors as every later reader does.
+
+
 Registers
 =========
 
@@ -2567,12 +2867,13 @@ Common registers
 Offset Name           Type   Reset       Fields
 ====== ============== ====== =========== =====================================
 0x0000 ID             RO     0x504C5054  Block identifier
-0x0004 VERSION        RO     0x00010002  Version
+0x0004 VERSION        RO     0x00010003  Version
 0x0008 STATUS         RO     0           [0] initialization done,
                                          [1] some scope tripped,
                                          [2] mass-cancel walk active,
                                          [3] event ring overflowed,
-                                         [4] EPOCH written
+                                         [4] EPOCH written,
+                                         [5] MEM_ERROR held
 0x0010 HEARTBEAT      W                  Any write feeds this port's
                                          watchdog
 0x0014 NONCE          RO     0           [23:0] arm nonce
@@ -2691,8 +2992,9 @@ Offset Name         Type  Reset  Fields
 ====== ============ ===== ====== =============================================
 0x0100 TABLE_CMD    P     0      [1:0] table (0 slot, 1 symbol, 2 order,
                                  3 self-match ladders),
-                                 [4] write, [8] go on write and busy on read,
-                                 [9] error (read only)
+                                 [4] write, [5] repair, [8] go on write and
+                                 busy on read, [9] error (read only), [10]
+                                 memory error (read only)
 0x0104 TABLE_INDEX  P     0      [13:0] entry index
 0x0120 TABLE_DATA   P     0      Word *i* at 0x0120 + 4 *i* (*i* = 0 to 7)
        + 4 *i*                   holds table bits [32i+31:32i]
@@ -2704,8 +3006,11 @@ entry. To write, fill TABLE_DATA first and set write = 1. A TABLE_CMD write
 with go = 0 only stores the table and write fields. Writing TABLE_CMD,
 TABLE_INDEX or TABLE_DATA while busy gets SLVERR. Busy reads 1 from the go
 write until its lane answers. A read command's result overwrites TABLE_DATA,
-and a write command leaves it unchanged. The error bit is cleared by the next
-go. Any write from the safety port ends at once with the error bit set and
+and a write command leaves it unchanged. The error and memory error bits are cleared by the next
+go. The memory error bit is set, with the error bit, when the command met an
+uncorrectable word (see `What an uncorrectable word does`_). A write with the
+repair bit set is a repair write (see `Repair`_); the repair bit is ignored
+when write is 0. Any write from the safety port ends at once with the error bit set and
 never reaches a lane. Once initialization is done a command finishes within
 40 cycles, and a command issued before that waits for it. An order table
 command waits like a strategy message while drop-copy records on the same
@@ -2749,7 +3054,8 @@ Bits        Field           Type Meaning
 [49]        price_valid     RO   Price valid bit
 =========== =============== ==== ============================================
 
-Order table (read only, apart from the release command):
+Order table (read only, apart from the release command and the repair
+write, which writes every field):
 
 =========== ================== ===============================================
 Bits        Field              Meaning
@@ -2777,7 +3083,7 @@ Bits        Field              Meaning
 
 The layout of table 3 is given under `Reading the ladders`_.
 
-A write sets only the RW fields. A read returns the entry as left by every
+A write sets only the RW fields, and a repair write sets every field. A read returns the entry as left by every
 operation selected before it, in either lane. After reset all slot and
 symbol entries read as zero. A free handle reads 0 in every field except its
 generation. A handle at or above its lane's never-used counter (see
@@ -2827,6 +3133,8 @@ both copies, and a table command that ends with its error bit set counts
 like any other. A cycle with a table command is never a paired cycle,
 because a table command goes alone. HEARTBEAT records, discarded records and
 table writes from the safety port take no lane slot and are not counted.
+Scrub reads are not counted, and a cycle is a paired cycle only when both of
+its operations are counted.
 These counters show an operation 3 cycles after its select cycle. Over any
 interval, the two lane counts less the paired count give the number of
 cycles in which at least one operation was selected.
@@ -2880,12 +3188,14 @@ extra
 Echo missing        CRC of the missing head
 Drop-copy anomaly   [13:0] handle from the token, [19:16] record type
 Missed deadline     [13:0] handle, [20] 1 when the expired timer was a cancel
+Memory error        [12:0] local index, [16] lane, [18:17] table, as in
+                    MEM_ERROR
 =================== ==========================================================
 
 Only an ARM that moves a scope from CANCEL_ONLY to ARMED writes a record.
 Records of one cycle are written in the order desk trip, safety trip,
-watchdogs 0 to 23, echo sessions 0 to 3, lane 0, lane 1, two-key reset,
-re-arm.
+watchdogs 0 to 23, echo sessions 0 to 3, memory error, lane 0, lane 1,
+two-key reset, re-arm.
 
 Records are written one per cycle, so the ring can fall behind the scope
 states. The kill controller queues the records of up to 8 cycles that have
@@ -2986,6 +3296,11 @@ full                                slots, and the walk is unaffected
                                     (`Handles`_)
 Replace whose slot and token lie in ORDER_MISMATCH in the slot's lane
 different lanes                     (`Order checks`_)
+Single-bit error in a protected     Corrected and written back, no other
+word                                effect (`Reading a word`_)
+Double-bit error in a protected     MEMORY_ERROR reject or discard, trip of
+word                                global (`What an uncorrectable word
+                                    does`_)
 =================================== ==========================================
 
 
@@ -3185,7 +3500,11 @@ Reset leaves nothing from before it observable, whatever the RAMs still hold:
   0, and the price feed's expected number is unset;
 * neither wheel holds a timer or a report, even if a bucket walk was under
   way, and the event ring, RING_LOST, ``STATUS[3]``, the watchdog counts and
-  the statistics are cleared.
+  the statistics are cleared;
+* the scrubbers start again at read 0 with their cycle counters at 0, no
+  scrub read is offered, and MEM_ERROR, the MEM_COUNT and SCRUB_PASSES
+  counters and the injection registers are cleared, with SCRUB_INTERVAL at
+  256.
 
 
 Latency and targets
