@@ -165,7 +165,8 @@ package pl_pkg;
     RSN_QUOTA          = 8'h29,
     RSN_TABLE_FULL     = 8'h2A,
     RSN_SELF_MATCH     = 8'h2B,
-    RSN_SELF_MATCH_DEPTH = 8'h2C
+    RSN_SELF_MATCH_DEPTH = 8'h2C,
+    RSN_MEMORY_ERROR   = 8'h2D
   } pl_reason_e;
 
   // Response kinds, low nibble of response beat 0
@@ -285,7 +286,8 @@ package pl_pkg;
     CAUSE_DC_UNKNOWN_TOKEN  = 8'h0C,
     CAUSE_DC_FIELD_MISMATCH = 8'h0D,
     CAUSE_DC_OVERFILL       = 8'h0E,
-    CAUSE_DC_ACK_DEADLINE   = 8'h0F
+    CAUSE_DC_ACK_DEADLINE   = 8'h0F,
+    CAUSE_MEMORY_ERROR      = 8'h10
   } pl_cause_e;
 
   // Trip request from a cause to the kill controller
@@ -344,6 +346,7 @@ package pl_pkg;
     logic                    requester;
     pl_table_e               table_id;
     logic                    write;
+    logic                    repair;
     logic [HANDLE_W-1:0]     index;
     logic [TABLE_DATA_W-1:0] wdata;
   } pl_table_req_t;
@@ -351,6 +354,7 @@ package pl_pkg;
   typedef struct packed {
     logic                    requester;
     logic                    error;
+    logic                    mem_error;
     logic [TABLE_DATA_W-1:0] rdata;
   } pl_table_rsp_t;
 
@@ -378,6 +382,7 @@ package pl_pkg;
     logic [TIMEOUT_W-1:0]                    reset_window;
     logic [EPOCH_W-1:0]                      epoch;
     logic [NUM_ACCOUNTS-1:0]                 smp_accounts;
+    logic [31:0]                             scrub_interval;
   } pl_cfg_t;
 
   // Register map, byte offsets, identical on both control ports
@@ -412,6 +417,14 @@ package pl_pkg;
   localparam logic [15:0] REG_SESSION_STATS_BASE = 16'h1200;
   localparam logic [15:0] REG_SESSION_STATS_STRIDE = 16'h0020;
   localparam logic [15:0] REG_RING_BASE = 16'h1300;
+  localparam logic [15:0] REG_SCRUB_INTERVAL = 16'h1400;
+  localparam logic [15:0] REG_MEM_ERROR = 16'h1404;
+  localparam logic [15:0] REG_MEM_ERROR_CLEAR = 16'h1408;
+  localparam logic [15:0] REG_INJECT_INDEX = 16'h140C;
+  localparam logic [15:0] REG_INJECT_BITS = 16'h1410;
+  localparam logic [15:0] REG_MEM_COUNT_BASE = 16'h1440;
+  localparam logic [15:0] REG_MEM_COUNT_STRIDE = 16'h0020;
+  localparam logic [15:0] REG_SCRUB_PASSES = 16'h1480;
   localparam logic [15:0] REG_TENANT_BASE = 16'h4000;
   localparam logic [15:0] REG_TENANT_STRIDE = 16'h0800;
 
@@ -495,5 +508,43 @@ package pl_pkg;
     rec.price = beats[1][PRICE_W-1:0];
     return rec;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory protection
+  // ---------------------------------------------------------------------------
+
+  // Protected tables, numbered as in the MEM_ERROR and INJECT_INDEX registers
+  typedef enum logic [1:0] {
+    MEM_SLOT  = 2'd0,
+    MEM_ENTRY = 2'd1,
+    MEM_FREE  = 2'd2
+  } pl_mem_table_e;
+
+  localparam int unsigned MEM_TABLES = 3;
+  localparam int unsigned MEM_INDEX_W = HANDLE_W - 1;
+  localparam int unsigned SYNDROME_W = 9;
+  localparam int unsigned CODE_POS_W = 8;
+  localparam logic [31:0] SCRUB_INTERVAL_RESET = 32'd256;
+
+  // Injection register as the lanes see it: flip the enabled codeword bits of the next
+  // write of the named word, or of the next free-list push of the named lane
+  typedef struct packed {
+    logic                             armed;
+    pl_mem_table_e                    table_id;
+    logic                             lane;
+    logic [MEM_INDEX_W-1:0]           index;
+    logic [1:0]                       enable;
+    logic [1:0][CODE_POS_W-1:0]       position;
+  } pl_inject_t;
+
+  // Protected words one lane operation met, presented in its commit stage. Bit t of each
+  // mask is table t. The recorded word is the uncorrectable one of the lowest table number.
+  typedef struct packed {
+    logic [MEM_TABLES-1:0]  corrected;
+    logic [MEM_TABLES-1:0]  uncorrectable;
+    pl_mem_table_e          table_id;
+    logic [MEM_INDEX_W-1:0] index;
+    logic [SYNDROME_W-1:0]  syndrome;
+  } pl_mem_event_t;
 
 endpackage

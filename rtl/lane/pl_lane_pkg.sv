@@ -125,7 +125,8 @@ package pl_lane_pkg;
     SRC_UNWIND   = 3'd3,
     SRC_TABLE    = 3'd4,
     SRC_WALK     = 3'd5,
-    SRC_DEADLINE = 3'd6
+    SRC_DEADLINE = 3'd6,
+    SRC_SCRUB    = 3'd7
   } pl_source_e;
 
   // Table command as it travels down the lane
@@ -133,6 +134,7 @@ package pl_lane_pkg;
     logic                 requester;
     pl_table_e            table_id;
     logic                 write;
+    logic                 repair;
     logic                 error;
     logic [HANDLE_W-1:0]  index;
     logic [31:0]          long_limit;
@@ -162,8 +164,21 @@ package pl_lane_pkg;
     pl_table_cmd_t                              command;
   } pl_table_payload_t;
 
+  // Scrub read: a slot word and, when entry is set, the entry of the operation's handle
+  typedef struct packed {
+    logic                last;
+    logic                entry;
+    logic [SLOT_W-2:0]   slot_index;
+  } pl_scrub_t;
+
+  typedef struct packed {
+    logic [PAYLOAD_W-$bits(pl_scrub_t)-1:0] pad;
+    pl_scrub_t                              scrub;
+  } pl_scrub_payload_t;
+
   typedef union packed {
     pl_msg_t            msg;
+    pl_scrub_payload_t  scrub;
     pl_dc_payload_t     dropcopy;
     pl_unwind_payload_t unwind;
     pl_table_payload_t  table_cmd;
