@@ -18,9 +18,11 @@ module pl_secded_dec #(
   // Gather the parity-check rows and columns from the column table
   function automatic rows_t data_rows();
     rows_t rows = '0;
+    pl_secded_pkg::pl_secded_column_t column;
     for (int unsigned index = 0; index < DATA_W; index++) begin
+      column = pl_secded_pkg::column(DATA_W, index);
       for (int unsigned row = 0; row < CHECK_W; row++) begin
-        rows[row][index] = pl_secded_pkg::column(DATA_W, index) [row];
+        rows[row][index] = column[row];
       end
     end
     return rows;
