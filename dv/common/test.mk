@@ -11,14 +11,16 @@ COMMON_FIFO_TB := dv/common/pl_fifo_bench.sv dv/common/pl_fifo_tb.sv
 COMMON_SKID_TB := dv/common/pl_skid_tb.sv
 COMMON_RAM_TB := dv/common/pl_ram_tb.sv
 COMMON_RESET_TB := dv/common/pl_reset_sync_tb.sv
+COMMON_SECDED_TB := dv/common/pl_secded_bench.sv dv/common/pl_secded_tb.sv
 
 TESTS += test-common-fifo test-common-skid test-common-ram test-common-reset
 TESTS += test-common-crc
 TESTS += test-common-fifo-4state test-common-skid-4state test-common-ram-4state
 TESTS += test-common-reset-4state
+TESTS += test-common-secded test-common-secded-4state
 
-.PHONY: $(foreach t,fifo skid ram reset crc,test-common-$(t) build-test-common-$(t))
-.PHONY: $(foreach t,fifo skid ram reset,test-common-$(t)-4state build-test-common-$(t)-4state)
+.PHONY: $(foreach t,fifo skid ram reset secded crc,test-common-$(t) build-test-common-$(t))
+.PHONY: $(foreach t,fifo skid ram reset secded,test-common-$(t)-4state build-test-common-$(t)-4state)
 
 # Build and run a testbench two-state, then four-state with its own file list
 define common_sv_test
@@ -50,6 +52,7 @@ $(eval $(call common_sv_test,fifo,$(COMMON_FIFO_TB),pl_fifo_tb))
 $(eval $(call common_sv_test,skid,$(COMMON_SKID_TB),pl_skid_tb))
 $(eval $(call common_sv_test,ram,$(COMMON_RAM_TB),pl_ram_tb))
 $(eval $(call common_sv_test,reset,$(COMMON_RESET_TB),pl_reset_sync_tb))
+$(eval $(call common_sv_test,secded,$(COMMON_SECDED_TB),pl_secded_tb))
 
 # CRC against zlib in a C++ harness
 build-test-common-crc: $(COMMON_BUILD)/crc/Vtb

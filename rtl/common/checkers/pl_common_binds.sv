@@ -25,3 +25,21 @@ bind pl_skid pl_axis_checker #(
     .tdata (out_data),
     .tlast (1'b0)
 );
+
+bind pl_secded_enc pl_secded_enc_checker #(
+    .DATA_W(DATA_W)
+) u_secded_enc_checker (
+    .data (data),
+    .check(check)
+);
+
+bind pl_secded_dec pl_secded_dec_checker #(
+    .DATA_W(DATA_W)
+) u_secded_dec_checker (
+    .data         (data),
+    .check        (check),
+    .data_out     (data_out),
+    .syndrome     (syndrome),
+    .corrected    (corrected),
+    .uncorrectable(uncorrectable)
+);
