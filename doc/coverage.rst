@@ -280,13 +280,21 @@ file, a line or range of lines, and the reason. An excluded line and every
 branch that starts on it are dropped from the counts. The report warns about an
 entry that matches nothing.
 
-============================= ======= =========================================
-File                          Lines   Reason
-============================= ======= =========================================
-``rtl/common/pl_crc32_64.sv`` 20-33   The matrix function is called only to
-                                      set a localparam, so it runs at
-                                      elaboration and never in simulation
-============================= ======= =========================================
+=============================== ======= =======================================
+File                            Lines   Reason
+=============================== ======= =======================================
+``rtl/common/pl_crc32_64.sv``   20-33   The matrix function is called only to
+                                        set a localparam, so it runs at
+                                        elaboration and never in simulation
+``rtl/common/pl_secded_pkg.sv`` 509-530 The width and column lookups size
+                                        ports and set localparams, so in the
+                                        RTL they run at elaboration
+``rtl/common/pl_secded_enc.sv`` 14-24   The row function sets a localparam,
+                                        so it runs at elaboration only
+``rtl/common/pl_secded_dec.sv`` 19-37   The row and column functions set
+                                        localparams, so they run at
+                                        elaboration only
+=============================== ======= =======================================
 
 Mutant runs
 ===========
