@@ -7,3 +7,5 @@ rtl/common/pl_ram_1r1w.sv
 rtl/common/pl_ram_1rw.sv
 rtl/common/pl_secded_enc.sv
 rtl/common/pl_secded_dec.sv
+rtl/common/pl_secded_enc_timing.sv
+rtl/common/pl_secded_dec_timing.sv
