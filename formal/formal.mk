@@ -2,7 +2,7 @@
 # as concurrent assertions in a simulation of the same harness
 
 FORMAL_BUILD := build/formal
-FORMAL_PROOFS := kill arb_grant arb_network arbiter smp pair_sequencer wheel
+FORMAL_PROOFS := kill arb_grant arb_network arbiter smp pair_sequencer wheel secded
 FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SIM_SEED ?= 1
 
@@ -43,6 +43,14 @@ FORMAL_wheel_SOURCES := rtl/pl_pkg.sv rtl/common/pl_ram_1r1w.sv rtl/lane/pl_ack_
   rtl/lane/pl_ack_wheel_engine.sv formal/wheel/pl_wheel_formal.sv \
   formal/wheel/pl_wheel_formal_bench.sv formal/wheel/pl_wheel_formal_tb.sv
 FORMAL_wheel_TASKS := prove prove_8 cover
+
+# The SECDED codec has no state, so a check of depth 1 covers every input. Each width first
+# proves the syndrome step for any word, which its decode proof then takes as given.
+FORMAL_secded_SOURCES := rtl/common/pl_secded_pkg.sv rtl/common/pl_secded_enc.sv \
+  rtl/common/pl_secded_dec.sv formal/secded/pl_secded_formal.sv \
+  formal/secded/pl_secded_formal_step.sv formal/secded/pl_secded_formal_bench.sv \
+  formal/secded/pl_secded_formal_tb.sv
+FORMAL_secded_TASKS := step_247 prove_247 step_216 prove_216 step_23 prove_23 cover cover_step
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
 
