@@ -2,16 +2,18 @@
 Formal Proofs
 ==============
 
-Seven proofs are run with SymbiYosys: the two-key reset machine, in the kill
+Eight proofs are run with SymbiYosys: the two-key reset machine, in the kill
 controller that holds the scope states, the arbiter's grant stage with its
 session credit counters, the arbiter's sort and merge networks, the arbiter as
 a whole, the self-match ladder update and check, the pair sequencer that
-feeds the two check lanes, and the bucket walk of the ack-deadline wheel. The
-last five run at a reduced size. Each proof is a
+feeds the two check lanes, the bucket walk of the ack-deadline wheel, and the
+SECDED encoder and decoder of the protected RAMs. The five before the codec
+run at a reduced size. Each proof is a
 harness in ``formal/<name>/`` that instantiates the RTL unchanged, constrains
 its inputs with assumptions, keeps any history it needs in small registers of
 its own and states every property as a clocked assertion of a single
-expression. The same harness runs in the simulator under
+expression. The codec has no clock, so its harnesses use deferred assertions
+instead. The same harness runs in the simulator under
 random stimulus, where every property is checked as a concurrent assertion.
 
 Running the proofs
@@ -33,6 +35,8 @@ Target                             What it runs
 ``make formal-pair_sequencer``     Pair sequencer proof, then its covers
 ``make formal-wheel``              Wheel walk proof at 4 timers, then at 8
                                    timers, then its covers
+``make formal-secded``             SECDED codec proof at 247, 216 and 23 data
+                                   bits, then its covers
 ``make formal-sim-kill``           The kill harness in simulation, 20,000 cycles
 ``make formal-sim-arb_grant``      The grant harness in simulation, 20,000 cycles
 ``make formal-sim-arb_network``    The network harness in simulation at full
@@ -47,6 +51,8 @@ Target                             What it runs
 ``make formal-sim-wheel``          The wheel harness in simulation at the
                                    proof size and a larger one, 20,000 cycles
                                    each
+``make formal-sim-secded``         The codec harnesses in simulation at the
+                                   three widths, 20,000 steps each
 ================================== ==============================================
 
 Every task prints its engine, its depth, the result and its run time. A proof
@@ -62,7 +68,10 @@ Results
 
 Every proof is unbounded. k-induction closes at the depth given, so the
 properties hold in every reachable state and not only within that many
-cycles. The times were measured on a machine shared with other jobs.
+cycles. The codec's harnesses have no state, so their bounded check of depth 1
+already covers every input and is a full proof. Its two times are those of the
+syndrome step and of the decode (see `SECDED codec`_). The times were measured
+on a machine shared with other jobs.
 
 ================== ============================ ======== ========== ==============
 Proof              Engine                       Depth    Result     Time
@@ -90,6 +99,10 @@ covers
 ``wheel``          k-induction, bitwuzla        4        Unbounded  6 to 9 s
 ``wheel`` 8 timers k-induction, bitwuzla        4        Unbounded  69 to 75 s
 ``wheel`` covers   BMC, yices                   14       7 of 7     5 to 6 s
+``secded`` 247     BMC, bitwuzla                1        Complete   77 s and 5 s
+``secded`` 216     BMC, bitwuzla                1        Complete   95 s and 6 s
+``secded`` 23      BMC, bitwuzla                1        Complete   1 s and 1 s
+``secded`` covers  BMC, bitwuzla                1        8 of 8     4 s
 ================== ============================ ======== ========== ==============
 
 Each simulation run takes about a second. The whole of ``make formal`` took
@@ -735,6 +748,67 @@ the clock to 24 after it. Each copy fails unless it sees a report, a stop, a
 tick wrap with timers linked and a timer left linked as the walk leaves its
 bucket a lap early.
 
+SECDED codec
+============
+
+Two harnesses check ``pl_secded_enc`` and ``pl_secded_dec`` at each data width
+of the protected RAMs (247, 216 and 23 bits), over every data value. Their
+inputs are free: the data, two codeword bit positions, and a word of codeword
+width. Assumptions keep both positions below the codeword width and apart.
+
+``pl_secded_formal`` encodes the data and decodes the codeword clean, with the
+first position flipped, and with both positions flipped. A fourth decoder reads
+the free word, whose syndrome may name any codeword bit or none.
+
+=========================== ===================================================
+Property                    Statement
+=========================== ===================================================
+``ast_zero_check``          Zero data encodes to zero check bits
+``ast_clean_data``,         A clean codeword decodes to its data, with a zero
+``ast_clean_syndrome``,     syndrome and neither flag
+``ast_clean_flags``
+``ast_single_data``         One flipped bit, data or check, gives back the data
+``ast_single_syndrome``     and the syndrome of its column, with ``corrected``
+``ast_single_flags``        set and ``uncorrectable`` clear
+``ast_double_flags``        Two flipped bits give ``uncorrectable`` set and
+                            ``corrected`` clear
+``ast_word_data``           Any word is decoded with the bit its syndrome names
+                            flipped, and no other
+``ast_word_corrected``      ``corrected`` is set when the syndrome names a bit
+``ast_word_uncorrectable``  ``uncorrectable`` is set when the syndrome is not
+                            zero and names no bit
+=========================== ===================================================
+
+The columns come from the table in ``pl_secded_pkg``, which the proof takes as
+the specification of the code. The unit testbench ``test-common-secded`` checks
+that the table is a Hsiao code.
+
+The syndrome step
+-----------------
+
+A single flip changes one leaf of a parity tree, and the solver must find that
+the data terms of the two trees cancel. With both flips in one harness this
+took 22 minutes at 247 bits and 9 minutes at 216. The proof is therefore split.
+``pl_secded_formal_step`` decodes a free word and the same word with one free
+position flipped, and proves ``ast_syndrome_step``: the second syndrome is the
+first plus the column of the flipped bit. This holds for every word and every
+position, so ``pl_secded_formal`` takes two instances of it as assumptions: the
+single-flip syndrome is the clean one plus the first column, and the
+double-flip syndrome is the single-flip one plus the second column. Each width
+proves its step before its decode, and ``make formal-secded`` fails when either
+task fails. The decode tasks then take seconds.
+
+Covers reach a single flip of the lowest and highest data bits and of the top
+check bit, double flips within the data, within the check bits and across both,
+and a step that flips a data bit and one that flips a check bit of a word with
+a non-zero syndrome. They are run at 247 bits.
+
+In simulation ``pl_secded_formal_bench`` drives both harnesses at each width
+with random data and positions, zero data one time in 16, and words with up to
+three flips from a codeword or random words. It fails unless the free words
+include a corrected and an uncorrectable one. With seed 1 the words at 247 bits
+were corrected 9,994 times and uncorrectable 6,273 times in 20,000 steps.
+
 Checking the proofs
 ===================
 
@@ -837,5 +911,30 @@ it is the walk's turn              BMC fails the take property at step 7
 The third and fourth rows stand for the two faults of the bucket laps that
 the design review names. They were planted here by editing the lap logic
 rather than through a wrapper.
+
+The codec proof was run against the faults below, each planted in a copy of
+the tree. The first was run through ``make formal-secded``, which stopped with
+an error at ``prove_247``, and through ``make formal-sim-secded``, which failed
+on the same property. The others were run task by task.
+
+================================== ============================================
+Fault in the copy                  Result
+================================== ============================================
+Data bit 5 never corrected         ``prove_247`` fails ``ast_word_data``
+Flags taken from the syndrome's    ``prove_216`` and ``prove_23`` fail
+parity at every width              ``ast_word_corrected`` and
+                                   ``ast_word_uncorrectable``
+Flags from any non-zero syndrome   ``prove_247`` fails ``ast_double_flags``
+at 247 bits
+Data bit 10 left out of the        ``step_23`` and ``step_247`` fail
+decoder's first syndrome tree      ``ast_syndrome_step``, and ``prove_23``
+                                   fails the clean and single-flip properties
+Encoder's first check bit inverted ``prove_247`` and ``prove_23`` fail the
+                                   clean, single-flip and double-flip
+                                   properties
+A flipped check bit not flagged    ``prove_216`` and ``prove_23`` fail
+corrected at 216 and 23 bits       ``ast_word_corrected`` and
+                                   ``ast_word_uncorrectable``
+================================== ============================================
 
 No fault was found in the RTL.
