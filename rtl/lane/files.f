@@ -6,6 +6,7 @@ rtl/lane/pl_pair_sequencer.sv
 rtl/lane/pl_static_check.sv
 rtl/lane/pl_order_table.sv
 rtl/lane/pl_order_match.sv
+rtl/lane/pl_exposure_slot_ram.sv
 rtl/lane/pl_exposure.sv
 rtl/lane/pl_rate_limiter.sv
 rtl/lane/pl_lane_shared.sv

@@ -4,29 +4,38 @@ module pl_exposure
   import pl_pkg::*;
   import pl_lane_pkg::*;
 #(
+    parameter  int unsigned LANE        = 0,
     parameter  int unsigned SLOT_DEPTH  = NUM_SLOTS,
     localparam int unsigned LANE_SLOTS  = SLOT_DEPTH / NUM_LANES,
     localparam int unsigned SLOT_ADDR_W = (LANE_SLOTS > 1) ? $clog2(LANE_SLOTS) : 1
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    output logic                          exp_lane_init_done,
-    input  logic                          lane_exp_valid_s3,
-    input  pl_exp_op_e                    lane_exp_op_s3,
-    input  logic          [   SLOT_W-1:0] lane_exp_slot_s3,
-    input  logic          [ACCOUNT_W-1:0] lane_exp_account_s3,
-    input  logic                          lane_exp_side_s3,
-    input  logic          [ SYMBOL_W-1:0] lane_exp_symbol_s3,
-    input  logic          [    QTY_W-1:0] lane_exp_held_qty_before_s3,
-    input  logic          [    QTY_W-1:0] lane_exp_held_qty_after_s3,
-    input  logic          [    QTY_W-1:0] lane_exp_fill_s3,
-    input  logic          [         31:0] lane_exp_long_limit_s3,
-    input  logic          [         31:0] lane_exp_short_limit_s3,
-    input  logic          [         31:0] lane_exp_position_s3,
-    output logic                          exp_lane_owner_ok_s6,
-    output logic                          exp_lane_slot_ok_s6,
-    input  logic                          lane_exp_commit_s7,
-    output pl_slot_view_t                 exp_lane_slot_s7
+    input  logic                           clk,
+    input  logic                           rst_n,
+    output logic                           exp_lane_init_done,
+    input  pl_inject_t                     lane_exp_inject,
+    output logic                           exp_lane_inject_done,
+    input  logic                           lane_exp_valid_s3,
+    input  pl_exp_op_e                     lane_exp_op_s3,
+    input  logic          [    SLOT_W-1:0] lane_exp_slot_s3,
+    input  logic          [ ACCOUNT_W-1:0] lane_exp_account_s3,
+    input  logic                           lane_exp_side_s3,
+    input  logic          [  SYMBOL_W-1:0] lane_exp_symbol_s3,
+    input  logic          [     QTY_W-1:0] lane_exp_held_qty_before_s3,
+    input  logic          [     QTY_W-1:0] lane_exp_held_qty_after_s3,
+    input  logic          [     QTY_W-1:0] lane_exp_fill_s3,
+    input  logic          [          31:0] lane_exp_long_limit_s3,
+    input  logic          [          31:0] lane_exp_short_limit_s3,
+    input  logic          [          31:0] lane_exp_position_s3,
+    input  logic                           lane_exp_repair_s3,
+    input  logic          [     QTY_W-1:0] lane_exp_open_buy_s3,
+    input  logic          [     QTY_W-1:0] lane_exp_open_sell_s3,
+    output logic                           exp_lane_owner_ok_s6,
+    output logic                           exp_lane_slot_ok_s6,
+    output logic                           exp_lane_corrected_s6,
+    output logic                           exp_lane_uncorrectable_s6,
+    output logic          [SYNDROME_W-1:0] exp_lane_syndrome_s6,
+    input  logic                           lane_exp_commit_s7,
+    output pl_slot_view_t                  exp_lane_slot_s7
 );
 
   localparam int unsigned DQ_W = QTY_W + 1;
@@ -35,6 +44,7 @@ module pl_exposure
   // Request fields carried down the stages
   typedef struct packed {
     pl_exp_op_e           op;
+    logic                 repair;
     logic [SLOT_W-1:0]    slot;
     logic [ACCOUNT_W-1:0] account;
     logic                 side;
@@ -42,7 +52,15 @@ module pl_exposure
     logic [31:0]          long_limit;
     logic [31:0]          short_limit;
     logic [31:0]          position;
+    logic [QTY_W-1:0]     open_buy;
+    logic [QTY_W-1:0]     open_sell;
   } request_t;
+
+  // Status carried with each slot copy
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+  } copy_status_t;
 
   // ---------------------------------------------------------------------------
   // Initialization pass
@@ -79,20 +97,22 @@ module pl_exposure
   request_t request_s7_q;
 
   logic     commit_s7;
+  logic     write_back_s7;
+  logic     write_s7;
 
   assign request_s3 = '{
           op: lane_exp_op_s3,
+          repair: lane_exp_repair_s3,
           slot: lane_exp_slot_s3,
           account: lane_exp_account_s3,
           side: lane_exp_side_s3,
           symbol: lane_exp_symbol_s3,
           long_limit: lane_exp_long_limit_s3,
           short_limit: lane_exp_short_limit_s3,
-          position: lane_exp_position_s3
+          position: lane_exp_position_s3,
+          open_buy: lane_exp_open_buy_s3,
+          open_sell: lane_exp_open_sell_s3
       };
-
-  // Reads never change the slot, so their commit is ignored
-  assign commit_s7 = valid_s7_q && lane_exp_commit_s7 && request_s7_q.op != EXP_READ;
 
   // Advance valid bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,7 +156,9 @@ module pl_exposure
   logic slot_hit_s7_for_s5;
   logic slot_hit_s6_for_s5;
 
-  // Compare a cycle early, when the two operations sit one stage further up
+  // Compare a cycle early, when the two operations sit one stage further up. Take
+  // S8 only from a write, because an operation that left the word alone holds the
+  // copy that the RAM read returns.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_hit_s7_for_s4 <= 1'b0;
@@ -145,7 +167,7 @@ module pl_exposure
     end else begin
       slot_hit_s7_for_s4 <= valid_s6_q && lane_exp_valid_s3 &&
           request_s6_q.slot == lane_exp_slot_s3;
-      slot_hit_s8_for_s4 <= commit_s7 && lane_exp_valid_s3 && request_s7_q.slot == lane_exp_slot_s3;
+      slot_hit_s8_for_s4 <= write_s7 && lane_exp_valid_s3 && request_s7_q.slot == lane_exp_slot_s3;
       slot_hit_s7_for_s5 <= valid_s6_q && valid_s4_q && request_s6_q.slot == request_s4_q.slot;
     end
   end
@@ -157,12 +179,19 @@ module pl_exposure
   // ---------------------------------------------------------------------------
 
   pl_slot_entry_t                   ram_read_data;
+  copy_status_t                     ram_read_status;
+  logic           [ SYNDROME_W-1:0] ram_read_syndrome;
   logic                             ram_write_enable;
   logic           [SLOT_ADDR_W-1:0] ram_write_addr;
   pl_slot_entry_t                   ram_write_data;
+  logic                             ram_write_corrected;
+  logic                             ram_write_uncorrectable;
 
   pl_slot_entry_t                   slot_after_s7;
+  copy_status_t                     status_after_s7;
+  copy_status_t                     status_written_s7;
   pl_slot_entry_t                   slot_after_s8_q;
+  copy_status_t                     status_after_s8_q;
 
   logic signed    [       DQ_W-1:0] dq_s3;
   logic signed    [       DQ_W-1:0] dq_s4_q;
@@ -173,17 +202,28 @@ module pl_exposure
     return SLOT_ADDR_W'(slot >> 1);
   endfunction
 
-  pl_ram_1r1w #(
-      .WIDTH($bits(pl_slot_entry_t)),
+  // A repair reads nothing
+  pl_exposure_slot_ram #(
+      .LANE (LANE),
       .DEPTH(LANE_SLOTS)
   ) u_slot_ram (
-      .clk         (clk),
-      .read_enable (lane_exp_valid_s3),
-      .read_addr   (local_index(lane_exp_slot_s3)),
-      .read_data   (ram_read_data),
-      .write_enable(ram_write_enable),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .exp_ram_read_enable        (lane_exp_valid_s3 && !lane_exp_repair_s3),
+      .exp_ram_read_addr          (local_index(lane_exp_slot_s3)),
+      .ram_exp_read_data          (ram_read_data),
+      .ram_exp_read_corrected     (ram_read_status.corrected),
+      .ram_exp_read_uncorrectable (ram_read_status.uncorrectable),
+      .ram_exp_read_syndrome      (ram_read_syndrome),
+      .exp_ram_next_valid         (valid_s6_q),
+      .exp_ram_next_addr          (local_index(request_s6_q.slot)),
+      .exp_ram_write_enable       (ram_write_enable),
+      .exp_ram_write_addr         (ram_write_addr),
+      .exp_ram_write_data         (ram_write_data),
+      .exp_ram_inject             (lane_exp_inject),
+      .ram_exp_inject_done        (exp_lane_inject_done),
+      .ram_exp_write_corrected    (ram_write_corrected),
+      .ram_exp_write_uncorrectable(ram_write_uncorrectable)
   );
 
   assign dq_s3 = $signed(
@@ -203,34 +243,47 @@ module pl_exposure
   // S4: slot forwarding, deltas
   // ---------------------------------------------------------------------------
 
-  pl_slot_entry_t               slot_s4;
-  pl_slot_entry_t               slot_s5_q;
-  pl_slot_delta_t               delta_s4;
-  pl_slot_delta_t               delta_s5_q;
-  logic signed    [DELTA_W-1:0] fill_signed_s4;
-  logic signed    [DELTA_W-1:0] dq_wide_s4;
-  logic signed    [ ROOM_W-1:0] long_base_s4;
-  logic signed    [ ROOM_W-1:0] short_base_s4;
-  logic signed    [ ROOM_W-1:0] long_base_s5_q;
-  logic signed    [ ROOM_W-1:0] short_base_s5_q;
-  logic signed    [ ROOM_W-1:0] position_wide_s4;
-  logic signed    [ ROOM_W-1:0] long_limit_base_s4;
-  logic signed    [ ROOM_W-1:0] long_cap_base_s4;
-  logic signed    [ ROOM_W-1:0] short_limit_base_s4;
-  logic signed    [ ROOM_W-1:0] short_cap_base_s4;
-  logic                         dq_positive_s5_q;
-  logic                         is_write_s4;
+  pl_slot_entry_t                  slot_s4;
+  copy_status_t                    status_s4;
+  logic                            written_s4;
+  pl_slot_entry_t                  slot_s5_q;
+  copy_status_t                    status_s5_q;
+  logic                            written_s5_q;
+  logic           [SYNDROME_W-1:0] syndrome_s5_q;
+  pl_slot_delta_t                  delta_s4;
+  pl_slot_delta_t                  delta_s5_q;
+  logic signed    [   DELTA_W-1:0] fill_signed_s4;
+  logic signed    [   DELTA_W-1:0] dq_wide_s4;
+  logic signed    [    ROOM_W-1:0] long_base_s4;
+  logic signed    [    ROOM_W-1:0] short_base_s4;
+  logic signed    [    ROOM_W-1:0] long_base_s5_q;
+  logic signed    [    ROOM_W-1:0] short_base_s5_q;
+  logic signed    [    ROOM_W-1:0] position_wide_s4;
+  logic signed    [    ROOM_W-1:0] long_limit_base_s4;
+  logic signed    [    ROOM_W-1:0] long_cap_base_s4;
+  logic signed    [    ROOM_W-1:0] short_limit_base_s4;
+  logic signed    [    ROOM_W-1:0] short_cap_base_s4;
+  logic                            dq_positive_s5_q;
+  logic                            is_write_s4;
 
-  // Take the newest copy of the slot: S7, then S8 (written in the read cycle), then RAM
+  // Take the newest copy of the slot: S7, then S8 (written in the read cycle), then
+  // the corrected RAM word
   always_comb begin
     if (slot_hit_s7_for_s4) begin
-      slot_s4 = slot_after_s7;
+      slot_s4   = slot_after_s7;
+      status_s4 = status_after_s7;
     end else if (slot_hit_s8_for_s4) begin
-      slot_s4 = slot_after_s8_q;
+      slot_s4   = slot_after_s8_q;
+      status_s4 = status_after_s8_q;
     end else begin
-      slot_s4 = ram_read_data;
+      slot_s4   = ram_read_data;
+      status_s4 = ram_read_status;
     end
   end
+
+  // Note a write to the slot since the read. The syndrome then reads 0, because
+  // the word was taken from that write and not from the RAM.
+  assign written_s4 = slot_hit_s8_for_s4 || (slot_hit_s7_for_s4 && write_s7);
 
   // Form the slot delta; table operations move nothing
   assign is_write_s4 = request_s4_q.op == EXP_WRITE;
@@ -271,6 +324,9 @@ module pl_exposure
   always_ff @(posedge clk) begin
     if (valid_s4_q) begin
       slot_s5_q        <= slot_s4;
+      status_s5_q      <= status_s4;
+      written_s5_q     <= written_s4;
+      syndrome_s5_q    <= ram_read_syndrome;
       delta_s5_q       <= delta_s4;
       dq_positive_s5_q <= !dq_s4_q[DQ_W-1] && dq_s4_q != '0;
       long_base_s5_q   <= is_write_s4 ? long_base_s4 : '0;
@@ -282,40 +338,50 @@ module pl_exposure
   // S5: candidates with and without the operation ahead
   // ---------------------------------------------------------------------------
 
-  pl_slot_entry_t slot_s5;
-  pl_slot_entry_t slot_ahead_s5;
-  pl_slot_entry_t slot_alone_s5;
-  pl_slot_entry_t slot_behind_s5;
-  pl_slot_entry_t slot_alone_s6_q;
-  pl_slot_entry_t slot_behind_s6_q;
-  pl_slot_entry_t slot_base_s6_q;
-  logic           owner_ok_s6_q;
-  logic           dq_positive_s6_q;
-  logic           slot_hit_ahead_s6_q;
-  logic           slot_pass_alone_s6_q;
-  logic           slot_pass_behind_s6_q;
-  pl_slot_entry_t slot_candidate_s6;
+  pl_slot_entry_t                  slot_s5;
+  copy_status_t                    status_s5;
+  pl_slot_entry_t                  slot_ahead_s5;
+  pl_slot_entry_t                  slot_alone_s5;
+  pl_slot_entry_t                  slot_behind_s5;
+  pl_slot_entry_t                  slot_alone_s6_q;
+  pl_slot_entry_t                  slot_behind_s6_q;
+  pl_slot_entry_t                  slot_base_s6_q;
+  copy_status_t                    status_base_s6_q;
+  logic                            written_s6_q;
+  logic           [SYNDROME_W-1:0] syndrome_s6_q;
+  logic                            owner_ok_s6_q;
+  logic                            dq_positive_s6_q;
+  logic                            slot_hit_ahead_s6_q;
+  logic                            slot_pass_alone_s6_q;
+  logic                            slot_pass_behind_s6_q;
+  pl_slot_entry_t                  slot_candidate_s6;
 
   // Newest copy including the operation two ahead, now resolving in S7
   assign slot_s5 = slot_hit_s7_for_s5 ? slot_after_s7 : slot_s5_q;
+  assign status_s5 = slot_hit_s7_for_s5 ? status_after_s7 : status_s5_q;
 
   // The operation one ahead, in S6, as it will stand if it commits
   assign slot_ahead_s5 = slot_candidate_s6;
 
-  // Apply this operation's change to a slot copy
+  // Apply this operation's change to a slot copy. A repair takes the held
+  // quantities from the request, not from the copy.
   function automatic pl_slot_entry_t apply_slot(pl_slot_entry_t base, pl_slot_delta_t delta,
                                                 request_t request, logic [ROOM_W-1:0] long_base,
                                                 logic [ROOM_W-1:0] short_base);
     pl_slot_entry_t result;
     result = base;
     if (request.op == EXP_WRITE) begin
+      if (request.repair) begin
+        result.view.open_buy  = request.open_buy;
+        result.view.open_sell = request.open_sell;
+      end
       result.view.long_limit = request.long_limit;
       result.view.short_limit = request.short_limit;
       result.view.position = request.position;
       result.view.account = request.account;
       result.view.symbol = request.symbol;
-      result.long_room = long_base - ROOM_W'(base.view.open_buy);
-      result.short_room = short_base - ROOM_W'(base.view.open_sell);
+      result.long_room = long_base - ROOM_W'(result.view.open_buy);
+      result.short_room = short_base - ROOM_W'(result.view.open_sell);
     end else begin
       result.view.position = base.view.position + delta.position[31:0];
       result.view.open_buy = base.view.open_buy + delta.open_buy[31:0];
@@ -338,15 +404,19 @@ module pl_exposure
       slot_ahead_s5, delta_s5_q, request_s5_q, long_base_s5_q, short_base_s5_q
   );
 
+  // Give a repair a clean status and no operation ahead, because it ignores the copy
   always_ff @(posedge clk) begin
     if (valid_s5_q) begin
       slot_alone_s6_q <= slot_alone_s5;
       slot_behind_s6_q <= slot_behind_s5;
       slot_base_s6_q <= slot_s5;
+      status_base_s6_q <= request_s5_q.repair ? '0 : status_s5;
+      written_s6_q <= written_s5_q || (slot_hit_s7_for_s5 && write_s7);
+      syndrome_s6_q <= request_s5_q.repair ? '0 : syndrome_s5_q;
       owner_ok_s6_q         <= slot_s5.view.account == request_s5_q.account &&
           slot_s5.view.symbol == request_s5_q.symbol;
       dq_positive_s6_q <= dq_positive_s5_q;
-      slot_hit_ahead_s6_q <= slot_hit_s6_for_s5;
+      slot_hit_ahead_s6_q <= slot_hit_s6_for_s5 && !request_s5_q.repair;
       slot_pass_alone_s6_q <= room_left(slot_alone_s5, request_s5_q.side);
       slot_pass_behind_s6_q <= room_left(slot_behind_s5, request_s5_q.side);
     end
@@ -357,9 +427,12 @@ module pl_exposure
   // ---------------------------------------------------------------------------
 
   logic           slot_after_ahead_s6;
+  logic           write_ahead_s6;
   pl_slot_entry_t slot_base_s6;
+  copy_status_t   status_s6;
   pl_slot_entry_t slot_candidate_s7_q;
   pl_slot_entry_t slot_base_s7_q;
+  copy_status_t   status_s7_q;
 
   // The operation ahead commits in S7 this cycle
   assign slot_after_ahead_s6 = slot_hit_ahead_s6_q && commit_s7;
@@ -367,23 +440,49 @@ module pl_exposure
   assign slot_candidate_s6 = slot_after_ahead_s6 ? slot_behind_s6_q : slot_alone_s6_q;
   assign slot_base_s6 = slot_hit_ahead_s6_q ? slot_after_s7 : slot_base_s6_q;
 
+  // Take the status of a write ahead, a write-back included, whichever candidate
+  // this operation uses
+  assign write_ahead_s6 = slot_hit_ahead_s6_q && write_s7;
+  assign status_s6 = write_ahead_s6 ? status_written_s7 : status_base_s6_q;
+
   assign exp_lane_owner_ok_s6 = owner_ok_s6_q;
   assign exp_lane_slot_ok_s6 = !dq_positive_s6_q ||
       (slot_after_ahead_s6 ? slot_pass_behind_s6_q : slot_pass_alone_s6_q);
+  assign exp_lane_corrected_s6 = valid_s6_q && status_s6.corrected;
+  assign exp_lane_uncorrectable_s6 = valid_s6_q && status_s6.uncorrectable;
+  assign exp_lane_syndrome_s6 = (valid_s6_q && !written_s6_q && !write_ahead_s6) ? syndrome_s6_q :
+      '0;
 
   always_ff @(posedge clk) begin
     if (valid_s6_q) begin
       slot_candidate_s7_q <= slot_candidate_s6;
       slot_base_s7_q      <= slot_base_s6;
+      status_s7_q         <= status_s6;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // S7: commit
+  // S7: commit and write-back
   // ---------------------------------------------------------------------------
+
+  // Reads never change the slot, so their commit is ignored. A word met
+  // uncorrectable is never written, whatever the lane decided.
+  assign commit_s7 = valid_s7_q && lane_exp_commit_s7 && request_s7_q.op != EXP_READ &&
+      !status_s7_q.uncorrectable;
+
+  // Write a corrected word back whole, committed or not
+  assign write_back_s7 = valid_s7_q && status_s7_q.corrected;
+  assign write_s7 = commit_s7 || write_back_s7;
 
   assign slot_after_s7 = commit_s7 ? slot_candidate_s7_q : slot_base_s7_q;
   assign exp_lane_slot_s7 = slot_after_s7.view;
+
+  // Pass on the stored word's status, from the write's flips or the copy as met
+  assign status_written_s7 = '{
+          corrected: ram_write_corrected,
+          uncorrectable: ram_write_uncorrectable
+      };
+  assign status_after_s7 = write_s7 ? status_written_s7 : status_s7_q;
 
   // Write the slot, or clear it during initialization
   always_comb begin
@@ -392,15 +491,16 @@ module pl_exposure
       ram_write_addr   = init_index_q;
       ram_write_data   = '0;
     end else begin
-      ram_write_enable = commit_s7;
+      ram_write_enable = write_s7;
       ram_write_addr   = local_index(request_s7_q.slot);
-      ram_write_data   = slot_candidate_s7_q;
+      ram_write_data   = slot_after_s7;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_s7) begin
-      slot_after_s8_q <= slot_candidate_s7_q;
+    if (valid_s7_q) begin
+      slot_after_s8_q   <= slot_after_s7;
+      status_after_s8_q <= status_written_s7;
     end
   end
 
