@@ -5,6 +5,7 @@ rtl/lane/checkers/pl_pair_sequencer_checker.sv
 rtl/lane/checkers/pl_lane_walk_checker.sv
 rtl/lane/checkers/pl_order_table_checker.sv
 rtl/lane/checkers/pl_exposure_checker.sv
+rtl/lane/checkers/pl_exposure_ecc_checker.sv
 rtl/lane/checkers/pl_lane_shared_checker.sv
 rtl/lane/checkers/pl_lane_shared_cover.sv
 rtl/lane/checkers/pl_lane_binds.sv

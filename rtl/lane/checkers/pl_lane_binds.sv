@@ -173,5 +173,30 @@ bind pl_exposure pl_exposure_checker u_exposure_checker (
     .lane_exp_op_s3    (lane_exp_op_s3),
     .valid_s7_q        (valid_s7_q),
     .write_op_s7       (request_s7_q.op),
+    .uncorrectable_s7  (status_s7_q.uncorrectable),
     .lane_exp_commit_s7(lane_exp_commit_s7)
+);
+
+bind pl_exposure pl_exposure_ecc_checker #(
+    .DEPTH(LANE_SLOTS)
+) u_exposure_ecc_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done_q        (init_done_q),
+    .ram_write_enable   (ram_write_enable),
+    .ram_write_addr     (ram_write_addr),
+    .ram_write_word     (u_slot_ram.write_word),
+    .inject_done        (exp_lane_inject_done),
+    .write_corrected    (ram_write_corrected),
+    .write_uncorrectable(ram_write_uncorrectable),
+    .valid_s6_q         (valid_s6_q),
+    .repair_s6          (request_s6_q.repair),
+    .addr_s6            (request_s6_q.slot[SLOT_ADDR_W:1]),
+    .slot_base_s6       (slot_base_s6),
+    .corrected_s6       (exp_lane_corrected_s6),
+    .uncorrectable_s6   (exp_lane_uncorrectable_s6),
+    .syndrome_s6        (exp_lane_syndrome_s6),
+    .valid_s7_q         (valid_s7_q),
+    .repair_s7          (request_s7_q.repair),
+    .uncorrectable_s7   (status_s7_q.uncorrectable)
 );
