@@ -15,6 +15,9 @@ module pl_exposure_tb;
   localparam int unsigned HANDLE_SPACING = 5;
   localparam longint LONG_CAP_MAX = 64'h7FFF_FFFF;
   localparam longint SHORT_CAP_MAX = 64'h8000_0000;
+  localparam int unsigned DATA_BITS = $bits(pl_slot_entry_t);
+  localparam int unsigned CODE_BITS = DATA_BITS + SYNDROME_W;
+  localparam int unsigned VIEW_LSB = DATA_BITS - $bits(pl_slot_view_t);
 
   // Operation kinds the lane presents
   typedef enum int {
@@ -30,6 +33,8 @@ module pl_exposure_tb;
     KIND_READ,
     KIND_WRITE,
     KIND_SET_LIMITS,
+    KIND_REPAIR,
+    KIND_ARM,
     KIND_IDLE
   } kind_e;
 
@@ -51,15 +56,19 @@ module pl_exposure_tb;
     longint      last_cycle;
   } order_t;
 
-  // Slot table entry
+  // Slot table entry, with the bits flipped in its stored codeword and the cycle of
+  // its last write
   typedef struct {
-    int unsigned account;
-    int unsigned symbol;
-    longint      long_limit;
-    longint      short_limit;
-    longint      position;
-    longint      open_buy;
-    longint      open_sell;
+    int unsigned          account;
+    int unsigned          symbol;
+    longint               long_limit;
+    longint               short_limit;
+    longint               position;
+    longint               open_buy;
+    longint               open_sell;
+    logic [CODE_BITS-1:0] flips;
+    longint               last_write;
+    bit                   diverged;
   } slot_t;
 
   // One operation queued by a test
@@ -77,72 +86,92 @@ module pl_exposure_tb;
     longint      long_limit;
     longint      short_limit;
     longint      position;
+    longint      open_buy;
+    longint      open_sell;
+    pl_inject_t  inject;
+    bit          write_commit;
     bit          other_ok;
     int          expect_pass;
   } step_t;
 
   // One request in flight, with what the model expects of it
   typedef struct {
-    bit         valid;
-    bit         decided;
-    int unsigned lane;
-    step_t      step;
-    pl_exp_op_e op;
-    longint     price_before;
-    longint     qty_before;
-    longint     price_after;
-    longint     qty_after;
-    longint     fill;
-    bit         owner_ok;
-    bit         slot_ok;
-    bit         account_ok;
-    bit         port_token;
-    bit         account_token;
-    bit         commit;
-    slot_t      slot_after;
+    bit                   valid;
+    bit                   decided;
+    int unsigned          lane;
+    step_t                step;
+    pl_exp_op_e           op;
+    longint               price_before;
+    longint               qty_before;
+    longint               price_after;
+    longint               qty_after;
+    longint               fill;
+    bit                   owner_ok;
+    bit                   slot_ok;
+    bit                   account_ok;
+    bit                   port_token;
+    bit                   account_token;
+    bit                   commit;
+    bit                   corrected;
+    bit                   uncorrectable;
+    bit                   written;
+    bit                   writes;
+    logic [CODE_BITS-1:0] flips_seen;
+    slot_t                slot_after;
   } request_t;
 
   // DUT connections, one element per lane
-  logic                                                    clk;
-  logic                                                    rst_n;
-  pl_cfg_t                                                 cfg;
-  pl_cfg_t                                                 cfg_next;
-  logic          [       LANES-1:0]                        exp_lane_init_done;
-  logic          [       LANES-1:0]                        lane_exp_valid_s3;
-  pl_exp_op_e    [       LANES-1:0]                        lane_exp_op_s3;
-  logic          [       LANES-1:0][      SLOT_W-1:0]      lane_exp_slot_s3;
-  logic          [       LANES-1:0][   ACCOUNT_W-1:0]      lane_exp_account_s3;
-  logic          [       LANES-1:0]                        lane_exp_side_s3;
-  logic          [       LANES-1:0][    SYMBOL_W-1:0]      lane_exp_symbol_s3;
-  logic          [       LANES-1:0][     PRICE_W-1:0]      lane_exp_held_price_before_s3;
-  logic          [       LANES-1:0][       QTY_W-1:0]      lane_exp_held_qty_before_s3;
-  logic          [       LANES-1:0][     PRICE_W-1:0]      lane_exp_held_price_after_s3;
-  logic          [       LANES-1:0][       QTY_W-1:0]      lane_exp_held_qty_after_s3;
-  logic          [       LANES-1:0][       QTY_W-1:0]      lane_exp_fill_s3;
-  logic          [       LANES-1:0][            31:0]      lane_exp_long_limit_s3;
-  logic          [       LANES-1:0][            31:0]      lane_exp_short_limit_s3;
-  logic          [       LANES-1:0][            31:0]      lane_exp_position_s3;
-  logic          [       LANES-1:0]                        exp_lane_owner_ok_s6;
-  logic          [       LANES-1:0]                        exp_lane_slot_ok_s6;
-  logic          [       LANES-1:0]                        shared_lane_account_ok_s6;
-  logic          [       LANES-1:0]                        lane_consume_s6;
-  logic          [       LANES-1:0][      PORT_W-1:0]      lane_port_s6;
-  logic          [       LANES-1:0][   ACCOUNT_W-1:0]      lane_rate_account_s6;
-  logic          [   NUM_PORTS-1:0]                        shared_lane_port_token;
-  logic          [NUM_ACCOUNTS-1:0]                        shared_lane_account_token;
-  logic          [       LANES-1:0]                        lane_commit_s7;
-  pl_slot_view_t [       LANES-1:0]                        exp_lane_slot_s7;
-  logic          [NUM_ACCOUNTS-1:0][  NOTIONAL_W-1:0]      shared_reg_open_buy;
-  logic          [NUM_ACCOUNTS-1:0][  NOTIONAL_W-1:0]      shared_reg_open_sell;
+  logic                                             clk;
+  logic                                             rst_n;
+  pl_cfg_t                                          cfg;
+  pl_cfg_t                                          cfg_next;
+  logic          [       LANES-1:0]                 exp_lane_init_done;
+  logic          [       LANES-1:0]                 lane_exp_valid_s3;
+  pl_exp_op_e    [       LANES-1:0]                 lane_exp_op_s3;
+  logic          [       LANES-1:0][    SLOT_W-1:0] lane_exp_slot_s3;
+  logic          [       LANES-1:0][ ACCOUNT_W-1:0] lane_exp_account_s3;
+  logic          [       LANES-1:0]                 lane_exp_side_s3;
+  logic          [       LANES-1:0][  SYMBOL_W-1:0] lane_exp_symbol_s3;
+  logic          [       LANES-1:0][   PRICE_W-1:0] lane_exp_held_price_before_s3;
+  logic          [       LANES-1:0][     QTY_W-1:0] lane_exp_held_qty_before_s3;
+  logic          [       LANES-1:0][   PRICE_W-1:0] lane_exp_held_price_after_s3;
+  logic          [       LANES-1:0][     QTY_W-1:0] lane_exp_held_qty_after_s3;
+  logic          [       LANES-1:0][     QTY_W-1:0] lane_exp_fill_s3;
+  logic          [       LANES-1:0][          31:0] lane_exp_long_limit_s3;
+  logic          [       LANES-1:0][          31:0] lane_exp_short_limit_s3;
+  logic          [       LANES-1:0][          31:0] lane_exp_position_s3;
+  logic          [       LANES-1:0]                 lane_exp_repair_s3;
+  logic          [       LANES-1:0][     QTY_W-1:0] lane_exp_open_buy_s3;
+  logic          [       LANES-1:0][     QTY_W-1:0] lane_exp_open_sell_s3;
+  pl_inject_t                                       inject;
+  logic          [       LANES-1:0]                 exp_lane_inject_done;
+  logic          [       LANES-1:0]                 exp_lane_corrected_s6;
+  logic          [       LANES-1:0]                 exp_lane_uncorrectable_s6;
+  logic          [       LANES-1:0][SYNDROME_W-1:0] exp_lane_syndrome_s6;
+  logic          [       LANES-1:0]                 exp_lane_owner_ok_s6;
+  logic          [       LANES-1:0]                 exp_lane_slot_ok_s6;
+  logic          [       LANES-1:0]                 shared_lane_account_ok_s6;
+  logic          [       LANES-1:0]                 lane_consume_s6;
+  logic          [       LANES-1:0][    PORT_W-1:0] lane_port_s6;
+  logic          [       LANES-1:0][ ACCOUNT_W-1:0] lane_rate_account_s6;
+  logic          [   NUM_PORTS-1:0]                 shared_lane_port_token;
+  logic          [NUM_ACCOUNTS-1:0]                 shared_lane_account_token;
+  logic          [       LANES-1:0]                 lane_commit_s7;
+  pl_slot_view_t [       LANES-1:0]                 exp_lane_slot_s7;
+  logic          [NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] shared_reg_open_buy;
+  logic          [NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] shared_reg_open_sell;
 
   // Slot half of each lane
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     pl_exposure #(
+        .LANE      (l),
         .SLOT_DEPTH(SLOT_DEPTH)
     ) u_exposure (
         .clk                        (clk),
         .rst_n                      (rst_n),
         .exp_lane_init_done         (exp_lane_init_done[l]),
+        .lane_exp_inject            (inject),
+        .exp_lane_inject_done       (exp_lane_inject_done[l]),
         .lane_exp_valid_s3          (lane_exp_valid_s3[l]),
         .lane_exp_op_s3             (lane_exp_op_s3[l]),
         .lane_exp_slot_s3           (lane_exp_slot_s3[l]),
@@ -155,8 +184,14 @@ module pl_exposure_tb;
         .lane_exp_long_limit_s3     (lane_exp_long_limit_s3[l]),
         .lane_exp_short_limit_s3    (lane_exp_short_limit_s3[l]),
         .lane_exp_position_s3       (lane_exp_position_s3[l]),
+        .lane_exp_repair_s3         (lane_exp_repair_s3[l]),
+        .lane_exp_open_buy_s3       (lane_exp_open_buy_s3[l]),
+        .lane_exp_open_sell_s3      (lane_exp_open_sell_s3[l]),
         .exp_lane_owner_ok_s6       (exp_lane_owner_ok_s6[l]),
         .exp_lane_slot_ok_s6        (exp_lane_slot_ok_s6[l]),
+        .exp_lane_corrected_s6      (exp_lane_corrected_s6[l]),
+        .exp_lane_uncorrectable_s6  (exp_lane_uncorrectable_s6[l]),
+        .exp_lane_syndrome_s6       (exp_lane_syndrome_s6[l]),
         .lane_exp_commit_s7         (lane_commit_s7[l]),
         .exp_lane_slot_s7           (exp_lane_slot_s7[l])
     );
@@ -190,34 +225,45 @@ module pl_exposure_tb;
   always #1 clk = ~clk;
 
   // Reference model state
-  order_t             orders        [MAX_ORDERS];
-  slot_t              slots         [SLOT_DEPTH];
-  logic        [65:0] open_notional [         2] [NUM_ACCOUNTS];
-  logic        [65:0] shown_notional[      RING] [           2] [NUM_ACCOUNTS];
-  logic        [63:0] limit_ring    [      RING] [           2] [NUM_ACCOUNTS];
-  request_t           in_flight     [      RING] [      LANES];
-  longint             bucket_level  [   BUCKETS];
-  step_t              steps         [         $];
+  order_t                       orders              [MAX_ORDERS];
+  slot_t                        slots               [SLOT_DEPTH];
+  logic        [          65:0] open_notional       [         2] [NUM_ACCOUNTS];
+  logic        [          65:0] shown_notional      [      RING] [           2] [NUM_ACCOUNTS];
+  logic        [          63:0] limit_ring          [      RING] [           2] [NUM_ACCOUNTS];
+  request_t                     in_flight           [      RING] [       LANES];
+  longint                       bucket_level        [   BUCKETS];
+  step_t                        steps               [         $];
+
+  // Injection register as the model sees it, the done pulses it expects, and the
+  // syndromes seen for single data flips
+  pl_inject_t                   model_inject;
+  bit                           done_expected       [      RING] [       LANES];
+  logic        [SYNDROME_W-1:0] column_seen         [ CODE_BITS];
+  bit                           column_known        [ CODE_BITS];
+  int unsigned                  injected_writes;
+  int unsigned                  corrected_reads;
+  int unsigned                  uncorrectable_reads;
+  int unsigned                  repairs;
 
   // Run controls
-  longint             cycle;
-  bit                 running;
-  bit                 blank_next;
-  int unsigned        rng_state;
+  longint                       cycle;
+  bit                           running;
+  bit                           blank_next;
+  int unsigned                  rng_state;
 
   // Results
-  int unsigned        errors;
-  int unsigned        checks;
-  int unsigned        tests_passed;
-  int unsigned        tests_failed;
-  int unsigned        decided;
-  int unsigned        committed;
-  int unsigned        expect_misses;
-  int unsigned        paired_cycles;
-  int unsigned        rate_rejects;
-  longint             init_cycle;
-  bit                 trace;
-  bit                 static_limits;
+  int unsigned                  errors;
+  int unsigned                  checks;
+  int unsigned                  tests_passed;
+  int unsigned                  tests_failed;
+  int unsigned                  decided;
+  int unsigned                  committed;
+  int unsigned                  expect_misses;
+  int unsigned                  paired_cycles;
+  int unsigned                  rate_rejects;
+  longint                       init_cycle;
+  bit                           trace;
+  bit                           static_limits;
 
   // Draw pseudo-random numbers from a fixed seed
   function automatic int unsigned rand32();
@@ -289,15 +335,26 @@ module pl_exposure_tb;
     request.port_token = 1'b0;
     request.account_token = 1'b0;
     request.commit = 1'b0;
+    request.corrected = 1'b0;
+    request.uncorrectable = 1'b0;
+    request.written = 1'b0;
+    request.writes = 1'b0;
+    request.flips_seen = '0;
     request.slot_after = '{default: 0};
     request.lane = step.slot % LANES;
     case (step.kind)
       KIND_NEW, KIND_REPLACE: request.op = EXP_CHECK;
       KIND_READ: request.op = EXP_READ;
-      KIND_WRITE: request.op = EXP_WRITE;
+      KIND_WRITE, KIND_REPAIR: request.op = EXP_WRITE;
       default: request.op = EXP_APPLY;
     endcase
-    if (step.kind == KIND_READ || step.kind == KIND_WRITE) return request;
+
+    // A repair with negative held quantities reconciles them with the orders as they
+    // stand at its presentation
+    if (step.kind == KIND_REPAIR && step.open_buy < 0) begin
+      slot_sums(step.slot, request.step.open_buy, request.step.open_sell);
+    end
+    if (is_table_kind(step.kind)) return request;
 
     order = orders[step.order];
     if (step.kind == KIND_NEW) begin
@@ -399,18 +456,30 @@ module pl_exposure_tb;
 
   // Decide a request three cycles after it was presented, against every earlier commit
   function automatic void decide(ref request_t request, input longint presented);
-    slot_t         slot;
-    longint        dq;
-    logic   [65:0] notional_before;
-    logic   [65:0] notional_after;
-    logic   [66:0] dn;
-    logic   [66:0] room;
-    int            side;
-    logic   [63:0] limit;
-    step_t         step;
+    slot_t              slot;
+    longint             dq;
+    logic        [65:0] notional_before;
+    logic        [65:0] notional_after;
+    logic        [66:0] dn;
+    logic        [66:0] room;
+    int                 side;
+    logic        [63:0] limit;
+    step_t              step;
+    int unsigned        flip_count;
+    bit                 slot_changes;
 
     step = request.step;
     slot = slots[step.slot];
+
+    // Status of the word as the operations ahead left it, and whether it came from
+    // a write still in flight at the read
+    flip_count = $countones(slot.flips);
+    request.written = slot.last_write >= presented;
+    request.flips_seen = slot.flips;
+    request.corrected = step.kind != KIND_REPAIR && flip_count == 1;
+    request.uncorrectable = step.kind != KIND_REPAIR && flip_count > 1;
+    if (request.corrected) corrected_reads++;
+    if (request.uncorrectable) uncorrectable_reads++;
     side = step.side ? 1 : 0;
     dq = request.qty_after - request.qty_before;
     notional_before = 66'(request.price_before) * 66'(request.qty_before);
@@ -441,19 +510,24 @@ module pl_exposure_tb;
     request.port_token = bucket_level[step.port] >= ONE_TOKEN;
     request.account_token = bucket_level[NUM_PORTS+step.account] >= ONE_TOKEN;
 
-    // The lane commits a check only when every resource passes
+    // The lane commits a check only when every resource passes and the slot word is
+    // good. A record still commits, and a refused slot write may or may not.
     case (request.op)
       EXP_CHECK:
       request.commit = request.owner_ok && request.slot_ok && request.account_ok &&
-          request.port_token && request.account_token && step.other_ok;
+          request.port_token && request.account_token && step.other_ok &&
+          !request.uncorrectable;
       EXP_APPLY: request.commit = step.other_ok;
-      EXP_WRITE: request.commit = 1'b1;
+      EXP_WRITE: request.commit = !request.uncorrectable || step.write_commit;
       default: request.commit = 1'b0;
     endcase
+    slot_changes = request.commit && !request.uncorrectable;
 
-    // Apply the commit to the slot and account
+    // Apply the commit to the slot and account; an uncorrectable slot word stays as it is
     if (request.commit && (request.op == EXP_CHECK || request.op == EXP_APPLY)) begin
-      if (!step.side) begin
+      if (!slot_changes) begin
+        slot.diverged = 1'b1;
+      end else if (!step.side) begin
         slot.open_buy = slot.open_buy + dq;
         slot.position = signed32(slot.position + request.fill);
       end else begin
@@ -475,16 +549,66 @@ module pl_exposure_tb;
             ),
             open_notional[side][step.account]
         );
-    end else if (request.op == EXP_WRITE) begin
+    end else if (slot_changes && request.op == EXP_WRITE) begin
       slot.account = step.account;
       slot.symbol = step.symbol;
       slot.long_limit = step.long_limit;
       slot.short_limit = step.short_limit;
       slot.position = signed32(step.position);
+      if (step.kind == KIND_REPAIR) begin
+        longint buy;
+        longint sell;
+        slot_sums(step.slot, buy, sell);
+        slot.open_buy  = step.open_buy;
+        slot.open_sell = step.open_sell;
+        slot.diverged  = slot.open_buy != buy || slot.open_sell != sell;
+        repairs++;
+      end
+    end
+
+    // Write the word whole when it changes or was corrected, taking the injected flips
+    request.writes = (slot_changes && request.op != EXP_READ) || request.corrected;
+    if (request.writes) begin
+      slot.flips = '0;
+      slot.last_write = presented + 4;
+      if (model_inject.armed && model_inject.table_id == MEM_SLOT &&
+          model_inject.lane == 1'(request.lane) &&
+          model_inject.index == MEM_INDEX_W'(step.slot / LANES)) begin
+        for (int k = 0; k < 2; k++)
+        if (model_inject.enable[k]) slot.flips[model_inject.position[k]] ^= 1'b1;
+        model_inject.armed = 1'b0;
+        done_expected[int'((presented+4)%RING)][request.lane] = 1'b1;
+        injected_writes++;
+        if (trace)
+          $display(
+              "trace %0d: injection into slot %0d, %0d bits",
+              cycle,
+              step.slot,
+              $countones(
+                  slot.flips
+              )
+          );
+      end
     end
     slots[step.slot]   = slot;
     request.slot_after = slot;
     decided++;
+  endfunction
+
+  // Held quantities of a slot's live orders
+  function automatic void slot_sums(int unsigned slot, output longint buy, output longint sell);
+    buy  = 0;
+    sell = 0;
+    for (int o = 0; o < MAX_ORDERS; o++) begin
+      if (!orders[o].live || orders[o].slot != slot) continue;
+      if (orders[o].side) sell += held_qty(orders[o]);
+      else buy += held_qty(orders[o]);
+    end
+  endfunction
+
+  // Table requests: reads, writes and repairs
+  function automatic bit is_table_kind(kind_e kind);
+    return kind == KIND_READ || kind == KIND_WRITE || kind == KIND_REPAIR;
   endfunction
 
   // Compare one slot entry from the DUT with the model
@@ -520,6 +644,70 @@ module pl_exposure_tb;
         expected.open_buy,
         expected.open_sell
         ));
+  endfunction
+
+  // Slot view as the desk sees it
+  function automatic pl_slot_view_t to_view(slot_t slot);
+    pl_slot_view_t view;
+    view.long_limit = 32'(slot.long_limit);
+    view.short_limit = 32'(slot.short_limit);
+    view.position = 32'(slot.position);
+    view.open_buy = 32'(slot.open_buy);
+    view.open_sell = 32'(slot.open_sell);
+    view.account = ACCOUNT_W'(slot.account);
+    view.symbol = SYMBOL_W'(slot.symbol);
+    return view;
+  endfunction
+
+  // Compare a table request's slot view: an uncorrectable word read from the RAM shows its
+  // raw data bits, one taken from a write in flight the bits as written
+  function automatic void compare_table_view(pl_slot_view_t seen, request_t request, string what);
+    pl_slot_view_t expected;
+    expected = to_view(request.slot_after);
+    if (request.uncorrectable && !request.written) begin
+      expected = expected ^ request.flips_seen[DATA_BITS-1:VIEW_LSB];
+    end
+    expect_true(seen == expected, $sformatf("%s: slot view %h, model %h", what, seen, expected));
+  endfunction
+
+  // Syndrome of a flip mask where the model can tell it: check bits are the unit columns,
+  // and a data bit's column is taken from its first single flip
+  function automatic void check_syndrome(logic [SYNDROME_W-1:0] seen, request_t request,
+                                         string what);
+    logic [ CODE_BITS-1:0] flips;
+    logic [SYNDROME_W-1:0] expected;
+    bit                    known;
+    flips = request.flips_seen;
+    if (request.step.kind == KIND_REPAIR || (!request.corrected && !request.uncorrectable) ||
+        request.written) begin
+      expect_true(seen == '0, $sformatf("%s: syndrome %h, model 0", what, seen));
+      return;
+    end
+    expected = '0;
+    known = 1'b1;
+    for (int b = 0; b < int'(CODE_BITS); b++) begin
+      if (!flips[b]) continue;
+      if (b >= int'(DATA_BITS)) expected[b-DATA_BITS] ^= 1'b1;
+      else if (column_known[b]) expected ^= column_seen[b];
+      else known = 1'b0;
+    end
+    if (known) begin
+      expect_true(seen == expected, $sformatf("%s: syndrome %h, model %h", what, seen, expected));
+    end else if (request.corrected) begin
+      int b;
+      b = 0;
+      while (!flips[b]) b++;
+      expect_true($countones(seen) >= 3 && ^seen, $sformatf(
+                  "%s: syndrome %h of data bit %0d is no data column", what, seen, b));
+      for (int other = 0; other < int'(DATA_BITS); other++)
+      expect_true(!column_known[other] || column_seen[other] != seen, $sformatf(
+                  "%s: data bits %0d and %0d share syndrome %h", what, b, other, seen));
+      column_seen[b]  = seen;
+      column_known[b] = 1'b1;
+    end else begin
+      expect_true(seen != '0 && !(^seen), $sformatf(
+                  "%s: syndrome %h of a double flip is not of even weight", what, seen));
+    end
   endfunction
 
   // Describe a request for messages
@@ -576,23 +764,43 @@ module pl_exposure_tb;
   function automatic void check_decision(request_t request, longint presented);
     int unsigned l;
     l = request.lane;
+
+    // Status of the copy the request uses
+    expect_true(
+        exp_lane_corrected_s6[l] == request.corrected &&
+                    exp_lane_uncorrectable_s6[l] == request.uncorrectable,
+        $sformatf(
+        "%s: corrected %0b uncorrectable %0b, model %0b %0b",
+        describe(
+            request, presented
+        ),
+        exp_lane_corrected_s6[l],
+        exp_lane_uncorrectable_s6[l],
+        request.corrected,
+        request.uncorrectable
+        ));
+    check_syndrome(exp_lane_syndrome_s6[l], request, describe(request, presented));
     if (request.op != EXP_CHECK) return;
-    expect_true(exp_lane_owner_ok_s6[l] == request.owner_ok, $sformatf(
-                "%s: owner ok %0b, model %0b",
-                describe(
-                    request, presented
-                ),
-                exp_lane_owner_ok_s6[l],
-                request.owner_ok
-                ));
-    expect_true(exp_lane_slot_ok_s6[l] == request.slot_ok, $sformatf(
-                "%s: slot ok %0b, model %0b",
-                describe(
-                    request, presented
-                ),
-                exp_lane_slot_ok_s6[l],
-                request.slot_ok
-                ));
+
+    // Owner and slot results of an uncorrectable word are free
+    if (!request.uncorrectable) begin
+      expect_true(exp_lane_owner_ok_s6[l] == request.owner_ok, $sformatf(
+                  "%s: owner ok %0b, model %0b",
+                  describe(
+                      request, presented
+                  ),
+                  exp_lane_owner_ok_s6[l],
+                  request.owner_ok
+                  ));
+      expect_true(exp_lane_slot_ok_s6[l] == request.slot_ok, $sformatf(
+                  "%s: slot ok %0b, model %0b",
+                  describe(
+                      request, presented
+                  ),
+                  exp_lane_slot_ok_s6[l],
+                  request.slot_ok
+                  ));
+    end
     if (shared_lane_account_ok_s6[l] != request.account_ok && errors < MAX_ERRORS) begin
       int unsigned a;
       int unsigned d;
@@ -609,7 +817,7 @@ module pl_exposure_tb;
                 shared_lane_account_ok_s6[l],
                 request.account_ok
                 ));
-    if (request.step.expect_pass >= 0) begin
+    if (request.step.expect_pass >= 0 && !request.uncorrectable) begin
       bit passed;
       passed = request.owner_ok && request.slot_ok && request.account_ok && request.port_token &&
           request.account_token;
@@ -645,6 +853,9 @@ module pl_exposure_tb;
     lane_exp_long_limit_s3[l] <= 32'(request.step.long_limit);
     lane_exp_short_limit_s3[l] <= 32'(request.step.short_limit);
     lane_exp_position_s3[l] <= 32'(request.step.position);
+    lane_exp_repair_s3[l] <= request.step.kind == KIND_REPAIR;
+    lane_exp_open_buy_s3[l] <= QTY_W'(request.step.open_buy);
+    lane_exp_open_sell_s3[l] <= QTY_W'(request.step.open_sell);
   endtask
 
   // Idle lanes carry random values, which the DUT must ignore
@@ -656,27 +867,26 @@ module pl_exposure_tb;
     lane_exp_held_qty_after_s3[l] <= QTY_W'(rand32());
     lane_exp_held_price_after_s3[l] <= PRICE_W'(rand32());
     lane_exp_fill_s3[l] <= QTY_W'(rand32());
+    lane_exp_repair_s3[l] <= 1'(rand32());
+    lane_exp_open_buy_s3[l] <= QTY_W'(rand32());
+    lane_exp_open_sell_s3[l] <= QTY_W'(rand32());
   endtask
 
   // Two requests of one cycle must meet the pairing rule
   function automatic void check_pair(request_t first, request_t second);
     expect_true(first.lane != second.lane, $sformatf(
                 "test error: %s paired in its own lane", describe(second, cycle + 1)));
-    expect_true(first.op != EXP_READ && first.op != EXP_WRITE && second.op != EXP_READ &&
+    expect_true(
+        first.op != EXP_READ && first.op != EXP_WRITE && second.op != EXP_READ &&
                     second.op != EXP_WRITE,
-                $sformatf("test error: %s paired with a table request", describe(second, cycle + 1)
-                ));
-    expect_true(first.step.account != second.step.account, $sformatf(
-                "test error: %s paired on the account of the other lane",
-                describe(
-                    second, cycle + 1
-                )
-                ));
-    expect_true(first.op != EXP_CHECK || second.op != EXP_CHECK ||
-                    first.step.port != second.step.port,
-                $sformatf(
-                "test error: %s paired on the port of the other lane", describe(second, cycle + 1)
-                ));
+        $sformatf("test error: %s paired with a table request", describe(second, cycle + 1)));
+    expect_true(
+        first.step.account != second.step.account, $sformatf(
+        "test error: %s paired on the account of the other lane", describe(second, cycle + 1)));
+    expect_true(
+        first.op != EXP_CHECK || second.op != EXP_CHECK || first.step.port != second.step.port,
+        $sformatf("test error: %s paired on the port of the other lane", describe(second, cycle + 1)
+        ));
   endfunction
 
   // One clock of the driver, model and checks
@@ -689,6 +899,43 @@ module pl_exposure_tb;
 
     if (running) begin
       int unsigned slot_index;
+      bit          arm_now;
+      bit          done_now;
+      bit          done_next;
+
+      // Check the injection done pulses of this cycle
+      done_now  = 1'b0;
+      done_next = 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        expect_true(exp_lane_inject_done[l] == done_expected[int'(cycle%RING)][l], $sformatf(
+                    "lane %0d injection done %0b, model %0b",
+                    l,
+                    exp_lane_inject_done[l],
+                    done_expected[int'(cycle%RING)][l]
+                    ));
+        done_now = done_now || done_expected[int'(cycle%RING)][l];
+        done_next = done_next || done_expected[int'((cycle+1)%RING)][l];
+        done_expected[int'(cycle%RING)][l] = 1'b0;
+      end
+
+      // Write the injection register ahead of this cycle's decisions, which are the first
+      // whose writes it can reach. The register disarms at the end of a done cycle, so a
+      // value written in that cycle, or in the one before, is lost.
+      arm_now = !blank_next && steps.size() != 0 && steps[0].kind == KIND_ARM;
+      if (arm_now) begin
+        step_t step;
+        step = steps.pop_front();
+        inject <= step.inject;
+        if (!done_now && !done_next) model_inject = step.inject;
+        if (trace)
+          $display(
+              "trace %0d: injection register %s%s",
+              cycle,
+              step.inject.armed ? "armed" : "disarmed",
+              (done_now || done_next) ? ", lost to a done" : ""
+          );
+      end
+      if (|exp_lane_inject_done) inject.armed <= 1'b0;
 
       // Record the limits the DUT samples in this cycle
       for (int a = 0; a < NUM_ACCOUNTS; a++) begin
@@ -707,15 +954,22 @@ module pl_exposure_tb;
           decide(request, cycle - 2);
           request.decided = 1'b1;
           if (request.op == EXP_CHECK && request.owner_ok && request.slot_ok &&
-              request.account_ok && request.step.other_ok && !request.commit)
+              request.account_ok && request.step.other_ok && !request.uncorrectable &&
+              !request.commit)
             rate_rejects++;
           in_flight[slot_index][l] = request;
           lane_consume_s6[l] <= request.commit && request.op == EXP_CHECK;
           lane_port_s6[l] <= PORT_W'(request.step.port);
           lane_rate_account_s6[l] <= ACCOUNT_W'(request.step.account);
           if (trace)
-            $display("trace %0d: decided %s commit %0b", cycle, describe(request, cycle - 2),
-                     request.commit);
+            $display(
+                "trace %0d: decided %s commit %0b",
+                cycle,
+                describe(
+                    request, cycle - 2
+                ),
+                request.commit
+            );
         end else begin
           lane_port_s6[l] <= PORT_W'(rand32());
           lane_rate_account_s6[l] <= ACCOUNT_W'(rand32());
@@ -729,6 +983,10 @@ module pl_exposure_tb;
           check_decision(in_flight[slot_index][l], cycle - 3);
           lane_commit_s7[l] <= in_flight[slot_index][l].commit;
         end else begin
+          expect_true(
+              !exp_lane_corrected_s6[l] && !exp_lane_uncorrectable_s6[l] &&
+                          exp_lane_syndrome_s6[l] == '0,
+              $sformatf("lane %0d: memory status without a request", l));
           lane_commit_s7[l] <= 1'b0;
         end
       end
@@ -738,8 +996,8 @@ module pl_exposure_tb;
       for (int l = 0; l < LANES; l++) begin
         if (in_flight[slot_index][l].valid) begin
           if (in_flight[slot_index][l].op != EXP_APPLY && in_flight[slot_index][l].op != EXP_CHECK)
-            compare_slot(exp_lane_slot_s7[l], in_flight[slot_index][l].slot_after, describe(
-                         in_flight[slot_index][l], cycle - 4));
+            compare_table_view(exp_lane_slot_s7[l], in_flight[slot_index][l], describe(
+                               in_flight[slot_index][l], cycle - 4));
           in_flight[slot_index][l].valid = 1'b0;
         end
       end
@@ -766,7 +1024,9 @@ module pl_exposure_tb;
 
       // Next requests: one, or two in different lanes
       for (int l = 0; l < LANES; l++) in_flight[int'((cycle+1)%RING)][l].valid = 1'b0;
-      if (!blank_next && steps.size() != 0 && steps[0].kind == KIND_IDLE) begin
+      if (arm_now) begin
+        for (int l = 0; l < LANES; l++) present_idle(l);
+      end else if (!blank_next && steps.size() != 0 && steps[0].kind == KIND_IDLE) begin
         void'(steps.pop_front());
         for (int l = 0; l < LANES; l++) present_idle(l);
       end else if (!blank_next && steps.size() != 0 && steps[0].kind == KIND_SET_LIMITS) begin
@@ -789,8 +1049,7 @@ module pl_exposure_tb;
         for (int l = 0; l < LANES; l++) present_idle(l);
         in_flight[int'((cycle+1)%RING)][request.lane] = request;
         present(request);
-        if (request.step.kind != KIND_READ && request.step.kind != KIND_WRITE)
-          orders[request.step.order].last_cycle = cycle + 1;
+        if (!is_table_kind(request.step.kind)) orders[request.step.order].last_cycle = cycle + 1;
         if (pair) begin
           in_flight[int'((cycle+1)%RING)][second.lane] = second;
           present(second);
@@ -820,7 +1079,10 @@ module pl_exposure_tb;
       orders[o] = '{default: 0};
       orders[o].last_cycle = -100;
     end
-    for (int s = 0; s < SLOT_DEPTH; s++) slots[s] = '{default: 0};
+    for (int s = 0; s < SLOT_DEPTH; s++) begin
+      slots[s] = '{default: 0};
+      slots[s].last_write = -100;
+    end
     for (int side = 0; side < 2; side++)
       for (int a = 0; a < NUM_ACCOUNTS; a++) begin
         open_notional[side][a] = '0;
@@ -829,6 +1091,9 @@ module pl_exposure_tb;
     for (int r = 0; r < RING; r++) for (int l = 0; l < LANES; l++) in_flight[r][l].valid = 1'b0;
     steps.delete();
     blank_next = 1'b0;
+    inject <= '0;
+    model_inject = '0;
+    for (int r = 0; r < RING; r++) for (int l = 0; l < LANES; l++) done_expected[r][l] = 1'b0;
     open_buckets();
     repeat (4) @(posedge clk);
 
@@ -841,10 +1106,14 @@ module pl_exposure_tb;
       @(negedge clk);
       init_cycle++;
     end
-    expect_true(&exp_lane_init_done && init_cycle >= SLOT_DEPTH / LANES - 1 &&
+    expect_true(
+        &exp_lane_init_done && init_cycle >= SLOT_DEPTH / LANES - 1 &&
                     init_cycle <= SLOT_DEPTH / LANES + 2,
-                $sformatf("initialization done after %0d cycles, each lane holds %0d slots",
-                          init_cycle, SLOT_DEPTH / LANES));
+        $sformatf(
+        "initialization done after %0d cycles, each lane holds %0d slots",
+        init_cycle,
+        SLOT_DEPTH / LANES
+        ));
     cycle   = 0;
     running = 1'b1;
   endtask
@@ -914,6 +1183,10 @@ module pl_exposure_tb;
     step.long_limit = 0;
     step.short_limit = 0;
     step.position = 0;
+    step.open_buy = 0;
+    step.open_sell = 0;
+    step.inject = '0;
+    step.write_commit = 1'b0;
     step.other_ok = 1'b1;
     step.expect_pass = -1;
     return step;
@@ -931,6 +1204,43 @@ module pl_exposure_tb;
     step.short_limit = short_limit;
     step.position = position;
     steps.push_back(step);
+  endfunction
+
+  // A repair writes every field, the held quantities included
+  function automatic void queue_repair(int unsigned slot, int unsigned account, int unsigned symbol,
+                                       longint long_limit, longint short_limit, longint position,
+                                       longint open_buy, longint open_sell);
+    queue_write(slot, account, symbol, long_limit, short_limit, position);
+    steps[$].kind = KIND_REPAIR;
+    steps[$].open_buy = open_buy;
+    steps[$].open_sell = open_sell;
+  endfunction
+
+  // Injection register writes: any value, or an arming on a slot with one or two codeword
+  // positions (a negative position is not enabled)
+  function automatic void queue_inject(pl_inject_t value);
+    step_t step;
+    step = blank_step();
+    step.kind = KIND_ARM;
+    step.inject = value;
+    steps.push_back(step);
+  endfunction
+
+  function automatic pl_inject_t slot_injection(int unsigned slot, int first, int second);
+    pl_inject_t value;
+    value = '0;
+    value.armed = 1'b1;
+    value.table_id = MEM_SLOT;
+    value.lane = 1'(slot % LANES);
+    value.index = MEM_INDEX_W'(slot / LANES);
+    value.enable = {second >= 0, first >= 0};
+    value.position[0] = CODE_POS_W'((first >= 0) ? first : 0);
+    value.position[1] = CODE_POS_W'((second >= 0) ? second : 0);
+    return value;
+  endfunction
+
+  function automatic void queue_arm(int unsigned slot, int first, int second);
+    queue_inject(slot_injection(slot, first, second));
   endfunction
 
   function automatic void queue_limits(int unsigned account, longint unsigned buy_limit,
@@ -1004,5 +1314,6 @@ module pl_exposure_tb;
   endfunction
 
   `include "pl_exposure_tests.svh"
+  `include "pl_exposure_ecc_tests.svh"
 
 endmodule

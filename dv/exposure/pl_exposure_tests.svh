@@ -45,15 +45,17 @@ function automatic void check_model_sums();
         orders[o]
     ));
   end
+  // A slot left alone by a record on an uncorrectable word no longer adds up
   for (int s = 0; s < SLOT_DEPTH; s++)
-  expect_true(slot_buy[s] == slots[s].open_buy && slot_sell[s] == slots[s].open_sell, $sformatf(
-              "model slot %0d open %0d/%0d, orders hold %0d/%0d",
-              s,
-              slots[s].open_buy,
-              slots[s].open_sell,
-              slot_buy[s],
-              slot_sell[s]
-              ));
+  if (!slots[s].diverged)
+    expect_true(slot_buy[s] == slots[s].open_buy && slot_sell[s] == slots[s].open_sell, $sformatf(
+                "model slot %0d open %0d/%0d, orders hold %0d/%0d",
+                s,
+                slots[s].open_buy,
+                slots[s].open_sell,
+                slot_buy[s],
+                slot_sell[s]
+                ));
   for (int side = 0; side < 2; side++)
   for (int a = 0; a < NUM_ACCOUNTS; a++)
   expect_true(notional[side][a] == open_notional[side][a], $sformatf(
@@ -819,8 +821,8 @@ endfunction
 
 // Lane of the slot a step works on
 function automatic int unsigned step_lane(step_t step);
-  return ((step.kind == KIND_NEW || step.kind == KIND_READ || step.kind == KIND_WRITE) ?
-      step.slot : orders[step.order].slot) % LANES;
+  return ((step.kind == KIND_NEW || is_table_kind(step.kind)) ? step.slot :
+          orders[step.order].slot) % LANES;
 endfunction
 
 function automatic bit step_checks(step_t step);
@@ -1031,6 +1033,11 @@ initial begin
   if (test_name == "directed" || test_name == "reset") test_reset_traffic();
   if (test_name == "lanes" || test_name == "lane_accounts") test_lane_accounts();
   if (test_name == "lanes" || test_name == "lane_buckets") test_lane_buckets();
+  if (test_name == "ecc" || test_name == "ecc_single") test_ecc_single();
+  if (test_name == "ecc" || test_name == "ecc_double") test_ecc_double();
+  if (test_name == "ecc" || test_name == "ecc_distances") test_ecc_distances();
+  if (test_name == "ecc" || test_name == "ecc_injection") test_ecc_injection();
+  if (test_name == "ecc" || test_name == "ecc_repair") test_ecc_repair();
   if (test_name == "random") test_random(requests, pair_percent, tight_buckets);
 
   $display("exposure testbench: %0d checks, %0d errors, %0d requests decided", checks, errors,
