@@ -58,8 +58,9 @@ module pl_exposure
 
   // Status carried with each slot copy
   typedef struct packed {
-    logic corrected;
-    logic uncorrectable;
+    logic                  corrected;
+    logic                  uncorrectable;
+    logic [SYNDROME_W-1:0] syndrome;
   } copy_status_t;
 
   // ---------------------------------------------------------------------------
@@ -150,15 +151,15 @@ module pl_exposure
   // ---------------------------------------------------------------------------
 
   // An operation in S7 resolves its result this cycle. The same slot further back
-  // takes that result in place of its own older copy.
+  // takes the word it writes in place of its own older copy. A word left alone is
+  // not taken, because the RAM read behind it returns the same word, and returns
+  // it with the raw bits and syndrome of an uncorrectable error.
   logic slot_hit_s7_for_s4;
   logic slot_hit_s8_for_s4;
   logic slot_hit_s7_for_s5;
   logic slot_hit_s6_for_s5;
 
-  // Compare a cycle early, when the two operations sit one stage further up. Take
-  // S8 only from a write, because an operation that left the word alone holds the
-  // copy that the RAM read returns.
+  // Compare a cycle early, when the two operations sit one stage further up
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_hit_s7_for_s4 <= 1'b0;
@@ -180,7 +181,6 @@ module pl_exposure
 
   pl_slot_entry_t                   ram_read_data;
   copy_status_t                     ram_read_status;
-  logic           [ SYNDROME_W-1:0] ram_read_syndrome;
   logic                             ram_write_enable;
   logic           [SLOT_ADDR_W-1:0] ram_write_addr;
   pl_slot_entry_t                   ram_write_data;
@@ -188,7 +188,8 @@ module pl_exposure
   logic                             ram_write_uncorrectable;
 
   pl_slot_entry_t                   slot_after_s7;
-  copy_status_t                     status_after_s7;
+  logic                             forward_s7_for_s4;
+  logic                             forward_s7_for_s5;
   copy_status_t                     status_written_s7;
   pl_slot_entry_t                   slot_after_s8_q;
   copy_status_t                     status_after_s8_q;
@@ -214,7 +215,7 @@ module pl_exposure
       .ram_exp_read_data          (ram_read_data),
       .ram_exp_read_corrected     (ram_read_status.corrected),
       .ram_exp_read_uncorrectable (ram_read_status.uncorrectable),
-      .ram_exp_read_syndrome      (ram_read_syndrome),
+      .ram_exp_read_syndrome      (ram_read_status.syndrome),
       .exp_ram_next_valid         (valid_s6_q),
       .exp_ram_next_addr          (local_index(request_s6_q.slot)),
       .exp_ram_write_enable       (ram_write_enable),
@@ -243,35 +244,34 @@ module pl_exposure
   // S4: slot forwarding, deltas
   // ---------------------------------------------------------------------------
 
-  pl_slot_entry_t                  slot_s4;
-  copy_status_t                    status_s4;
-  logic                            written_s4;
-  pl_slot_entry_t                  slot_s5_q;
-  copy_status_t                    status_s5_q;
-  logic                            written_s5_q;
-  logic           [SYNDROME_W-1:0] syndrome_s5_q;
-  pl_slot_delta_t                  delta_s4;
-  pl_slot_delta_t                  delta_s5_q;
-  logic signed    [   DELTA_W-1:0] fill_signed_s4;
-  logic signed    [   DELTA_W-1:0] dq_wide_s4;
-  logic signed    [    ROOM_W-1:0] long_base_s4;
-  logic signed    [    ROOM_W-1:0] short_base_s4;
-  logic signed    [    ROOM_W-1:0] long_base_s5_q;
-  logic signed    [    ROOM_W-1:0] short_base_s5_q;
-  logic signed    [    ROOM_W-1:0] position_wide_s4;
-  logic signed    [    ROOM_W-1:0] long_limit_base_s4;
-  logic signed    [    ROOM_W-1:0] long_cap_base_s4;
-  logic signed    [    ROOM_W-1:0] short_limit_base_s4;
-  logic signed    [    ROOM_W-1:0] short_cap_base_s4;
-  logic                            dq_positive_s5_q;
-  logic                            is_write_s4;
+  pl_slot_entry_t               slot_s4;
+  copy_status_t                 status_s4;
+  pl_slot_entry_t               slot_s5_q;
+  copy_status_t                 status_s5_q;
+  pl_slot_delta_t               delta_s4;
+  pl_slot_delta_t               delta_s5_q;
+  logic signed    [DELTA_W-1:0] fill_signed_s4;
+  logic signed    [DELTA_W-1:0] dq_wide_s4;
+  logic signed    [ ROOM_W-1:0] long_base_s4;
+  logic signed    [ ROOM_W-1:0] short_base_s4;
+  logic signed    [ ROOM_W-1:0] long_base_s5_q;
+  logic signed    [ ROOM_W-1:0] short_base_s5_q;
+  logic signed    [ ROOM_W-1:0] position_wide_s4;
+  logic signed    [ ROOM_W-1:0] long_limit_base_s4;
+  logic signed    [ ROOM_W-1:0] long_cap_base_s4;
+  logic signed    [ ROOM_W-1:0] short_limit_base_s4;
+  logic signed    [ ROOM_W-1:0] short_cap_base_s4;
+  logic                         dq_positive_s5_q;
+  logic                         is_write_s4;
 
   // Take the newest copy of the slot: S7, then S8 (written in the read cycle), then
   // the corrected RAM word
+  assign forward_s7_for_s4 = slot_hit_s7_for_s4 && write_s7;
+
   always_comb begin
-    if (slot_hit_s7_for_s4) begin
+    if (forward_s7_for_s4) begin
       slot_s4   = slot_after_s7;
-      status_s4 = status_after_s7;
+      status_s4 = status_written_s7;
     end else if (slot_hit_s8_for_s4) begin
       slot_s4   = slot_after_s8_q;
       status_s4 = status_after_s8_q;
@@ -280,10 +280,6 @@ module pl_exposure
       status_s4 = ram_read_status;
     end
   end
-
-  // Note a write to the slot since the read. The syndrome then reads 0, because
-  // the word was taken from that write and not from the RAM.
-  assign written_s4 = slot_hit_s8_for_s4 || (slot_hit_s7_for_s4 && write_s7);
 
   // Form the slot delta; table operations move nothing
   assign is_write_s4 = request_s4_q.op == EXP_WRITE;
@@ -325,8 +321,6 @@ module pl_exposure
     if (valid_s4_q) begin
       slot_s5_q        <= slot_s4;
       status_s5_q      <= status_s4;
-      written_s5_q     <= written_s4;
-      syndrome_s5_q    <= ram_read_syndrome;
       delta_s5_q       <= delta_s4;
       dq_positive_s5_q <= !dq_s4_q[DQ_W-1] && dq_s4_q != '0;
       long_base_s5_q   <= is_write_s4 ? long_base_s4 : '0;
@@ -338,27 +332,26 @@ module pl_exposure
   // S5: candidates with and without the operation ahead
   // ---------------------------------------------------------------------------
 
-  pl_slot_entry_t                  slot_s5;
-  copy_status_t                    status_s5;
-  pl_slot_entry_t                  slot_ahead_s5;
-  pl_slot_entry_t                  slot_alone_s5;
-  pl_slot_entry_t                  slot_behind_s5;
-  pl_slot_entry_t                  slot_alone_s6_q;
-  pl_slot_entry_t                  slot_behind_s6_q;
-  pl_slot_entry_t                  slot_base_s6_q;
-  copy_status_t                    status_base_s6_q;
-  logic                            written_s6_q;
-  logic           [SYNDROME_W-1:0] syndrome_s6_q;
-  logic                            owner_ok_s6_q;
-  logic                            dq_positive_s6_q;
-  logic                            slot_hit_ahead_s6_q;
-  logic                            slot_pass_alone_s6_q;
-  logic                            slot_pass_behind_s6_q;
-  pl_slot_entry_t                  slot_candidate_s6;
+  pl_slot_entry_t slot_s5;
+  copy_status_t   status_s5;
+  pl_slot_entry_t slot_ahead_s5;
+  pl_slot_entry_t slot_alone_s5;
+  pl_slot_entry_t slot_behind_s5;
+  pl_slot_entry_t slot_alone_s6_q;
+  pl_slot_entry_t slot_behind_s6_q;
+  pl_slot_entry_t slot_base_s6_q;
+  copy_status_t   status_base_s6_q;
+  logic           owner_ok_s6_q;
+  logic           dq_positive_s6_q;
+  logic           slot_hit_ahead_s6_q;
+  logic           slot_pass_alone_s6_q;
+  logic           slot_pass_behind_s6_q;
+  pl_slot_entry_t slot_candidate_s6;
 
   // Newest copy including the operation two ahead, now resolving in S7
-  assign slot_s5 = slot_hit_s7_for_s5 ? slot_after_s7 : slot_s5_q;
-  assign status_s5 = slot_hit_s7_for_s5 ? status_after_s7 : status_s5_q;
+  assign forward_s7_for_s5 = slot_hit_s7_for_s5 && write_s7;
+  assign slot_s5 = forward_s7_for_s5 ? slot_after_s7 : slot_s5_q;
+  assign status_s5 = forward_s7_for_s5 ? status_written_s7 : status_s5_q;
 
   // The operation one ahead, in S6, as it will stand if it commits
   assign slot_ahead_s5 = slot_candidate_s6;
@@ -411,8 +404,6 @@ module pl_exposure
       slot_behind_s6_q <= slot_behind_s5;
       slot_base_s6_q <= slot_s5;
       status_base_s6_q <= request_s5_q.repair ? '0 : status_s5;
-      written_s6_q <= written_s5_q || (slot_hit_s7_for_s5 && write_s7);
-      syndrome_s6_q <= request_s5_q.repair ? '0 : syndrome_s5_q;
       owner_ok_s6_q         <= slot_s5.view.account == request_s5_q.account &&
           slot_s5.view.symbol == request_s5_q.symbol;
       dq_positive_s6_q <= dq_positive_s5_q;
@@ -432,17 +423,17 @@ module pl_exposure
   copy_status_t   status_s6;
   pl_slot_entry_t slot_candidate_s7_q;
   pl_slot_entry_t slot_base_s7_q;
-  copy_status_t   status_s7_q;
+  logic           corrected_s7_q;
+  logic           uncorrectable_s7_q;
 
   // The operation ahead commits in S7 this cycle
   assign slot_after_ahead_s6 = slot_hit_ahead_s6_q && commit_s7;
 
-  assign slot_candidate_s6 = slot_after_ahead_s6 ? slot_behind_s6_q : slot_alone_s6_q;
-  assign slot_base_s6 = slot_hit_ahead_s6_q ? slot_after_s7 : slot_base_s6_q;
-
-  // Take the status of a write ahead, a write-back included, whichever candidate
-  // this operation uses
+  // Take the word and status of a write ahead, a write-back included. The candidate
+  // built on this operation's own copy serves when the write does not commit.
   assign write_ahead_s6 = slot_hit_ahead_s6_q && write_s7;
+  assign slot_candidate_s6 = slot_after_ahead_s6 ? slot_behind_s6_q : slot_alone_s6_q;
+  assign slot_base_s6 = write_ahead_s6 ? slot_after_s7 : slot_base_s6_q;
   assign status_s6 = write_ahead_s6 ? status_written_s7 : status_base_s6_q;
 
   assign exp_lane_owner_ok_s6 = owner_ok_s6_q;
@@ -450,14 +441,14 @@ module pl_exposure
       (slot_after_ahead_s6 ? slot_pass_behind_s6_q : slot_pass_alone_s6_q);
   assign exp_lane_corrected_s6 = valid_s6_q && status_s6.corrected;
   assign exp_lane_uncorrectable_s6 = valid_s6_q && status_s6.uncorrectable;
-  assign exp_lane_syndrome_s6 = (valid_s6_q && !written_s6_q && !write_ahead_s6) ? syndrome_s6_q :
-      '0;
+  assign exp_lane_syndrome_s6 = valid_s6_q ? status_s6.syndrome : '0;
 
   always_ff @(posedge clk) begin
     if (valid_s6_q) begin
       slot_candidate_s7_q <= slot_candidate_s6;
       slot_base_s7_q      <= slot_base_s6;
-      status_s7_q         <= status_s6;
+      corrected_s7_q      <= status_s6.corrected;
+      uncorrectable_s7_q  <= status_s6.uncorrectable;
     end
   end
 
@@ -468,21 +459,22 @@ module pl_exposure
   // Reads never change the slot, so their commit is ignored. A word met
   // uncorrectable is never written, whatever the lane decided.
   assign commit_s7 = valid_s7_q && lane_exp_commit_s7 && request_s7_q.op != EXP_READ &&
-      !status_s7_q.uncorrectable;
+      !uncorrectable_s7_q;
 
   // Write a corrected word back whole, committed or not
-  assign write_back_s7 = valid_s7_q && status_s7_q.corrected;
+  assign write_back_s7 = valid_s7_q && corrected_s7_q;
   assign write_s7 = commit_s7 || write_back_s7;
 
   assign slot_after_s7 = commit_s7 ? slot_candidate_s7_q : slot_base_s7_q;
   assign exp_lane_slot_s7 = slot_after_s7.view;
 
-  // Pass on the stored word's status, from the write's flips or the copy as met
+  // Pass on the status that the write's flips give the stored word. The syndrome
+  // reads 0, because the word is taken from the write and not from the RAM.
   assign status_written_s7 = '{
           corrected: ram_write_corrected,
-          uncorrectable: ram_write_uncorrectable
+          uncorrectable: ram_write_uncorrectable,
+          syndrome: '0
       };
-  assign status_after_s7 = write_s7 ? status_written_s7 : status_s7_q;
 
   // Write the slot, or clear it during initialization
   always_comb begin

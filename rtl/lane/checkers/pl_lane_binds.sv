@@ -173,7 +173,7 @@ bind pl_exposure pl_exposure_checker u_exposure_checker (
     .lane_exp_op_s3    (lane_exp_op_s3),
     .valid_s7_q        (valid_s7_q),
     .write_op_s7       (request_s7_q.op),
-    .uncorrectable_s7  (status_s7_q.uncorrectable),
+    .uncorrectable_s7  (uncorrectable_s7_q),
     .lane_exp_commit_s7(lane_exp_commit_s7)
 );
 
@@ -198,5 +198,5 @@ bind pl_exposure pl_exposure_ecc_checker #(
     .syndrome_s6        (exp_lane_syndrome_s6),
     .valid_s7_q         (valid_s7_q),
     .repair_s7          (request_s7_q.repair),
-    .uncorrectable_s7   (status_s7_q.uncorrectable)
+    .uncorrectable_s7   (uncorrectable_s7_q)
 );
