@@ -34,34 +34,43 @@ module pl_exposure_slot_ram
     $error("pl_exposure_slot_ram: %0d check bits do not fit the syndrome", CHECK_W);
   end
 
-  logic [ CODE_W-1:0]                 read_word;
-  logic [ CODE_W-1:0]                 write_word;
-  logic [CHECK_W-1:0]                 write_check;
-  logic [CHECK_W-1:0]                 read_syndrome;
-  logic [ CODE_W-1:0]                 flip_mask;
+  logic [     CODE_W-1:0]                 read_word;
+  logic [     CODE_W-1:0]                 write_word;
+  logic [    CHECK_W-1:0]                 write_check;
+  logic [    CHECK_W-1:0]                 read_syndrome;
+  logic [     CODE_W-1:0]                 flip_mask;
 
   // ---------------------------------------------------------------------------
   // Injection
   // ---------------------------------------------------------------------------
 
-  logic                               inject_match;
-  logic                               inject_apply;
-  logic                               inject_hit_q;
-  logic                               inject_spent_q;
-  logic [        1:0]                 inject_enable_q;
-  logic [        1:0][CODE_POS_W-1:0] inject_position_q;
-  logic                               inject_corrected_q;
-  logic                               inject_uncorrectable_q;
-  logic [        1:0]                 flip_valid;
-  logic                               flip_cancel;
+  logic                                   inject_match;
+  logic                                   inject_apply;
+  logic                                   inject_repeat;
+  logic                                   inject_hit_q;
+  logic                                   inject_spent_q;
+  logic [            1:0]                 inject_enable_q;
+  logic [            1:0][CODE_POS_W-1:0] inject_position_q;
+  logic                                   inject_corrected_q;
+  logic                                   inject_uncorrectable_q;
+  logic [MEM_INDEX_W-1:0]                 inject_index_q;
+  logic [            1:0]                 inject_request_q;
+  logic [            1:0]                 flip_valid;
+  logic                                   flip_cancel;
 
-  // Match the operation that writes in the next cycle. The write that takes the
-  // flips, and every cycle until the register is seen disarmed, match nothing more,
-  // so that one arming flips one write.
+  // Match the operation that writes in the next cycle. One arming flips one write,
+  // so the register value that took the flips matches nothing more in the write
+  // cycle, nor in the cycles after it until the register is seen disarmed. A value
+  // written over it before the write is a new arming and can match in the write
+  // cycle, as it can in the other lane.
   assign inject_apply = inject_hit_q && exp_ram_write_enable;
+  assign inject_repeat = inject_apply && exp_ram_inject.index == inject_index_q &&
+      exp_ram_inject.enable == inject_request_q &&
+      exp_ram_inject.position == inject_position_q;
   assign inject_match = exp_ram_next_valid && exp_ram_inject.armed &&
       exp_ram_inject.table_id == MEM_SLOT && exp_ram_inject.lane == 1'(LANE) &&
-      exp_ram_inject.index == MEM_INDEX_W'(exp_ram_next_addr) && !inject_spent_q && !inject_apply;
+      exp_ram_inject.index == MEM_INDEX_W'(exp_ram_next_addr) && !inject_spent_q &&
+      !inject_repeat;
 
   // Drop positions past the codeword and cancel equal ones
   for (genvar k = 0; k < 2; k++) begin : g_flip
@@ -83,6 +92,8 @@ module pl_exposure_slot_ram
   always_ff @(posedge clk) begin
     if (inject_match) begin
       inject_enable_q        <= flip_valid & {2{!flip_cancel}};
+      inject_request_q       <= exp_ram_inject.enable;
+      inject_index_q         <= exp_ram_inject.index;
       inject_position_q      <= exp_ram_inject.position;
       inject_corrected_q     <= ^flip_valid;
       inject_uncorrectable_q <= &flip_valid && !flip_cancel;
