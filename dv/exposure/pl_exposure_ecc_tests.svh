@@ -383,3 +383,34 @@ task automatic test_ecc_repair();
   expect_ecc_counts(start, 6, 1, 5, 9);
   finish_test("ecc_repair", errors_at_start);
 endtask
+
+// One injection register write or repair in random traffic. Broken slots are
+// repaired with the held quantities of their orders, others sometimes with more, but
+// never less, or releases would take them below zero.
+function automatic void random_ecc_step(int unsigned slot_count, int unsigned account_count);
+  int broken;
+  broken = -1;
+  for (int s = 0; s < int'(slot_count); s++)
+  if ($countones(slots[s].flips) > 1 || slots[s].diverged) broken = s;
+  if (broken >= 0 && chance(40)) begin
+    queue_idle(3);
+    queue_repair(broken, slots[broken].account, slots[broken].symbol, 50 + rand_below(400),
+                 50 + rand_below(400), signed32(slots[broken].position), -1, -1);
+  end else if (chance(85)) begin
+    pl_inject_t value;
+    int         first;
+    int         second;
+    first  = rand_below(CODE_BITS);
+    second = chance(30) ? (chance(5) ? first : rand_below(CODE_BITS)) : -1;
+    value  = slot_injection(rand_below(slot_count), first, second);
+    if (chance(4)) value.table_id = MEM_ENTRY;
+    if (chance(4)) value.armed = 1'b0;
+    queue_inject(value);
+  end else begin
+    int unsigned slot;
+    slot = rand_below(slot_count);
+    queue_idle(3);
+    queue_repair(slot, rand_below(account_count), slot, 50 + rand_below(400), 50 + rand_below(400),
+                 signed32(slots[slot].position), -1 - rand_below(200), -1 - rand_below(200));
+  end
+endfunction

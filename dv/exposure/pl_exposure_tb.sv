@@ -237,6 +237,7 @@ module pl_exposure_tb;
   // Injection register as the model sees it, the done pulses it expects, and the
   // syndromes seen for single data flips
   pl_inject_t                   model_inject;
+  pl_inject_t                   consumed_inject     [      RING];
   bit                           done_expected       [      RING] [       LANES];
   logic        [SYNDROME_W-1:0] column_seen         [ CODE_BITS];
   bit                           column_known        [ CODE_BITS];
@@ -349,10 +350,12 @@ module pl_exposure_tb;
       default: request.op = EXP_APPLY;
     endcase
 
-    // A repair with negative held quantities reconciles them with the orders as they
-    // stand at its presentation
+    // A repair with a negative held quantity -1 - k writes k more than the orders hold
+    // at its presentation
     if (step.kind == KIND_REPAIR && step.open_buy < 0) begin
       slot_sums(step.slot, request.step.open_buy, request.step.open_sell);
+      request.step.open_buy += -1 - step.open_buy;
+      request.step.open_sell += -1 - step.open_sell;
     end
     if (is_table_kind(step.kind)) return request;
 
@@ -576,6 +579,7 @@ module pl_exposure_tb;
           model_inject.index == MEM_INDEX_W'(step.slot / LANES)) begin
         for (int k = 0; k < 2; k++)
         if (model_inject.enable[k]) slot.flips[model_inject.position[k]] ^= 1'b1;
+        consumed_inject[int'((presented+4)%RING)] = model_inject;
         model_inject.armed = 1'b0;
         done_expected[int'((presented+4)%RING)][request.lane] = 1'b1;
         injected_writes++;
@@ -920,21 +924,27 @@ module pl_exposure_tb;
 
       // Write the injection register ahead of this cycle's decisions, which are the first
       // whose writes it can reach. The register disarms at the end of a done cycle, so a
-      // value written in that cycle, or in the one before, is lost.
+      // value written in that cycle is lost, and one written in the cycle before reaches
+      // the writes of this cycle's decisions alone. Written again with the value that
+      // takes the flips in the next cycle, it reaches none.
       arm_now = !blank_next && steps.size() != 0 && steps[0].kind == KIND_ARM;
       if (arm_now) begin
         step_t step;
+        bit    lost;
         step = steps.pop_front();
         inject <= step.inject;
-        if (!done_now && !done_next) model_inject = step.inject;
+        lost = done_now || (done_next && step.inject.armed && step.inject[$bits(pl_inject_t)-2:0] ==
+                            consumed_inject[int'((cycle+1)%RING)][$bits(pl_inject_t)-2:0]);
+        if (!lost) model_inject = step.inject;
         if (trace)
           $display(
               "trace %0d: injection register %s%s",
               cycle,
               step.inject.armed ? "armed" : "disarmed",
-              (done_now || done_next) ? ", lost to a done" : ""
+              lost ? ", lost to a done" : ""
           );
       end
+      if (done_now) model_inject.armed = 1'b0;
       if (|exp_lane_inject_done) inject.armed <= 1'b0;
 
       // Record the limits the DUT samples in this cycle
@@ -1313,7 +1323,7 @@ module pl_exposure_tb;
     steps.push_back(step);
   endfunction
 
-  `include "pl_exposure_tests.svh"
   `include "pl_exposure_ecc_tests.svh"
+  `include "pl_exposure_tests.svh"
 
 endmodule

@@ -897,12 +897,15 @@ endfunction
 
 // Random traffic on a few slots, accounts and ports, adjacent whenever possible and in
 // both lanes of a cycle as often as the pairing rule allows
-task automatic test_random(int unsigned requests, int unsigned pair_percent, bit tight_buckets);
+task automatic test_random(int unsigned requests, int unsigned pair_percent, bit tight_buckets,
+                           int unsigned inject_percent);
   int unsigned errors_at_start;
   int unsigned slot_count;
   int unsigned account_count;
   int unsigned port_count;
+  ecc_counts_t ecc_start;
   errors_at_start = errors;
+  ecc_start = ecc_counts();
   reset_all();
   slot_count = 6;
   account_count = 3;
@@ -939,6 +942,7 @@ task automatic test_random(int unsigned requests, int unsigned pair_percent, bit
       step.long_limit = chance(5) ? 64'hFFFF_FFFF : 50 + rand_below(400);
       step.short_limit = chance(5) ? 64'hFFFF_FFFF : 50 + rand_below(400);
       step.position = signed32(slots[slot].position + rand_below(21) - 10);
+      step.write_commit = chance(50);
       steps.push_back(step);
     end else if (choice < 4) begin
       step = blank_step();
@@ -950,6 +954,8 @@ task automatic test_random(int unsigned requests, int unsigned pair_percent, bit
       account = rand_below(account_count);
       set_account_limits(account, 20000 + rand_below(400000), 20000 + rand_below(400000));
       queue_idle(1);
+    end else if (choice >= 6 && choice < 6 + inject_percent) begin
+      random_ecc_step(slot_count, account_count);
     end else begin
       int unsigned lane;
       lane = rand_below(LANES);
@@ -989,6 +995,16 @@ task automatic test_random(int unsigned requests, int unsigned pair_percent, bit
   $display("  random: %0d paired cycles, %0d rate rejects", paired_cycles, rate_rejects);
   expect_true(pair_percent == 0 || paired_cycles > requests / 20, "too few paired cycles");
   expect_true(!tight_buckets || rate_rejects > requests / 100, "too few rate rejects");
+  if (inject_percent != 0) begin
+    ecc_counts_t now;
+    now = ecc_counts();
+    $display(
+        "  random: %0d injected writes, %0d corrected and %0d uncorrectable words met, %0d repairs",
+        now.injected - ecc_start.injected, now.corrected - ecc_start.corrected,
+        now.uncorrectable - ecc_start.uncorrectable, now.repaired - ecc_start.repaired);
+    expect_ecc_counts(ecc_start, requests / 1000, requests / 1000, requests / 1000,
+                      requests / 1000);
+  end
   finish_test("random", errors_at_start);
 endtask
 
@@ -998,6 +1014,7 @@ initial begin
   int unsigned seed;
   int unsigned requests;
   int unsigned pair_percent;
+  int unsigned inject_percent;
   bit tight_buckets;
   errors = 0;
   paired_cycles = 0;
@@ -1015,6 +1032,7 @@ initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   if (!$value$plusargs("requests=%d", requests)) requests = 20000;
   if (!$value$plusargs("pairs=%d", pair_percent)) pair_percent = 0;
+  if (!$value$plusargs("inject=%d", inject_percent)) inject_percent = 0;
   tight_buckets = $test$plusargs("tight_buckets");
   trace = $test$plusargs("trace");
   static_limits = $test$plusargs("static_limits");
@@ -1038,7 +1056,7 @@ initial begin
   if (test_name == "ecc" || test_name == "ecc_distances") test_ecc_distances();
   if (test_name == "ecc" || test_name == "ecc_injection") test_ecc_injection();
   if (test_name == "ecc" || test_name == "ecc_repair") test_ecc_repair();
-  if (test_name == "random") test_random(requests, pair_percent, tight_buckets);
+  if (test_name == "random") test_random(requests, pair_percent, tight_buckets, inject_percent);
 
   $display("exposure testbench: %0d checks, %0d errors, %0d requests decided", checks, errors,
            decided);

@@ -1,10 +1,12 @@
 # Exposure and shared lane state tests
 
 EXPOSURE_BUILD := build/exposure
-EXPOSURE_TB := dv/exposure/pl_exposure_tb.sv dv/exposure/pl_exposure_tests.svh
+EXPOSURE_TB := dv/exposure/pl_exposure_tb.sv dv/exposure/pl_exposure_tests.svh \
+  dv/exposure/pl_exposure_ecc_tests.svh
 EXPOSURE_SOURCES := rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f \
   rtl/lane/checkers.f 2>/dev/null)
-EXPOSURE_TESTS := directed lanes random random-fixed-limits random-paired random-paired-tight
+EXPOSURE_TESTS := directed lanes random random-fixed-limits random-paired random-paired-tight \
+  ecc random-ecc
 
 TESTS += $(addprefix test-exposure-,$(EXPOSURE_TESTS))
 TEST_BUILDS += build-exposure
@@ -57,3 +59,13 @@ test-exposure-random-paired-tight: build-test-exposure-random-paired-tight
 	$(EXPOSURE_BUILD)/Vtb +test=random +seed=8 +requests=40000 +pairs=70 +tight_buckets
 	$(EXPOSURE_BUILD)/Vtb +test=random +seed=9 +requests=40000 +pairs=70 +tight_buckets \
 	  +static_limits
+
+# Single and double flips planted through the injection port in every field, met by every
+# operation kind and through every forwarding distance, injection timing and repairs
+test-exposure-ecc: build-test-exposure-ecc
+	$(EXPOSURE_BUILD)/Vtb +test=ecc +seed=1
+
+# Random traffic with injected flips and repairs, one request a cycle and paired
+test-exposure-random-ecc: build-test-exposure-random-ecc
+	$(EXPOSURE_BUILD)/Vtb +test=random +seed=10 +requests=30000 +inject=4
+	$(EXPOSURE_BUILD)/Vtb +test=random +seed=11 +requests=30000 +pairs=70 +inject=4
