@@ -48,7 +48,6 @@ module pl_exposure_slot_ram
   logic                                   inject_apply;
   logic                                   inject_repeat;
   logic                                   inject_hit_q;
-  logic                                   inject_spent_q;
   logic [            1:0]                 inject_enable_q;
   logic [            1:0][CODE_POS_W-1:0] inject_position_q;
   logic                                   inject_corrected_q;
@@ -60,17 +59,15 @@ module pl_exposure_slot_ram
 
   // Match the operation that writes in the next cycle. One arming flips one write,
   // so the register value that took the flips matches nothing more in the write
-  // cycle, nor in the cycles after it until the register is seen disarmed. A value
-  // written over it before the write is a new arming and can match in the write
-  // cycle, as it can in the other lane.
+  // cycle, the last before the register reads 0. A value written over it is a new
+  // arming and can match in that cycle, as it can in the other lane.
   assign inject_apply = inject_hit_q && exp_ram_write_enable;
   assign inject_repeat = inject_apply && exp_ram_inject.index == inject_index_q &&
       exp_ram_inject.enable == inject_request_q &&
       exp_ram_inject.position == inject_position_q;
   assign inject_match = exp_ram_next_valid && exp_ram_inject.armed &&
       exp_ram_inject.table_id == MEM_SLOT && exp_ram_inject.lane == 1'(LANE) &&
-      exp_ram_inject.index == MEM_INDEX_W'(exp_ram_next_addr) && !inject_spent_q &&
-      !inject_repeat;
+      exp_ram_inject.index == MEM_INDEX_W'(exp_ram_next_addr) && !inject_repeat;
 
   // Drop positions past the codeword and cancel equal ones
   for (genvar k = 0; k < 2; k++) begin : g_flip
@@ -81,11 +78,9 @@ module pl_exposure_slot_ram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_hit_q   <= 1'b0;
-      inject_spent_q <= 1'b0;
+      inject_hit_q <= 1'b0;
     end else begin
-      inject_hit_q   <= inject_match;
-      inject_spent_q <= exp_ram_inject.armed && (inject_spent_q || inject_apply);
+      inject_hit_q <= inject_match;
     end
   end
 
