@@ -327,8 +327,36 @@ task automatic test_ecc_injection();
     $display("  second arming %0d cycles after the first write's request: %0d errors so far",
              gap + 1, errors);
   end
+
+  // A new arming written in the cycle before another arming's done reaches a write one
+  // cycle after the done, in either lane, unless it repeats the value that took the flips
+  $display("test ecc injection: re-arming in the cycle before a done");
+  for (int target = 0; target < 3; target++) begin
+    int unsigned first_slot;
+    int unsigned second_slot;
+    first_slot  = 30 + 4 * target;
+    second_slot = (target == 0) ? first_slot + 2 : (target == 1) ? first_slot + 1 : first_slot;
+    queue_write(first_slot, 4, first_slot, 1000, 1000, 0);
+    queue_write(second_slot, 4, second_slot, 1000, 1000, 0);
+    queue_idle(4);
+    queue_arm(first_slot, 23, -1);
+    queue_new(400 + 10 * target, first_slot, 4, 0, first_slot, 10, 10, 1'b1, 1);
+    queue_new(401 + 10 * target, second_slot, 4, 1, second_slot, 10, 10, 1'b1, 1);
+    queue_idle(2);
+    if (target == 2) queue_arm(first_slot, 23, -1);
+    else queue_arm(second_slot, 24, 25);
+    queue_idle(6);
+    queue_read(first_slot);
+    queue_read(second_slot);
+    queue_inject('0);
+    wait_drained();
+    $display(
+        "  second arming %s: %0d errors so far",
+        (target == 0) ? "in the same lane" : (target == 1) ? "in the other lane" : "repeating the first",
+        errors);
+  end
   check_model_sums();
-  expect_ecc_counts(start, 15, 8, 10, 0);
+  expect_ecc_counts(start, 17, 9, 12, 0);
   finish_test("ecc_injection", errors_at_start);
 endtask
 
