@@ -69,3 +69,22 @@ test-exposure-ecc: build-test-exposure-ecc
 test-exposure-random-ecc: build-test-exposure-random-ecc
 	$(EXPOSURE_BUILD)/Vtb +test=random +seed=10 +requests=30000 +inject=4
 	$(EXPOSURE_BUILD)/Vtb +test=random +seed=11 +requests=30000 +pairs=70 +inject=4
+
+# The directed and random slot ECC tests in four-state simulation, where an unknown value
+# from a register without reset would reach a status, a done pulse or a RAM write
+TESTS += test-exposure-ecc-4state
+.PHONY: test-exposure-ecc-4state build-test-exposure-ecc-4state
+
+$(EXPOSURE_BUILD)/4state/files.f: rtl/pl_pkg.sv rtl/common/files.f rtl/lane/files.f \
+  rtl/lane/checkers.f
+	@mkdir -p $(@D)
+	@{ echo rtl/pl_pkg.sv; cat rtl/common/files.f rtl/lane/files.f rtl/lane/checkers.f; \
+	  echo +incdir+dv/exposure; echo dv/exposure/pl_exposure_tb.sv; } >$@
+
+build-test-exposure-ecc-4state: $(EXPOSURE_BUILD)/4state/files.f
+	$(call SIM4_ELAB_CMD,$<,pl_exposure_tb)
+
+test-exposure-ecc-4state: build-test-exposure-ecc-4state
+	$(call SIM4_RUN_CMD,$(EXPOSURE_BUILD)/4state/files.f,pl_exposure_tb,1) +test=ecc +seed=1
+	$(call SIM4_RUN_CMD,$(EXPOSURE_BUILD)/4state/files.f,pl_exposure_tb,1) +test=random +seed=12 \
+	  +requests=10000 +pairs=70 +inject=4
