@@ -30,14 +30,13 @@ module pl_exposure_slot_ram
     output logic                            ram_exp_write_uncorrectable
 );
 
-  if (CHECK_W > SYNDROME_W) begin : g_check_width
-    $error("pl_exposure_slot_ram: %0d check bits do not fit the syndrome", CHECK_W);
+  if (CHECK_W != SYNDROME_W) begin : g_check_width
+    $error("pl_exposure_slot_ram: %0d check bits, but a syndrome of %0d", CHECK_W, SYNDROME_W);
   end
 
   logic [     CODE_W-1:0]                 read_word;
   logic [     CODE_W-1:0]                 write_word;
   logic [    CHECK_W-1:0]                 write_check;
-  logic [    CHECK_W-1:0]                 read_syndrome;
   logic [     CODE_W-1:0]                 flip_mask;
 
   // ---------------------------------------------------------------------------
@@ -142,11 +141,9 @@ module pl_exposure_slot_ram
       .data         (read_word[DATA_W-1:0]),
       .check        (read_word[CODE_W-1:DATA_W]),
       .data_out     (ram_exp_read_data),
-      .syndrome     (read_syndrome),
+      .syndrome     (ram_exp_read_syndrome),
       .corrected    (ram_exp_read_corrected),
       .uncorrectable(ram_exp_read_uncorrectable)
   );
-
-  assign ram_exp_read_syndrome = SYNDROME_W'(read_syndrome);
 
 endmodule

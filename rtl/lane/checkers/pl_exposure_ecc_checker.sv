@@ -16,6 +16,7 @@ module pl_exposure_ecc_checker
     input logic                            ram_write_enable,
     input logic           [    ADDR_W-1:0] ram_write_addr,
     input logic           [    CODE_W-1:0] ram_write_word,
+    input pl_slot_entry_t                  ram_write_data,
     input logic                            inject_done,
     input logic                            write_corrected,
     input logic                            write_uncorrectable,
@@ -31,37 +32,71 @@ module pl_exposure_ecc_checker
     input logic                            uncorrectable_s7
 );
 
-  logic           [ CODE_W-1:0] shadow_q              [DEPTH];
-  logic           [ CODE_W-1:0] stored_s6;
-  pl_slot_entry_t               written_data;
-  logic           [CHECK_W-1:0] written_syndrome;
-  logic                         written_corrected;
-  logic                         written_uncorrectable;
-  pl_slot_entry_t               stored_data;
-  logic           [CHECK_W-1:0] stored_syndrome;
-  logic                         stored_corrected;
-  logic                         stored_uncorrectable;
+  typedef logic [DATA_W-1:0][CHECK_W-1:0] columns_t;
+
+  // Decoded codeword
+  typedef struct packed {
+    pl_slot_entry_t     data;
+    logic [CHECK_W-1:0] syndrome;
+    logic               corrected;
+    logic               uncorrectable;
+  } decoded_t;
+
+  logic     [CODE_W-1:0] shadow_q  [DEPTH];
+  logic     [CODE_W-1:0] stored_s6;
+  decoded_t              written;
+  decoded_t              stored;
+
+  // Gather the data columns of the code
+  function automatic columns_t data_columns();
+    columns_t columns;
+    for (int unsigned index = 0; index < DATA_W; index++) begin
+      columns[index] = CHECK_W'(pl_secded_pkg::column(DATA_W, index));
+    end
+    return columns;
+  endfunction
+
+  localparam columns_t COLUMNS = data_columns();
+
+  // Decode a codeword here, because a decoder instance would sit under the codec's
+  // own bound checker, and a bind cannot reach into a bound instance
+  function automatic decoded_t decode(logic [CODE_W-1:0] word);
+    decoded_t              result;
+    logic     [DATA_W-1:0] data;
+    logic                  matched;
+    data = word[DATA_W-1:0];
+    result.syndrome = word[CODE_W-1:DATA_W];
+    for (int i = 0; i < int'(DATA_W); i++) begin
+      if (data[i]) result.syndrome = result.syndrome ^ COLUMNS[i];
+    end
+    matched = $countones(result.syndrome) == 1;
+    for (int i = 0; i < int'(DATA_W); i++) begin
+      if (result.syndrome == COLUMNS[i]) begin
+        data[i] = !data[i];
+        matched = 1'b1;
+      end
+    end
+    result.data = data;
+    result.corrected = matched;
+    result.uncorrectable = result.syndrome != '0 && !matched;
+    return result;
+  endfunction
 
   // Decode every word as it is written
-  pl_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_written (
-      .data         (ram_write_word[DATA_W-1:0]),
-      .check        (ram_write_word[CODE_W-1:DATA_W]),
-      .data_out     (written_data),
-      .syndrome     (written_syndrome),
-      .corrected    (written_corrected),
-      .uncorrectable(written_uncorrectable)
-  );
+  assign written = decode(ram_write_word);
 
   // A write is a codeword unless it takes the injected flips
   assert property (@(posedge clk) disable iff (!rst_n) ram_write_enable && !inject_done |->
-      written_syndrome == '0)
+      written.syndrome == '0)
   else $error("pl_exposure_ecc_checker: slot RAM write is not a codeword");
 
   assert property (@(posedge clk) disable iff (!rst_n) ram_write_enable |->
-      written_corrected == write_corrected && written_uncorrectable == write_uncorrectable)
+      written.corrected == write_corrected && written.uncorrectable == write_uncorrectable)
   else $error("pl_exposure_ecc_checker: status passed on differs from the word written");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write_enable &&
+      !written.uncorrectable |-> written.data == ram_write_data)
+  else $error("pl_exposure_ecc_checker: slot RAM write does not decode to its data");
 
   assert property (@(posedge clk) disable iff (!rst_n) inject_done |->
       init_done_q && ram_write_enable)
@@ -82,30 +117,20 @@ module pl_exposure_ecc_checker
   // Read the shadow as it stands once the operation ahead has written
   assign stored_s6 = (ram_write_enable && ram_write_addr == addr_s6) ? ram_write_word :
       shadow_q[addr_s6];
-
-  pl_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_stored (
-      .data         (stored_s6[DATA_W-1:0]),
-      .check        (stored_s6[CODE_W-1:DATA_W]),
-      .data_out     (stored_data),
-      .syndrome     (stored_syndrome),
-      .corrected    (stored_corrected),
-      .uncorrectable(stored_uncorrectable)
-  );
+  assign stored = decode(stored_s6);
 
   // Status and copy at the decision match the serial order
   assert property (@(posedge clk) disable iff (!rst_n) valid_s6_q && !repair_s6 |->
-      corrected_s6 == stored_corrected && uncorrectable_s6 == stored_uncorrectable)
+      corrected_s6 == stored.corrected && uncorrectable_s6 == stored.uncorrectable)
   else $error("pl_exposure_ecc_checker: copy status differs from the stored word");
 
   assert property (@(posedge clk) disable iff (!rst_n) valid_s6_q && !repair_s6 &&
-      !stored_uncorrectable |-> slot_base_s6 == stored_data)
+      !stored.uncorrectable |-> slot_base_s6 == stored.data)
   else $error("pl_exposure_ecc_checker: copy differs from the stored word");
 
   // The syndrome is the stored word's, or 0 for a word taken from a write in flight
   assert property (@(posedge clk) disable iff (!rst_n) valid_s6_q && !repair_s6 |->
-      syndrome_s6 == '0 || syndrome_s6 == SYNDROME_W'(stored_syndrome))
+      syndrome_s6 == '0 || syndrome_s6 == stored.syndrome)
   else $error("pl_exposure_ecc_checker: syndrome differs from the stored word");
 
   assert property (@(posedge clk) disable iff (!rst_n) !corrected_s6 && !uncorrectable_s6 |->

@@ -186,6 +186,7 @@ bind pl_exposure pl_exposure_ecc_checker #(
     .ram_write_enable   (ram_write_enable),
     .ram_write_addr     (ram_write_addr),
     .ram_write_word     (u_slot_ram.write_word),
+    .ram_write_data     (ram_write_data),
     .inject_done        (exp_lane_inject_done),
     .write_corrected    (ram_write_corrected),
     .write_uncorrectable(ram_write_uncorrectable),
