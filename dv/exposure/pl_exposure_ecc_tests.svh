@@ -60,6 +60,16 @@ function automatic void expect_ecc_counts(ecc_counts_t start, int unsigned injec
       ));
 endfunction
 
+// Expect a part of a test to have flipped exactly the given number of writes
+function automatic void expect_injections(ecc_counts_t start, int unsigned injected, string what);
+  expect_true(injected_writes - start.injected == injected, $sformatf(
+              "%s: %0d writes took flips, the test plants %0d",
+              what,
+              injected_writes - start.injected,
+              injected
+              ));
+endfunction
+
 // A single flip in every field and in the check bits, met by reads and checks, then
 // written back
 task automatic test_ecc_single();
@@ -112,6 +122,7 @@ task automatic test_ecc_single();
   wait_drained();
   check_model_sums();
   expect_ecc_counts(start, $size(ECC_POSITIONS) + 2, $size(ECC_POSITIONS) + 2, 0, 0);
+  expect_injections(start, $size(ECC_POSITIONS) + 2, "single flips");
   finish_test("ecc_single", errors_at_start);
 endtask
 
@@ -164,6 +175,7 @@ task automatic test_ecc_double();
   end
   check_model_sums();
   expect_ecc_counts(start, $size(pairs), 0, 6 * $size(pairs), $size(pairs));
+  expect_injections(start, $size(pairs), "double flips");
   finish_test("ecc_double", errors_at_start);
 endtask
 
@@ -228,6 +240,7 @@ task automatic test_ecc_distances();
     end
   end
   expect_ecc_counts(start, case_count - 6, 12, 12, 0);
+  expect_injections(start, case_count - 6, "distances");
   finish_test("ecc_distances", errors_at_start);
 endtask
 
@@ -236,10 +249,12 @@ endtask
 task automatic test_ecc_injection();
   int unsigned errors_at_start;
   ecc_counts_t start;
+  ecc_counts_t part;
   pl_inject_t  value;
   errors_at_start = errors;
   start = ecc_counts();
   $display("test ecc injection: arming against writes in flight");
+  part = ecc_counts();
   reset_all();
   set_account_limits(4, 64'hFFFF_FFFF, 64'hFFFF_FFFF);
   for (int lead = 0; lead < 5; lead++) begin
@@ -258,7 +273,9 @@ task automatic test_ecc_injection();
     $display("  arming %0d cycles after the write's request: %0d errors so far", lead + 1, errors);
   end
 
+  expect_injections(part, 5, "arming against writes in flight");
   $display("test ecc injection: one write per arming");
+  part = ecc_counts();
   for (int gap = 0; gap < 4; gap++) begin
     int unsigned slot;
     slot = 20 + 2 * gap;
@@ -272,7 +289,9 @@ task automatic test_ecc_injection();
     wait_drained();
   end
 
+  expect_injections(part, 4, "one write per arming");
   $display("test ecc injection: a rejected check on a clean word does not take the flips");
+  part = ecc_counts();
   queue_write(40, 4, 40, 1000, 1000, 0);
   queue_arm(40, 11, -1);
   queue_new(200, 40, 4, 0, 40, 10, 10, 1'b0, 1);
@@ -282,7 +301,9 @@ task automatic test_ecc_injection();
   queue_read(40);
   wait_drained();
 
+  expect_injections(part, 1, "a rejected check");
   $display("test ecc injection: other tables, the other lane, equal positions, disarming");
+  part = ecc_counts();
   value = slot_injection(42, 12, 13);
   value.table_id = MEM_ENTRY;
   queue_inject(value);
@@ -293,8 +314,10 @@ task automatic test_ecc_injection();
   queue_arm(43, 12, 13);
   queue_write(42, 4, 42, 1000, 1000, 0);
   queue_write(43, 4, 43, 1000, 1000, 0);
+  queue_idle(4);
   queue_arm(44, 14, 14);
   queue_write(44, 4, 44, 1000, 1000, 0);
+  queue_idle(4);
   queue_arm(46, 15, 16);
   queue_inject('0);
   queue_idle(2);
@@ -303,8 +326,13 @@ task automatic test_ecc_injection();
   for (int s = 42; s <= 46; s++) queue_read(s);
   wait_drained();
 
-  // The done of one arming clears a value written in its cycle or the one before
+  expect_injections(part, 2, "other tables, the other lane, equal positions, disarming");
+
+  // The done of one arming clears every value written before it, so a second arming
+  // takes the second write when written before the first write's decision or after
+  // the done, the first write when written in the three cycles between
   $display("test ecc injection: re-arming around a done");
+  part = ecc_counts();
   for (int gap = 2; gap <= 6; gap++) begin
     int unsigned first_slot;
     int unsigned second_slot;
@@ -328,9 +356,12 @@ task automatic test_ecc_injection();
              gap + 1, errors);
   end
 
+  expect_injections(part, 7, "re-arming around a done");
+
   // A new arming written in the cycle before another arming's done reaches a write one
   // cycle after the done, in either lane, unless it repeats the value that took the flips
   $display("test ecc injection: re-arming in the cycle before a done");
+  part = ecc_counts();
   for (int target = 0; target < 3; target++) begin
     int unsigned first_slot;
     int unsigned second_slot;
@@ -355,8 +386,9 @@ task automatic test_ecc_injection();
         (target == 0) ? "in the same lane" : (target == 1) ? "in the other lane" : "repeating the first",
         errors);
   end
+  expect_injections(part, 5, "re-arming in the cycle before a done");
   check_model_sums();
-  expect_ecc_counts(start, 17, 9, 12, 0);
+  expect_ecc_counts(start, 24, 9, 12, 0);
   finish_test("ecc_injection", errors_at_start);
 endtask
 
@@ -409,6 +441,7 @@ task automatic test_ecc_repair();
     wait_drained();
   end
   expect_ecc_counts(start, 6, 1, 5, 9);
+  expect_injections(start, 6, "repairs");
   finish_test("ecc_repair", errors_at_start);
 endtask
 
