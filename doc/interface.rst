@@ -700,7 +700,9 @@ state and the same outcomes. A model can therefore apply the operations of
 each cycle in either order and then go on to the next cycle.
 
 Scrub reads (see `Scrubbing`_) change nothing that a model sees but the
-memory protection counters. Three rules of other sections depart from the serial order, and a model must
+memory protection counters, the MEMORY_ERROR trips they raise and the cycles
+that urgent reads take from strategy messages, and a model places them by
+the rules of `Scrubbing`_. Three rules of other sections depart from the serial order, and a model must
 apply them:
 
 * A handle freed by a decision in cycle *d* returns to its lane's free list,
@@ -826,7 +828,8 @@ names a handle of the other lane waits for that handle like any replace, but
 it reads no entry, so it holds back no later operation on the handle.
 
 A scrub read that names a handle follows the same rule, and waits like a walk
-read in the cases below.
+read in the cases below, but no operation waits for a scrub read on its
+handle (see `Scrubbing`_).
 
 While a missed-deadline report is offered, no unwind, walk read, scrub read,
 table command or strategy message that names its handle is selected, and this includes a
@@ -868,11 +871,11 @@ same fields of the message it undoes.
   different ladder banks, that is, differ in bits ``[1:0]``. A new order or
   replace may change them when its account participates at select (see
   `Participation`_), and an unwind of a new order or replace always may.
-* A drop-copy record pairs only with a cancel, a walk read or a
-  missed-deadline report, which change only their own entry, because its
-  account, slot and port come from its entry.
+* A drop-copy record pairs only with a cancel, a walk read, a
+  missed-deadline report or a scrub read, which change only their own entry,
+  because its account, slot and port come from its entry.
 * A walk read, which may write a gate cancel to any session, pairs only with
-  a drop-copy record or a missed-deadline report.
+  a drop-copy record, a missed-deadline report or a scrub read.
 * A missed-deadline report pairs with any operation but a table command.
 * A scrub read pairs with any operation but a table command, because it
   changes nothing that the other lane reads.
@@ -1009,7 +1012,9 @@ Code   Reason           Applies to   Rejected when
 In the table, N is a new order, R a replace and C a cancel. A check that does
 not apply to a type is skipped. ORDER_MISMATCH appears twice because a
 replace across lanes is rejected with it ahead of UNKNOWN_ORDER and
-NOT_OWNER. MEMORY_ERROR appears twice because an uncorrectable slot word or
+NOT_OWNER. MEMORY_ERROR ranks among the reasons that are settled early, but
+it depends on forwarded words and is decided in the decision stage.
+MEMORY_ERROR appears twice because an uncorrectable slot word or
 entry stops every check that would use it, and a free-list word is known only
 when the order has passed every other check. Replaces are checked on their new price and
 quantity. The exact conditions follow.
@@ -1123,7 +1128,9 @@ is free.
 
 While the 16 quotas sum to at most HANDLE_DEPTH/2 and no port holds more than
 its quota in either lane, no new order is rejected TABLE_FULL, so no port can
-cause another's TABLE_FULL. A port can hold more than its quota only after
+cause another's TABLE_FULL. A handle dropped with an uncorrectable free-list
+word (see `What an uncorrectable word does`_) is lost to every port until
+reset, which is the exception. A port can hold more than its quota only after
 PORT_QUOTA has been lowered below its count, and it then keeps its handles
 until their orders finish. A lane is full only
 when its ports hold all HANDLE_DEPTH/2 of its handles, and every port is then
@@ -1268,9 +1275,10 @@ A handle is taken when a new order passes its lane, from the lane of the
 order's slot. It comes from that lane's free list of handles freed since
 reset, or, when that is empty, from the lane's counter of local indices never
 used since reset. Lane 0 therefore hands out 0, 2, 4 and so on, and lane 1
-hands out 1, 3, 5. Which free handle a new order receives is not specified,
-and a model should accept any handle of the slot's lane that is free at the
-decision. A handle freed by a decision in cycle *d* is back in its lane's
+hands out 1, 3, 5. The free list is first in, first out, and a new order
+takes the oldest handle in it. A model may still accept any handle of the
+slot's lane that is free at the decision, except where it plants errors in
+the free list. A handle freed by a decision in cycle *d* is back in its lane's
 free list for the decisions from cycle *d* + 4, so a test of TABLE_FULL must
 leave that gap. A handle taken from a counter starts at generation 0.
 
@@ -1912,9 +1920,12 @@ state 2 cycles later. Each lane presents its trip requests (drop-copy
 anomalies and missed deadlines) in the decision cycle itself, so for these
 causes every later step comes one cycle earlier. Both lanes can present one
 in the same cycle, and both are applied and recorded (see `Event ring`_).
-A MEMORY_ERROR follows the table above: its trip request register is at
-*c* + 1, so the lanes see it from *c* + 3. For the lane causes the first cycle
-in which no new message of the scope can start is *c* + 4,
+A MEMORY_ERROR trip follows the table above although a lane decision raises
+it: its trip request register is at *c* + 1, the lanes see it from *c* + 3,
+and no new message can start from *c* + 4. Where this document speaks of lane
+causes it means drop-copy anomalies and missed deadlines, and MEMORY_ERROR is
+timed as the causes outside the lanes. The first cycle in which no new
+message of the scope can start is *c* + 4,
 which leaves 4 cycles of the 8-cycle bound in hand. The lanes see the new
 kill state from *c* + 3 and reject later messages of the scope with KILLED. A
 message that a lane passed earlier is dropped when it is written into the
@@ -2573,10 +2584,53 @@ Free list       Generation and local index of a free   23     6     29
                 handle
 =============== ====================================== ====== ===== =========
 
-Codeword bit *i* below the data width is data bit *i*; the check bits follow
-the data bits. The matrix is fixed by the design and given with it as a
-table. All-zero data encodes to all-zero check bits, so the initialization
-sweep leaves a valid codeword in every slot word. Entry words at or above a
+Codeword bit *i* below the data width *n* is data bit *i*, and codeword bit
+*n* + *j* is check bit *j*. Check bit *j* is the parity of the data bits whose
+column has bit *j* set. The columns of data bits 0 to *n* - 1 are, in order:
+
+* every 9-bit (for the free list, 6-bit) value of weight 3 in increasing
+  order, then every value of weight 5, 7 and 9 in increasing order, as far as
+  the data width needs;
+* for the order entry, the weight-3 and weight-5 values (210 columns) and
+  then the weight-7 values 0x07F, 0x0FE, 0x13F, 0x19F, 0x1E7 and 0x1F9;
+* for the free list, the 20 weight-3 values and then the weight-5 values
+  0x1F, 0x2F and 0x37.
+
+The slot word uses all 247 values of odd weight 3 or more. The columns of the
+partly used weight keep the row weights of the matrix within one of each
+other. All-zero data encodes to all-zero check bits, so the initialization
+sweep leaves a valid codeword in every slot word.
+
+The data bits of each word hold its fields as below. A table read returns
+each field at its place in the table layout (see `Table layouts`_), and the
+headrooms are not shown.
+
+============= ================== ============= ================= =========== ==========
+Slot word     Field              Order entry   Field             Free list   Field
+============= ================== ============= ================= =========== ==========
+[246:215]     long_limit         [215:214]     state             [22:13]     generation
+[214:183]     short_limit        [213:212]     request           [12:0]      local index
+[182:151]     position           [211]         request_expired
+[150:119]     open_buy           [210]         cancel
+[118:87]      open_sell          [209]         cancel_expired
+[86:82]       account            [208]         price_tracked
+[81:70]       symbol             [207]         new_price_tracked
+[69:35]       long headroom      [206:197]     generation
+[34:0]        short headroom     [196:193]     port
+\             \                  [192:188]     account
+\             \                  [187:175]     slot
+\             \                  [174:163]     symbol
+\             \                  [162:161]     session
+\             \                  [160]         side
+\             \                  [159:128]     price
+\             \                  [127:96]      quantity
+\             \                  [95:64]       filled
+\             \                  [63:32]       new_price
+\             \                  [31:0]        new_qty
+============= ================== ============= ================= =========== ==========
+
+A headroom is the signed 35-bit amount by which the slot's position can still
+grow on its side before the effective limit, as under `Exposure arithmetic`_. Entry words at or above a
 lane's never-used counter and free-list words that hold no free handle are
 never read as data, and their ECC results are ignored.
 
@@ -2586,12 +2640,38 @@ data written: no protected RAM has a write mask or a partial update.
 Reading a word
 --------------
 
-An operation reads the words it needs as before: a slot word where it reads
-its slot (new orders, replaces, drop-copy records and unwinds that change the
-slot, slot table commands, scrub reads), an entry where it names a handle
-(cancels, replaces, drop-copy records, unwinds, missed-deadline reports, walk
-reads, order table commands, scrub reads), and a free-list word where a new
-order takes a handle from the free list. What it reads is one of:
+Every operation reads its words whatever its outcome, as the table gives.
+It writes a word exactly when it commits a change to it or met it corrected,
+so a word's next write is predictable from the operations alone.
+
+=============================== ==================== ========================
+Operation                       Slot word read       Entry read
+=============================== ==================== ========================
+New order                       Its slot             None
+Replace                         Its slot             The token's, when the
+                                                     handle is in its lane
+Cancel                          None                 The token's
+Drop-copy ACK or CANCEL_REJECT  None                 The token's
+Other drop-copy record          The entry's slot,    The token's
+                                when the token is
+                                known
+Unwind of a new order or        The entry's slot     The named handle's
+replace
+Unwind of a cancel              None                 The named handle's
+Missed-deadline report          None                 Its handle's
+Walk read                       None                 Its handle's
+Scrub read                      Slot *i* mod         Entry *i* when below the
+                                (SLOT_DEPTH/2)       never-used counter
+Slot table read or write        The index's          None
+Order table read or release     None                 The index's
+Repair write                    None                 None
+=============================== ==================== ========================
+
+A new order also reads a free-list word when it takes a handle from the free
+list. The free list of a lane is first in, first out: the *n*-th handle
+pushed since reset is stored at RAM address *n* mod (HANDLE_DEPTH/2) in the
+cycle after the decision that freed it, and a new order takes the oldest
+handle in the list (see `Handles`_). What an operation reads is one of:
 
 * *clean*: the codeword is valid;
 * *corrected*: one bit was flipped and has been corrected;
@@ -2606,7 +2686,10 @@ ordered with the other writes by the existing forwarding and handle spacing.
 A corrected free entry is not written back: a new order may take its handle
 after the read, since allocation is outside the handle spacing, and the
 allocation rewrites the entry whole. A free-list word is read once, when its
-handle is taken, and is not written back.
+handle is taken, and is not written back. A single-bit error in a free entry
+therefore stays until the handle is allocated, and free-list words are not
+scrubbed, so a second upset in such a word before then is met as
+uncorrectable.
 
 A word with an uncorrectable error is never written from what was read: no
 operation writes a word that it met uncorrectable, changed or not, so no later
@@ -2682,9 +2765,11 @@ counted.
 The syndrome recorded is that of the word as read from the RAM. An operation
 can take a word from an operation ahead of it in its lane instead (a slot word
 from one of the 4 operations just ahead on the same slot, an entry from an
-operation on the same handle 5 to 7 cycles ahead), and an injected double
-error in that operation's write is then met through the forwarding. The
-syndrome recorded is then 0 and a table read returns the data bits as written.
+operation on the same handle 5 to 7 cycles ahead, or 4 cycles ahead between
+two drop-copy records), and an injected double error in that operation's
+write is then met through the forwarding. The syndrome recorded is then 0 and
+a table read returns the data bits as written. When one operation meets two
+uncorrectable words, both count, and the slot word is the one recorded.
 
 Repair
 ------
@@ -2706,8 +2791,30 @@ safety port end with the error bit set and change nothing. A repair is
 otherwise selected and spaced as a slot table write or an order table command
 of its table.
 
-A repair leaves the cause set. The desk clears MEM_ERROR, which clears the
-cause, and then resets global with the two keys.
+A repair writes only the word. A new order takes its generation from the
+free-list word, not from the entry, and the free list, the port counts, the
+account open notionals, the ladders and the wheel's timers are left as they
+are, so the desk must write an entry back as it was before the error: its
+state free or not as before, its requests pending or expired as before (a
+request whose deadline has passed is written expired, because its report may
+have been discarded), its quantities and tracked flags exact. An entry so
+written is finished by the order's own drop-copy records, and a finished one
+can then be released. Held values that no record will release (for example
+those of a new order killed on egress whose unwind was discarded) stay held
+until reset, which errs towards rejecting orders.
+
+A repair leaves the cause set. The recovery from an uncorrectable word is:
+
+1. Find the words. MEM_ERROR names the first, and MEM_COUNT gives how many
+   uncorrectable reads there were. Slot and order table reads of the lane
+   show the memory error bit on every bad word.
+2. Repair each word with its contents from the desk's own records.
+3. If a walk ran while an entry was bad, it counted that order walked without
+   a gate cancel. Trip a scope of the order with cancel-on-kill after the
+   repair so that a new walk cancels it, and do not release an order that may
+   still be live at the exchange.
+4. Clear MEM_ERROR, which clears the cause, and reset global with the two
+   keys.
 
 Scrubbing
 ---------
@@ -2715,7 +2822,7 @@ Scrubbing
 Each lane has a scrubber, which reads its slot words and its entries below the
 never-used counter in the background. A pass has *P* = max(SLOT_DEPTH,
 HANDLE_DEPTH)/2 scrub reads, 8,192 at full size. Scrub read *i* of a pass (*i*
-from 0 to *P* - 1) reads slot word *i* mod SLOT_DEPTH/2 of its lane, and,
+from 0 to *P* - 1) reads slot word *i* mod (SLOT_DEPTH/2) of its lane, and,
 when *i* is below the lane's never-used counter at its select, the entry of
 local index *i*, which is handle 2 *i* + *L* in lane *L*. A read of an entry
 names that handle; a read of a slot word alone names none. The next read after
@@ -2725,15 +2832,26 @@ read 0.
 A scrub read is an operation of its lane. It writes back what it corrected as
 every operation does, changes nothing else, produces no response, egress
 message, trip of its own other than MEMORY_ERROR, or event, and is not
-counted in the lane operation counters (see `Statistics`_).
+counted in the lane operation counters (see `Statistics`_). It waits for the
+operations ahead of it on its handle, but holds back no operation behind it:
+an operation on the same handle selected 1 to 4 cycles after a scrub read
+reads the entry before the scrub's write-back and writes it after. That
+operation meets the word as the scrub read did, so it counts a corrected word
+again and writes it back again, and an error injected into the scrub's
+write-back is overwritten by it unseen.
 
-Each lane has a cycle counter, which starts at 0 when initialization is done
-and counts every cycle. When SCRUB_INTERVAL is not 0 and the count reaches
-SCRUB_INTERVAL, the count restarts at 0 and a scrub read becomes due. A due
-read is offered from the next cycle until it is selected. A read that falls
-due while the one before is still offered is not added, so at most one read
-per lane waits. With SCRUB_INTERVAL 0 no read falls due, and a read already
-offered is still selected.
+Each lane has a 32-bit cycle counter, which is 0 when initialization is done
+and in the cycle after a SCRUB_INTERVAL write is applied. In every other
+cycle in which SCRUB_INTERVAL is not 0 and the count plus 1 is at least
+SCRUB_INTERVAL, a scrub read falls due and the count becomes 0, and otherwise
+the count rises by 1. Reads therefore fall due every SCRUB_INTERVAL cycles,
+every cycle at 1, and lowering the interval below the count makes one fall due
+at once. A due read is offered from the next cycle until it is selected. A
+read that falls due while the one before is still offered is not added, so at
+most one read per lane waits. With SCRUB_INTERVAL 0 no read falls due, and a
+read already offered is still selected. Small intervals cost throughput: at
+16 or less an urgent read takes about every seventeenth cycle of a fully
+loaded lane.
 
 A scrub read is selected into its lane in the first cycle from its offer in
 which it is ready and its lane is still empty after the four steps of
@@ -2744,16 +2862,21 @@ still empty. A scrub read is ready when initialization is done, the handle
 rule of `Operations on one handle`_ allows it (a scrub read that names a
 handle waits like a walk read, including for a missed-deadline report offered
 on the handle and for an order table command that has waited 8 cycles), and
-it is not the cycle after a slot table write in its lane.
+it is not the cycle after a slot table write in its lane. No operation waits
+for a scrub read.
 
 A scrub read pairs with any operation of the other lane except a table
 command, because it changes nothing that the other lane reads. The two
 scrub reads of both lanes can go in one cycle.
 
 The pass counter of a lane counts the scrub reads *P* - 1 selected, at their
-decision. At the default SCRUB_INTERVAL of 256, with both lanes fully loaded,
-a pass of 8,192 reads takes at most 8,192 x 256 cycles plus 1 percent, and the
-scrubber takes under half a percent of its lane's cycles.
+decision. At the default SCRUB_INTERVAL of 256, with both lanes fully loaded
+by strategy messages and the drop-copy stream, a pass of 8,192 reads takes at
+most 8,192 x 256 cycles plus 1 percent, and the scrubber takes under half a
+percent of its lane's cycles. Missed-deadline reports, unwinds and walk reads
+rank above an urgent read, so a long burst of them in one lane, or drop-copy
+records on the scrub's handle every 4 cycles, can hold a read past its
+interval and lengthen that pass.
 
 Memory protection registers
 ---------------------------
@@ -2784,14 +2907,19 @@ Offset Name             Type  Reset       Fields
 ====== ================ ===== =========== =====================================
 
 In MEM_ERROR and INJECT_INDEX the table is 0 for the slot table, 1 for the
-order entries and 2 for the free list. The local index is the slot's or
+order entries and 2 for the free list. An injection naming table 3 flips
+nothing and never disarms. A drop-copy record discarded for an uncorrectable
+entry still counts at 0x1280, as a record that entered a lane. MEM_ERROR and
+``STATUS[5]`` show a word from the second cycle after the decision that met
+it. The local index is the slot's or
 handle's number shifted right by one, or, for the free list, the RAM address
 of the word. A free-list syndrome fills [18:13]. Unnamed bits read 0.
 
 The MEM_COUNT counters are 32 bits and saturate at 0xFFFF_FFFF. A desk write
 sets a counter to the value written, and counting goes on from it. A counter
-shows a word 3 cycles after the decision of the operation that met it, and a
-write and a count in one cycle leave the written value. SCRUB_PASSES
+shows a word 3 cycles after the decision of the operation that met it. When a
+write is applied in the cycle in which a count would first show, the written
+value is kept and the count is lost. SCRUB_PASSES
 counters wrap and show a pass 3 cycles after the decision of its last read.
 
 Injection plants errors through the ports alone. A desk write of INJECT_BITS
@@ -3003,7 +3131,7 @@ Offset Name         Type  Reset  Fields
 To read an entry, write TABLE_INDEX, then write TABLE_CMD with the table,
 write = 0 and go = 1, and poll until busy reads 0. TABLE_DATA then holds the
 entry. To write, fill TABLE_DATA first and set write = 1. A TABLE_CMD write
-with go = 0 only stores the table and write fields. Writing TABLE_CMD,
+with go = 0 only stores the table, write and repair fields. Writing TABLE_CMD,
 TABLE_INDEX or TABLE_DATA while busy gets SLVERR. Busy reads 1 from the go
 write until its lane answers. A read command's result overwrites TABLE_DATA,
 and a write command leaves it unchanged. The error and memory error bits are cleared by the next
@@ -3021,8 +3149,10 @@ lane. A symbol table write updates both lanes' copies in the same cycle.
 
 A command ends with its error bit set, and without effect, when the index is
 at or above the table's depth (for table 3, when its symbol bits are at or
-above SYMBOL_DEPTH), the safety port writes, the command writes table 3, or an
-order table write is refused as under `Releasing a handle`_.
+above SYMBOL_DEPTH), the safety port writes, the command writes table 3, an
+order table write is refused as under `Releasing a handle`_, a repair is
+refused as under `Repair`_, or the command meets an uncorrectable word (the
+memory error bit is then set too, and a read returns the raw data).
 When both ports start a command in the same cycle, the desk's enters its
 lane first.
 
@@ -3134,10 +3264,11 @@ like any other. A cycle with a table command is never a paired cycle,
 because a table command goes alone. HEARTBEAT records, discarded records and
 table writes from the safety port take no lane slot and are not counted.
 Scrub reads are not counted, and a cycle is a paired cycle only when both of
-its operations are counted.
+its operations are counted. The two lane counts less the paired count
+therefore give the cycles with at least one counted operation.
 These counters show an operation 3 cycles after its select cycle. Over any
 interval, the two lane counts less the paired count give the number of
-cycles in which at least one operation was selected.
+cycles in which at least one counted operation was selected.
 
 A read of any statistics counter returns the value the counter held 2 cycles
 before ``rvalid`` rises for the read. A lane or paired counter read with
@@ -3410,7 +3541,21 @@ SMP_ACCOUNTS write and a select   An operation selected in the cycle
                                   ``bvalid`` rises or later uses the new
                                   value
 Kill controller: trip causes from Both are applied and recorded, lane 0's
-both lanes in one cycle           record first
+both lanes in one cycle           record first. A MEMORY_ERROR trip comes
+                                  from neither lane's trip requests but from
+                                  the memory protection unit, and its record
+                                  goes before both
+MEM_ERROR: first uncorrectable    Lane 0's word is recorded and trips, lane
+words of both lanes in one cycle  1's is counted
+MEM_ERROR: a clear and a first    The word is recorded and trips, and the
+uncorrectable word recorded in    clear has no effect
+one cycle
+Global two-key reset: the second  The cause is still set in the clear's cycle,
+key and a MEM_ERROR clear         so the reset is refused
+INJECT_BITS: an arming write and  The flip disarms the register and the
+the flip of the armed injection   arming write is lost
+INJECT_INDEX: a write while armed The flip uses the index held 1 cycle before
+                                  the flipped write
 Event ring: a register read and   The read takes the RAM first and the record
 a record write                    is written one cycle later
 Event ring: a cycle's records and The cycle's records are lost unless a queued

@@ -19,7 +19,7 @@
 
 /* Identification */
 #define PL_BLOCK_ID 0x504C5054u
-#define PL_BLOCK_VERSION 0x00010002u
+#define PL_BLOCK_VERSION 0x00010003u
 
 /* Common registers */
 #define PL_REG_ID 0x0000u
@@ -49,6 +49,7 @@
 #define PL_STATUS_WALK_ACTIVE 0x00000004u
 #define PL_STATUS_RING_OVERFLOW 0x00000008u
 #define PL_STATUS_EPOCH_SET 0x00000010u
+#define PL_STATUS_MEM_ERROR 0x00000020u
 
 /* EPOCH field */
 #define PL_EPOCH_MASK 0x00FFFFFFu
@@ -103,9 +104,11 @@
 
 #define PL_TABLE_CMD_TABLE_MASK 0x00000003u
 #define PL_TABLE_CMD_WRITE 0x00000010u
+#define PL_TABLE_CMD_REPAIR 0x00000020u
 #define PL_TABLE_CMD_GO 0x00000100u
 #define PL_TABLE_CMD_BUSY 0x00000100u
 #define PL_TABLE_CMD_ERROR 0x00000200u
+#define PL_TABLE_CMD_MEM_ERROR 0x00000400u
 #define PL_TABLE_INDEX_MASK 0x00003FFFu
 
 #define PL_TABLE_SLOT 0u
@@ -333,6 +336,7 @@
 #define PL_CAUSE_DC_FIELD_MISMATCH 0x0Du
 #define PL_CAUSE_DC_OVERFILL 0x0Eu
 #define PL_CAUSE_DC_ACK_DEADLINE 0x0Fu
+#define PL_CAUSE_MEMORY_ERROR 0x10u
 
 /* Reject reasons, framer group in order of choice */
 #define PL_RSN_NONE 0x00u
@@ -369,6 +373,7 @@
 #define PL_RSN_TABLE_FULL 0x2Au
 #define PL_RSN_SELF_MATCH 0x2Bu
 #define PL_RSN_SELF_MATCH_DEPTH 0x2Cu
+#define PL_RSN_MEMORY_ERROR 0x2Du
 
 /* Strategy and egress message types */
 #define PL_MSG_NEW 1u
@@ -409,5 +414,46 @@
 #define PL_HDR_CANCEL_RSVD_MASK 0xFFFF0000FFFFF0F0ull
 #define PL_HDR_HEARTBEAT_RSVD_MASK 0xFFFFFFFFFFFFFFF0ull
 #define PL_TOKEN_BEAT_RSVD_MASK 0xFFFF000000000000ull
+
+/* Memory protection */
+#define PL_REG_SCRUB_INTERVAL 0x1400u
+#define PL_REG_MEM_ERROR 0x1404u
+#define PL_REG_MEM_ERROR_CLEAR 0x1408u
+#define PL_REG_INJECT_INDEX 0x140Cu
+#define PL_REG_INJECT_BITS 0x1410u
+#define PL_REG_MEM_COUNT_CORRECTED(lane, table) \
+  (0x1440u + 0x20u * (unsigned)(lane) + 8u * (unsigned)(table))
+#define PL_REG_MEM_COUNT_UNCORRECTABLE(lane, table) \
+  (0x1444u + 0x20u * (unsigned)(lane) + 8u * (unsigned)(table))
+#define PL_REG_SCRUB_PASSES(lane) (0x1480u + 4u * (unsigned)(lane))
+#define PL_SCRUB_INTERVAL_RESET 256u
+
+#define PL_MEM_TABLE_SLOT 0u
+#define PL_MEM_TABLE_ENTRY 1u
+#define PL_MEM_TABLE_FREE 2u
+
+#define PL_MEM_ERROR_HELD 0x80000000u
+#define PL_MEM_ERROR_TABLE_SHIFT 28u
+#define PL_MEM_ERROR_TABLE_MASK 0x30000000u
+#define PL_MEM_ERROR_LANE 0x01000000u
+#define PL_MEM_ERROR_SYNDROME_SHIFT 13u
+#define PL_MEM_ERROR_SYNDROME_MASK 0x003FE000u
+#define PL_MEM_ERROR_INDEX_MASK 0x00001FFFu
+
+#define PL_INJECT_INDEX(table, lane, index) \
+  (((unsigned)(table) << 28) | ((unsigned)(lane) << 16) | ((unsigned)(index) & 0x1FFFu))
+#define PL_INJECT_ARMED 0x80000000u
+#define PL_INJECT_FLIP_FIRST 0x00010000u
+#define PL_INJECT_FLIP_SECOND 0x00020000u
+#define PL_INJECT_BITS(first, second) \
+  (((unsigned)(first) & 0xFFu) | (((unsigned)(second) & 0xFFu) << 8))
+
+/* Codeword widths: data bits, then check bits */
+#define PL_SLOT_WORD_DATA_W 247u
+#define PL_ENTRY_WORD_DATA_W 216u
+#define PL_FREE_WORD_DATA_W 23u
+#define PL_SLOT_WORD_CHECK_W 9u
+#define PL_ENTRY_WORD_CHECK_W 9u
+#define PL_FREE_WORD_CHECK_W 6u
 
 #endif /* PL_REGS_H */
