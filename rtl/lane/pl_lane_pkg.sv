@@ -117,6 +117,13 @@ package pl_lane_pkg;
     logic [HANDLE_W-1:0] handle;
   } pl_free_handle_t;
 
+  // Protected word as an operation met it, or as a forwarded copy stands
+  typedef struct packed {
+    logic                  corrected;
+    logic                  uncorrectable;
+    logic [SYNDROME_W-1:0] syndrome;
+  } pl_mem_status_t;
+
   // Lane operation sources
   typedef enum logic [2:0] {
     SRC_NONE     = 3'd0,
