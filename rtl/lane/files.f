@@ -4,6 +4,8 @@ rtl/lane/pl_refprice_feed.sv
 rtl/lane/pl_symbol_table.sv
 rtl/lane/pl_pair_sequencer.sv
 rtl/lane/pl_static_check.sv
+rtl/lane/pl_lane_inject.sv
+rtl/lane/pl_order_entry_ram.sv
 rtl/lane/pl_order_table.sv
 rtl/lane/pl_order_match.sv
 rtl/lane/pl_exposure.sv
@@ -21,6 +23,7 @@ rtl/lane/pl_ack_wheel_pair.sv
 rtl/lane/pl_smp_update.sv
 rtl/lane/pl_smp_check.sv
 rtl/lane/pl_smp.sv
+rtl/lane/pl_lane_memory.sv
 rtl/lane/pl_lane_commit.sv
 rtl/lane/pl_lane_core.sv
 rtl/lane/pl_lane.sv

@@ -34,6 +34,18 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_order_match.sv" -match "*'record
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_order_match.sv" -match "*'unwind'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_order_match.sv" -match "*'command'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_refprice_feed.sv" -match "*'record_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_memory.sv" -match "*'lane_mem_op_s2'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_memory.sv" -match "*'msg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_memory.sv" -match "*'record'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_memory.sv" -match "*'command'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_memory.sv" -match "*'token'*"
+
+// The status of a free-list word travels whole; its uncorrectable bit reaches the events through
+// the drop, which the decision makes from it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_memory.sv" -match "*'ord_mem_free_status_s6'*"
+
+// A repair writes the order table layout, whose unnamed bits are ignored.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_commit.sv" -match "*'lane_repair_data'*"
 
 // Response stamps take the low 32 bits of the time of day.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_commit.sv" -match "*'tod'*"

@@ -71,7 +71,12 @@ module pl_lane
     output logic             [   NUM_LANES-1:0]                 lane_wheel_report_take,
     output logic             [   NUM_LANES-1:0]                 lane_wheel_unlink_valid,
     output logic             [   NUM_LANES-1:0][  HANDLE_W-1:0] lane_wheel_unlink_handle,
-    output logic             [   NUM_LANES-1:0]                 lane_wheel_unlink_cancel
+    output logic             [   NUM_LANES-1:0]                 lane_wheel_unlink_cancel,
+    input  pl_inject_t                                          reg_lane_inject,
+    output logic             [   NUM_LANES-1:0]                 lane_reg_inject_done,
+    output logic             [   NUM_LANES-1:0]                 lane_mem_event_valid,
+    output pl_mem_event_t    [   NUM_LANES-1:0]                 lane_mem_event,
+    output logic             [   NUM_LANES-1:0]                 lane_mem_scrub_pass
 );
 
   // ---------------------------------------------------------------------------
@@ -151,7 +156,8 @@ module pl_lane
   assign walk_seq_handle = kill_lane_walk_handle;
   assign lane_kill_walk_ready = seq_walk_take;
 
-  // Decode a table command; bad indexes, ladder writes and safety-port writes fail
+  // Decode a table command; bad indexes, ladder writes, safety-port writes and repairs of the
+  // symbol table fail
   always_comb begin
     logic index_bad;
     case (reg_lane_req.table_id)
@@ -166,7 +172,9 @@ module pl_lane
     table_command.requester = reg_lane_req.requester;
     table_command.table_id = reg_lane_req.table_id;
     table_command.write = reg_lane_req.write;
-    table_command.error = index_bad || (reg_lane_req.write && reg_lane_req.requester);
+    table_command.repair = reg_lane_req.write && reg_lane_req.repair;
+    table_command.error = index_bad || (reg_lane_req.write && reg_lane_req.requester) ||
+        (table_command.repair && reg_lane_req.table_id == TABLE_SYMBOL);
     table_command.index = reg_lane_req.index;
     table_command.long_limit = reg_lane_req.wdata[31:0];
     table_command.short_limit = reg_lane_req.wdata[63:32];
@@ -194,6 +202,16 @@ module pl_lane
   end
 
   assign lane_reg_req_ready = !table_hold_q;
+
+  // Keep the data of a repair until its lane writes it. Only the desk repairs, with one
+  // command in flight, so one register serves both lanes.
+  logic [TABLE_DATA_W-1:0] repair_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!table_hold_q && reg_lane_req_valid && table_command.repair && !table_command.error) begin
+      repair_data_q <= reg_lane_req.wdata;
+    end
+  end
 
   pl_pair_sequencer u_sequencer (
       .clk                 (clk),
@@ -385,7 +403,13 @@ module pl_lane
         .lane_reg_rsp                    (core_reg_rsp[l]),
         .lane_wheel_unlink_valid         (lane_wheel_unlink_valid[l]),
         .lane_wheel_unlink_handle        (lane_wheel_unlink_handle[l]),
-        .lane_wheel_unlink_cancel        (lane_wheel_unlink_cancel[l])
+        .lane_wheel_unlink_cancel        (lane_wheel_unlink_cancel[l]),
+        .lane_inject                     (reg_lane_inject),
+        .lane_inject_done                (lane_reg_inject_done[l]),
+        .lane_repair_data                (repair_data_q),
+        .lane_mem_event_valid            (lane_mem_event_valid[l]),
+        .lane_mem_event                  (lane_mem_event[l]),
+        .lane_mem_scrub_pass             (lane_mem_scrub_pass[l])
     );
   end
 

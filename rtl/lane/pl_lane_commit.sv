@@ -29,6 +29,9 @@ module pl_lane_commit
     input  logic                                match_lane_remove_new_price_s4,
     input  logic                                match_lane_same_price_s4,
     input  pl_reason_e                          static_lane_reason_s6,
+    input  logic                                mem_lane_entry_bad_s6,
+    input  logic                                mem_lane_entry_fixed_s6,
+    input  logic                                exp_lane_slot_bad_s6,
     input  logic                                exp_lane_owner_ok_s6,
     input  logic                                exp_lane_slot_ok_s6,
     input  logic                                shared_lane_account_ok_s6,
@@ -37,14 +40,19 @@ module pl_lane_commit
     input  logic             [   NUM_PORTS-1:0] ord_lane_quota_full_s6,
     input  logic                                ord_lane_free_valid_s6,
     input  pl_free_handle_t                     ord_lane_free_handle_s6,
+    input  logic                                ord_lane_free_bad_s6,
     input  logic                                walk_lane_commit_s6,
     input  logic                                smp_lane_cross_s6,
     input  logic                                smp_lane_depth_s6,
     input  pl_slot_view_t                       exp_lane_slot_s7,
     input  logic             [            63:0] lane_symbol_view_s7,
     input  logic             [TABLE_DATA_W-1:0] smp_lane_view_s7,
+    input  logic             [TABLE_DATA_W-1:0] lane_repair_data,
     output pl_order_entry_t                     commit_final_s6,
+    output logic                                commit_entry_write_s6,
     output logic                                commit_allocate_s6,
+    output logic                                commit_drop_s6,
+    output logic                                commit_allocate_s7,
     output logic                                commit_consume_s6,
     output logic                                commit_release_s6,
     output pl_free_handle_t                     commit_release_handle_s6,
@@ -180,6 +188,8 @@ module pl_lane_commit
       .lane_op_s6             (lane_op_s6),
       .lane_before_s6         (result_s6_q.entry_before),
       .lane_known_s6          (result_s6_q.known),
+      .lane_entry_bad_s6      (mem_lane_entry_bad_s6),
+      .exp_lane_slot_bad_s6   (exp_lane_slot_bad_s6),
       .lane_static_reason_s6  (static_lane_reason_s6),
       .lane_order_reason_s6   (result_s6_q.order_reason),
       .lane_cause_s6          (result_s6_q.cause),
@@ -192,6 +202,7 @@ module pl_lane_commit
       .rate_lane_account_token(shared_lane_account_token),
       .ord_lane_quota_full_s6 (ord_lane_quota_full_s6),
       .ord_lane_free_valid_s6 (ord_lane_free_valid_s6),
+      .ord_lane_free_bad_s6   (ord_lane_free_bad_s6),
       .walk_lane_commit_s6    (walk_lane_commit_s6),
       .smp_lane_cross_s6      (smp_lane_cross_s6),
       .smp_lane_depth_s6      (smp_lane_depth_s6),
@@ -200,6 +211,7 @@ module pl_lane_commit
       .decide_allocate_s6     (decide_allocate_s6),
       .decide_consume_s6      (commit_consume_s6),
       .decide_release_s6      (commit_release_s6),
+      .decide_drop_s6         (commit_drop_s6),
       .decide_trip_s6         (decide_trip_s6),
       .decide_trip_record_s6  (decide_trip_record_s6)
   );
@@ -210,6 +222,26 @@ module pl_lane_commit
           handle: lane_op_s6.handle
       };
   assign commit_release_port_s6 = result_s6_q.entry_before.port;
+
+  // A corrected entry that is not free is written back whole, committed or not
+  logic writeback_s6;
+  logic repair_s6;
+  logic mem_error_s6;
+
+  assign writeback_s6 = mem_lane_entry_fixed_s6 && result_s6_q.entry_before.state != ORDER_FREE;
+  assign repair_s6 = lane_op_s6.source == SRC_TABLE && lane_op_s6.payload.table_cmd.command.repair;
+  assign commit_entry_write_s6 = lane_valid_s6 &&
+      ((decide_commit_s6 && (decide_allocate_s6 || lane_op_s6.uses_handle)) || writeback_s6);
+
+  // A table command that met an uncorrectable slot word or entry
+  always_comb begin
+    case (lane_op_s6.payload.table_cmd.command.table_id)
+      TABLE_SLOT: mem_error_s6 = exp_lane_slot_bad_s6;
+      TABLE_ORDER: mem_error_s6 = mem_lane_entry_bad_s6;
+      default: mem_error_s6 = 1'b0;
+    endcase
+    mem_error_s6 &= lane_op_s6.source == SRC_TABLE;
+  end
 
   // ---------------------------------------------------------------------------
   // S7: commit
@@ -223,6 +255,10 @@ module pl_lane_commit
   pl_order_entry_t               before_s7_q;
   pl_order_entry_t               after_s7_q;
   logic                          allocated_s7_flag_q;
+  logic                          writeback_s7_q;
+  logic                          repair_s7_q;
+  logic                          mem_error_s7_q;
+  pl_order_entry_t               repair_entry_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,17 +279,50 @@ module pl_lane_commit
       before_s7_q         <= result_s6_q.entry_before;
       after_s7_q          <= after_s6;
       allocated_s7_flag_q <= result_s6_q.allocated;
+      writeback_s7_q      <= writeback_s6;
+      repair_s7_q         <= repair_s6;
+      mem_error_s7_q      <= mem_error_s6;
     end
   end
 
-  // Entry written by a committed operation; a new order takes its handle here
+  // Entry of a repair write, every field from the order table layout
+  always_comb begin
+    repair_entry_s7 = '0;
+    repair_entry_s7.price = lane_repair_data[31:0];
+    repair_entry_s7.quantity = lane_repair_data[63:32];
+    repair_entry_s7.filled = lane_repair_data[95:64];
+    repair_entry_s7.new_price = lane_repair_data[127:96];
+    repair_entry_s7.new_qty = lane_repair_data[159:128];
+    repair_entry_s7.slot = lane_repair_data[160+:SLOT_W];
+    repair_entry_s7.symbol = lane_repair_data[176+:SYMBOL_W];
+    repair_entry_s7.account = lane_repair_data[192+:ACCOUNT_W];
+    repair_entry_s7.port = lane_repair_data[200+:PORT_W];
+    repair_entry_s7.session = lane_repair_data[208+:SESSION_W];
+    repair_entry_s7.side = lane_repair_data[212];
+    repair_entry_s7.price_tracked = lane_repair_data[213];
+    repair_entry_s7.new_price_tracked = lane_repair_data[214];
+    repair_entry_s7.state = pl_order_state_e'(lane_repair_data[217:216]);
+    repair_entry_s7.request = pl_request_e'(lane_repair_data[219:218]);
+    repair_entry_s7.cancel = lane_repair_data[220];
+    repair_entry_s7.request_expired = lane_repair_data[221];
+    repair_entry_s7.cancel_expired = lane_repair_data[222];
+    repair_entry_s7.generation = lane_repair_data[224+:GEN_W];
+  end
+
+  assign commit_allocate_s7 = allocate_s7_q;
+
+  // Entry written by a committed operation or a write-back; a new order takes its handle here
   always_comb begin
     entry_handle_s7 = allocate_s7_q ? allocated_s7_q.handle : lane_op_s7.handle;
     entry_final_s7  = commit_s7_q ? after_s7_q : before_s7_q;
     if (allocate_s7_q) begin
       entry_final_s7.generation = allocated_s7_q.generation;
     end
-    entry_write_s7 = lane_valid_s7 && commit_s7_q && (allocate_s7_q || lane_op_s7.uses_handle);
+    if (repair_s7_q) begin
+      entry_final_s7 = repair_entry_s7;
+    end
+    entry_write_s7 = lane_valid_s7 &&
+        ((commit_s7_q && (allocate_s7_q || lane_op_s7.uses_handle)) || writeback_s7_q);
   end
 
   // Stop the deadline timer of a request or cancel that a drop-copy record answers
@@ -310,6 +379,7 @@ module pl_lane_commit
       .lane_allocated_s7      (allocated_s7_q),
       .lane_entry_s7          (before_s7_q),
       .lane_entry_used_s7     (allocated_s7_flag_q),
+      .lane_mem_error_s7      (mem_error_s7_q),
       .exp_lane_slot_s7       (exp_lane_slot_s7),
       .lane_symbol_view_s7    (lane_symbol_view_s7),
       .smp_lane_view_s7       (smp_lane_view_s7),

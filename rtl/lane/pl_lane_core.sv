@@ -74,7 +74,13 @@ module pl_lane_core
     output pl_table_rsp_t                                      lane_reg_rsp,
     output logic                                               lane_wheel_unlink_valid,
     output logic             [     HANDLE_W-1:0]               lane_wheel_unlink_handle,
-    output logic                                               lane_wheel_unlink_cancel
+    output logic                                               lane_wheel_unlink_cancel,
+    input  pl_inject_t                                         lane_inject,
+    output logic                                               lane_inject_done,
+    input  logic             [ TABLE_DATA_W-1:0]               lane_repair_data,
+    output logic                                               lane_mem_event_valid,
+    output pl_mem_event_t                                      lane_mem_event,
+    output logic                                               lane_mem_scrub_pass
 );
 
   localparam int unsigned STAGES = 8;
@@ -164,6 +170,7 @@ module pl_lane_core
   // ---------------------------------------------------------------------------
 
   pl_order_entry_t                 ord_lane_entry_s1;
+  pl_mem_status_t                  ord_lane_status_s1;
   logic                            entry_write_s7;
   logic            [ HANDLE_W-1:0] entry_handle_s7;
   pl_order_entry_t                 entry_final_s7;
@@ -172,12 +179,23 @@ module pl_lane_core
   pl_order_entry_t                 entry_final_s8_q;
   logic                            ord_lane_free_valid_s6;
   pl_free_handle_t                 ord_lane_free_handle_s6;
+  pl_mem_status_t                  ord_lane_free_status_s6;
+  logic          [MEM_INDEX_W-1:0] ord_lane_free_index_s6;
   logic            [NUM_PORTS-1:0] ord_lane_quota_full_s6;
   logic            [  QUOTA_W-1:0] ord_lane_fresh_count;
+  logic            [ HANDLE_W-1:0] write_handle_s6;
+  pl_mem_status_t                  ord_lane_write_status_s6;
+  pl_mem_status_t                  ord_lane_write_status_s7;
+  logic                            ord_lane_inject_done;
   logic                            decide_allocate_s6;
+  logic                            decide_drop_s6;
   logic                            decide_release_s6;
   pl_free_handle_t                 release_handle_s6;
   logic            [   PORT_W-1:0] release_port_s6;
+
+  // Address the operation in S6 will write, for the injection compare
+  assign write_handle_s6 = (op_q[6].source == SRC_MESSAGE && op_q[6].payload.msg.mtype == MSG_NEW) ?
+      ord_lane_free_handle_s6.handle : op_q[6].handle;
 
   pl_order_table #(
       .LANE        (LANE),
@@ -189,12 +207,21 @@ module pl_lane_core
       .lane_ord_read_s0          (seq_lane_valid_s0),
       .lane_ord_handle_s0        (seq_lane_op_s0.handle),
       .ord_lane_entry_s1         (ord_lane_entry_s1),
+      .ord_lane_status_s1        (ord_lane_status_s1),
       .lane_ord_write_s7         (entry_write_s7),
       .lane_ord_handle_s7        (entry_handle_s7),
       .lane_ord_entry_s7         (entry_final_s7),
+      .lane_ord_inject           (lane_inject),
+      .lane_ord_write_handle_s6  (write_handle_s6),
+      .ord_lane_write_status_s6  (ord_lane_write_status_s6),
+      .ord_lane_write_status_s7  (ord_lane_write_status_s7),
+      .ord_lane_inject_done      (ord_lane_inject_done),
       .ord_lane_free_valid_s6    (ord_lane_free_valid_s6),
       .ord_lane_free_handle_s6   (ord_lane_free_handle_s6),
+      .ord_lane_free_status_s6   (ord_lane_free_status_s6),
+      .ord_lane_free_index_s6    (ord_lane_free_index_s6),
       .lane_ord_allocate_s6      (decide_allocate_s6),
+      .lane_ord_drop_s6          (decide_drop_s6),
       .lane_ord_allocate_port_s6 (op_q[6].payload.msg.port),
       .lane_ord_release_s6       (decide_release_s6),
       .lane_ord_release_handle_s6(release_handle_s6),
@@ -213,15 +240,23 @@ module pl_lane_core
   pl_order_entry_t entry_s2_q;
   logic            s1_hit_s7;
   logic            s1_hit_s8;
+  pl_mem_status_t  status_s1;
+  pl_mem_status_t  status_s2_q;
+  pl_mem_status_t  write_status_s8_q;
 
   // Take entries written in the read cycle (S8) or being written now (S7)
   assign s1_hit_s7 = entry_write_s7 && entry_handle_s7 == op_q[1].handle;
   assign s1_hit_s8 = entry_write_s8_q && entry_handle_s8_q == op_q[1].handle;
   assign entry_s1  = s1_hit_s7 ? entry_final_s7 : s1_hit_s8 ? entry_final_s8_q : ord_lane_entry_s1;
 
+  // A written copy carries the errors that injection planted in its word
+  assign status_s1 = s1_hit_s7 ? ord_lane_write_status_s7 : s1_hit_s8 ? write_status_s8_q :
+      ord_lane_status_s1;
+
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      entry_s2_q <= entry_s1;
+      entry_s2_q  <= entry_s1;
+      status_s2_q <= status_s1;
     end
   end
 
@@ -312,12 +347,23 @@ module pl_lane_core
   logic            s2_hit_s7;
   logic            current_s2;
   logic            allocated_s3_q;
+  pl_mem_status_t  status_s2;
+  pl_mem_status_t  record_status_s6;
+  pl_mem_status_t  mem_lane_status_s6;
+  logic            commit_entry_write_s6;
+  logic            unreadable_s2;
 
   // The operation five ahead has decided, and a record four ahead is settled
   assign s2_hit_s7 = entry_write_s7 && entry_handle_s7 == op_q[2].handle;
   assign s2_hit_s6 = valid_q[6] && op_q[6].source == SRC_DROPCOPY &&
       op_q[6].handle == op_q[2].handle;
   assign entry_s2 = s2_hit_s7 ? entry_final_s7 : s2_hit_s6 ? final_s6 : entry_s2_q;
+
+  // A record that writes passes on its written word, one that does not the word it read
+  assign record_status_s6 = commit_entry_write_s6 ? ord_lane_write_status_s6 : mem_lane_status_s6;
+  assign status_s2 = s2_hit_s7 ? ord_lane_write_status_s7 : s2_hit_s6 ? record_status_s6 :
+      status_s2_q;
+  assign unreadable_s2 = op_q[2].uses_handle && status_s2.uncorrectable;
 
   // A handle is current only in its own lane and below that lane's never-used count
   assign current_s2 = lane_of(
@@ -338,7 +384,7 @@ module pl_lane_core
       .rst_n                 (rst_n),
       .kill_lane_walked      (kill_lane_walked),
       .lane_walk_valid_s2    (valid_q[2] && op_q[2].source == SRC_WALK),
-      .lane_walk_current_s2  (current_s2),
+      .lane_walk_current_s2  (current_s2 && !unreadable_s2),
       .lane_walk_entry_s2    (entry_s2),
       .lane_arb_gate_request (lane_arb_gate_request),
       .arb_lane_gate_grant   (arb_lane_gate_grant),
@@ -387,6 +433,7 @@ module pl_lane_core
       .lane_match_valid_s2           (valid_q[2]),
       .lane_match_op_s2              (op_q[2]),
       .lane_match_entry_s2           (entry_s2),
+      .lane_match_unreadable_s2      (unreadable_s2),
       .match_exp_valid_s3            (match_exp_valid_s3),
       .match_exp_op_s3               (match_exp_op_s3),
       .match_exp_slot_s3             (match_exp_slot_s3),
@@ -417,6 +464,10 @@ module pl_lane_core
 
   logic          exp_lane_owner_ok_s6;
   logic          exp_lane_slot_ok_s6;
+  logic          exp_lane_corrected_s6;
+  logic          exp_lane_uncorrectable_s6;
+  logic [SYNDROME_W-1:0] exp_lane_syndrome_s6;
+  logic          exp_lane_inject_done;
   logic          commit_s7_q;
   pl_slot_view_t exp_lane_slot_s7;
   pl_table_cmd_t command_s3;
@@ -443,11 +494,21 @@ module pl_lane_core
       .lane_exp_long_limit_s3     (command_s3.long_limit),
       .lane_exp_short_limit_s3    (command_s3.short_limit),
       .lane_exp_position_s3       (command_s3.position),
+      .lane_exp_repair_s3         (op_q[3].source == SRC_TABLE && command_s3.repair),
+      .lane_exp_open_buy_s3       (lane_repair_data[127:96]),
+      .lane_exp_open_sell_s3      (lane_repair_data[159:128]),
       .exp_lane_owner_ok_s6       (exp_lane_owner_ok_s6),
       .exp_lane_slot_ok_s6        (exp_lane_slot_ok_s6),
+      .exp_lane_corrected_s6      (exp_lane_corrected_s6),
+      .exp_lane_uncorrectable_s6  (exp_lane_uncorrectable_s6),
+      .exp_lane_syndrome_s6       (exp_lane_syndrome_s6),
+      .lane_exp_inject            (lane_inject),
+      .exp_lane_inject_done       (exp_lane_inject_done),
       .lane_exp_commit_s7         (commit_s7_q),
       .exp_lane_slot_s7           (exp_lane_slot_s7)
   );
+
+  assign lane_inject_done = ord_lane_inject_done || exp_lane_inject_done;
 
   assign lane_shared_valid_s3 = match_exp_valid_s3;
   assign lane_shared_op_s3 = match_exp_op_s3;
@@ -464,6 +525,44 @@ module pl_lane_core
       allocated_s4_q <= allocated_s3_q;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // S2 to S7: memory status and events
+  // ---------------------------------------------------------------------------
+
+  logic mem_lane_entry_bad_s6;
+  logic mem_lane_entry_fixed_s6;
+  logic allocate_s7;
+
+  pl_lane_memory #(
+      .LANE        (LANE),
+      .HANDLE_DEPTH(LANE_HANDLES)
+  ) u_memory (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .epoch                   (epoch),
+      .ord_mem_fresh_count     (ord_lane_fresh_count),
+      .lane_mem_valid_s2       (valid_q[2]),
+      .lane_mem_op_s2          (op_q[2]),
+      .lane_mem_status_s2      (status_s2),
+      .ord_mem_free_handle_s6  (ord_lane_free_handle_s6.handle),
+      .lane_mem_allocate_s7    (allocate_s7),
+      .match_mem_exp_valid_s3  (match_exp_valid_s3),
+      .match_mem_slot_s3       (match_exp_slot_s3),
+      .exp_mem_corrected_s6    (exp_lane_corrected_s6),
+      .exp_mem_uncorrectable_s6(exp_lane_uncorrectable_s6),
+      .exp_mem_syndrome_s6     (exp_lane_syndrome_s6),
+      .ord_mem_free_status_s6  (ord_lane_free_status_s6),
+      .ord_mem_free_index_s6   (ord_lane_free_index_s6),
+      .lane_mem_allocate_s6    (decide_allocate_s6),
+      .lane_mem_drop_s6        (decide_drop_s6),
+      .mem_lane_status_s6      (mem_lane_status_s6),
+      .mem_lane_entry_bad_s6   (mem_lane_entry_bad_s6),
+      .mem_lane_entry_fixed_s6 (mem_lane_entry_fixed_s6),
+      .lane_mem_event_valid    (lane_mem_event_valid),
+      .lane_mem_event          (lane_mem_event),
+      .lane_mem_scrub_pass     (lane_mem_scrub_pass)
+  );
 
   // ---------------------------------------------------------------------------
   // S4 to S8: decision, commit and output
@@ -495,6 +594,9 @@ module pl_lane_core
       .match_lane_remove_new_price_s4(match_lane_remove_new_price_s4),
       .match_lane_same_price_s4      (match_lane_same_price_s4),
       .static_lane_reason_s6         (static_lane_reason_s6),
+      .mem_lane_entry_bad_s6         (mem_lane_entry_bad_s6),
+      .mem_lane_entry_fixed_s6       (mem_lane_entry_fixed_s6),
+      .exp_lane_slot_bad_s6          (exp_lane_uncorrectable_s6),
       .exp_lane_owner_ok_s6          (exp_lane_owner_ok_s6),
       .exp_lane_slot_ok_s6           (exp_lane_slot_ok_s6),
       .shared_lane_account_ok_s6     (shared_lane_account_ok_s6),
@@ -503,14 +605,19 @@ module pl_lane_core
       .ord_lane_quota_full_s6        (ord_lane_quota_full_s6),
       .ord_lane_free_valid_s6        (ord_lane_free_valid_s6),
       .ord_lane_free_handle_s6       (ord_lane_free_handle_s6),
+      .ord_lane_free_bad_s6          (ord_lane_free_status_s6.uncorrectable),
       .walk_lane_commit_s6           (walk_lane_commit_s6),
       .smp_lane_cross_s6             (smp_lane_cross_s6),
       .smp_lane_depth_s6             (smp_lane_depth_s6),
       .exp_lane_slot_s7              (exp_lane_slot_s7),
       .lane_symbol_view_s7           (symbol_view_q[7]),
       .smp_lane_view_s7              (smp_lane_view_s7),
+      .lane_repair_data              (lane_repair_data),
       .commit_final_s6               (final_s6),
+      .commit_entry_write_s6         (commit_entry_write_s6),
       .commit_allocate_s6            (decide_allocate_s6),
+      .commit_drop_s6                (decide_drop_s6),
+      .commit_allocate_s7            (allocate_s7),
       .commit_consume_s6             (lane_shared_consume_s6),
       .commit_release_s6             (decide_release_s6),
       .commit_release_handle_s6      (release_handle_s6),
@@ -556,6 +663,7 @@ module pl_lane_core
     if (entry_write_s7) begin
       entry_handle_s8_q <= entry_handle_s7;
       entry_final_s8_q  <= entry_final_s7;
+      write_status_s8_q <= ord_lane_write_status_s7;
     end
   end
 

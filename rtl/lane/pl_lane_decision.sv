@@ -15,6 +15,8 @@ module pl_lane_decision
     input  pl_cause_e                          lane_cause_s6,
     input  logic                               lane_release_ok_s6,
     input  logic                               lane_frees_s6,
+    input  logic                               lane_entry_bad_s6,
+    input  logic                               exp_lane_slot_bad_s6,
     input  logic                               exp_lane_owner_ok_s6,
     input  logic                               exp_lane_slot_ok_s6,
     input  logic                               exp_lane_account_ok_s6,
@@ -22,6 +24,7 @@ module pl_lane_decision
     input  logic            [NUM_ACCOUNTS-1:0] rate_lane_account_token,
     input  logic            [   NUM_PORTS-1:0] ord_lane_quota_full_s6,
     input  logic                               ord_lane_free_valid_s6,
+    input  logic                               ord_lane_free_bad_s6,
     input  logic                               walk_lane_commit_s6,
     input  logic                               smp_lane_cross_s6,
     input  logic                               smp_lane_depth_s6,
@@ -30,6 +33,7 @@ module pl_lane_decision
     output logic                               decide_allocate_s6,
     output logic                               decide_consume_s6,
     output logic                               decide_release_s6,
+    output logic                               decide_drop_s6,
     output logic                               decide_trip_s6,
     output pl_trip_t                           decide_trip_record_s6
 );
@@ -50,6 +54,7 @@ module pl_lane_decision
   pl_session_mode_e                 mode;
   logic                             mode_blocks;
   pl_reason_e                       reason;
+  pl_reason_e                       reason_before_free;
 
   assign msg = lane_op_s6.payload.msg;
   assign record = lane_op_s6.payload.dropcopy.record;
@@ -58,8 +63,9 @@ module pl_lane_decision
   assign is_new = msg.mtype == MSG_NEW;
   assign is_order = msg.mtype == MSG_NEW || msg.mtype == MSG_REPLACE;
 
-  // Scopes of the message; a cancel takes its account from a known entry only
-  assign check_account = is_order || lane_known_s6;
+  // Scopes of the message; a cancel takes its account from a known entry only, and a replace
+  // whose entry is uncorrectable is checked as a cancel with an unknown token
+  assign check_account = is_order ? !lane_entry_bad_s6 : lane_known_s6;
   assign account = is_order ? msg.account : lane_before_s6.account;
   assign tripped = kill_state.port_tripped[msg.port] || kill_state.session_tripped[msg.session] ||
       kill_state.global_tripped || (check_account && kill_state.account_tripped[account]);
@@ -79,6 +85,8 @@ module pl_lane_decision
       reason = RSN_KILLED;
     end else if (mode_blocks) begin
       reason = RSN_SESSION_MODE;
+    end else if ((is_order && exp_lane_slot_bad_s6) || lane_entry_bad_s6) begin
+      reason = RSN_MEMORY_ERROR;
     end else if (is_order && !exp_lane_owner_ok_s6) begin
       reason = RSN_SLOT_OWNER;
     end else if (lane_static_reason_s6 != RSN_NONE) begin
@@ -102,6 +110,12 @@ module pl_lane_decision
     end else if (is_order && smp_lane_depth_s6) begin
       reason = RSN_SELF_MATCH_DEPTH;
     end
+    reason_before_free = reason;
+
+    // The free-list word is known only when everything else passes
+    if (reason == RSN_NONE && is_new && ord_lane_free_bad_s6) begin
+      reason = RSN_MEMORY_ERROR;
+    end
   end
 
   // Commit by source
@@ -111,11 +125,11 @@ module pl_lane_decision
     case (lane_op_s6.source)
       SRC_MESSAGE: source_commit = reason == RSN_NONE;
       SRC_DROPCOPY: source_commit = lane_cause_s6 == CAUSE_NONE;
-      SRC_UNWIND: source_commit = 1'b1;
+      SRC_UNWIND: source_commit = !lane_entry_bad_s6;
       SRC_DEADLINE: source_commit = lane_cause_s6 == CAUSE_DC_ACK_DEADLINE;
       SRC_TABLE: begin
-        source_commit = !command.error && command.write &&
-            (command.table_id == TABLE_SLOT || lane_release_ok_s6);
+        source_commit = !command.error && command.write && (command.table_id == TABLE_SLOT ?
+            !exp_lane_slot_bad_s6 : lane_release_ok_s6);
       end
       SRC_WALK: source_commit = walk_lane_commit_s6;
       default: source_commit = 1'b0;
@@ -128,9 +142,13 @@ module pl_lane_decision
   assign decide_consume_s6 = decide_commit_s6 && is_message && is_order;
   assign decide_release_s6 = decide_commit_s6 && !is_message && lane_frees_s6;
 
-  // Drop-copy anomaly or missed deadline
+  // A new order that passes all else drops an uncorrectable free-list word with its handle
+  assign decide_drop_s6 = lane_valid_s6 && is_message && is_new &&
+      reason_before_free == RSN_NONE && ord_lane_free_bad_s6;
+
+  // Drop-copy anomaly or missed deadline; a record whose entry is uncorrectable is discarded
   assign decide_trip_s6 = lane_valid_s6 && (lane_op_s6.source == SRC_DROPCOPY ||
-      lane_op_s6.source == SRC_DEADLINE) && lane_cause_s6 != CAUSE_NONE;
+      lane_op_s6.source == SRC_DEADLINE) && lane_cause_s6 != CAUSE_NONE && !lane_entry_bad_s6;
 
   always_comb begin
     decide_trip_record_s6 = '0;

@@ -17,6 +17,7 @@ module pl_lane_output
     input  pl_free_handle_t                     lane_allocated_s7,
     input  pl_order_entry_t                     lane_entry_s7,
     input  logic                                lane_entry_used_s7,
+    input  logic                                lane_mem_error_s7,
     input  pl_slot_view_t                       exp_lane_slot_s7,
     input  logic             [            63:0] lane_symbol_view_s7,
     input  logic             [TABLE_DATA_W-1:0] smp_lane_view_s7,
@@ -66,10 +67,13 @@ module pl_lane_output
     gate_s7.token = {epoch, lane_entry_s7.generation, lane_op_s7.handle};
   end
 
-  // Order readback: a free handle shows its generation only
+  // Order readback: a free handle shows its generation only, and an uncorrectable entry its
+  // data bits as read
   always_comb begin
     order_view_s7 = lane_entry_s7;
-    if (!lane_entry_used_s7) begin
+    if (lane_mem_error_s7) begin
+      order_view_s7 = lane_entry_s7;
+    end else if (!lane_entry_used_s7) begin
       order_view_s7 = '0;
     end else if (lane_entry_s7.state == ORDER_FREE) begin
       order_view_s7 = '0;
@@ -158,8 +162,9 @@ module pl_lane_output
       response_entry_q.rsp.stamp <= lane_stamp_s7;
       response_entry_q.rsp.token <= (msg_s7.mtype == MSG_NEW) ? '0 : msg_s7.token;
       table_response_entry_q.requester <= command_s7.requester;
-      table_response_entry_q.error <= command_s7.error ||
+      table_response_entry_q.error <= command_s7.error || lane_mem_error_s7 ||
           (command_s7.write && command_s7.table_id == TABLE_ORDER && !lane_commit_s7);
+      table_response_entry_q.mem_error <= lane_mem_error_s7;
       table_response_entry_q.rdata <= table_data_s7;
     end
   end

@@ -14,6 +14,7 @@ module pl_order_match
     input  logic                            lane_match_valid_s2,
     input  pl_lane_op_t                     lane_match_op_s2,
     input  pl_order_entry_t                 lane_match_entry_s2,
+    input  logic                            lane_match_unreadable_s2,
     output logic                            match_exp_valid_s3,
     output pl_exp_op_e                      match_exp_op_s3,
     output logic            [   SLOT_W-1:0] match_exp_slot_s3,
@@ -90,12 +91,18 @@ module pl_order_match
   logic                          replaced_same_price;
   logic                          remove_price;
   logic                          remove_new_price;
+  logic                          unreadable;
+  logic                          repair;
 
   assign entry = lane_match_entry_s2;
   assign msg = lane_match_op_s2.payload.msg;
   assign record = lane_match_op_s2.payload.dropcopy.record;
   assign unwind = lane_match_op_s2.payload.unwind.unwind;
   assign command = lane_match_op_s2.payload.table_cmd.command;
+
+  // An uncorrectable entry is never taken for data, and a repair reads none
+  assign unreadable = lane_match_unreadable_s2;
+  assign repair = lane_match_op_s2.source == SRC_TABLE && command.repair;
 
   // Only handles of this lane that it has allocated since reset are current
   function automatic logic current(logic [HANDLE_W-1:0] handle, logic [QUOTA_W-1:0] fresh_count);
@@ -110,7 +117,7 @@ module pl_order_match
   assign token = (lane_match_op_s2.source == SRC_DROPCOPY) ? record.token : msg.token;
   assign token_current = current(token.handle, ord_match_fresh_count);
   assign known = token.epoch == epoch && token_current && entry.state != ORDER_FREE &&
-      token.generation == entry.generation;
+      token.generation == entry.generation && !unreadable;
 
   // A replace sits in the lane of its slot, so a token of the other lane cannot name its order
   assign cross_lane = lane_match_op_s2.source == SRC_MESSAGE && msg.mtype == MSG_REPLACE &&
@@ -121,7 +128,7 @@ module pl_order_match
   assign deadline_cancel = unwind.mtype == MSG_CANCEL;
   assign handle_current = current(lane_match_op_s2.handle, ord_match_fresh_count);
   assign deadline_live = lane_match_op_s2.source == SRC_DEADLINE && handle_current &&
-      entry.state != ORDER_FREE && (deadline_cancel ? (entry.cancel && !entry.cancel_expired) :
+      !unreadable && entry.state != ORDER_FREE && (deadline_cancel ? (entry.cancel && !entry.cancel_expired) :
       (entry.request != REQUEST_NONE && !entry.request_expired));
 
   // Held values: the larger of old and new while a replace is pending
@@ -154,7 +161,7 @@ module pl_order_match
   // read an entry of a handle never allocated, whose flags are stale.
   assign tracks = lane_match_op_s2.source == SRC_DROPCOPY ||
       lane_match_op_s2.source == SRC_UNWIND ||
-      (lane_match_op_s2.source == SRC_TABLE && command.table_id == TABLE_ORDER);
+      (lane_match_op_s2.source == SRC_TABLE && command.table_id == TABLE_ORDER && !repair);
 
   // Compare prices here, so the decision and commit stages only select
   assign same_price = entry.price_tracked && msg.price == entry.price;
@@ -315,13 +322,17 @@ module pl_order_match
         after.cancel = 1'b1;
         after.cancel_expired = 1'b0;
       end
+      SRC_SCRUB: begin
+        exp_valid = 1'b1;
+        exp_op = EXP_READ;
+      end
       default: begin
       end
     endcase
 
     // Free the handle once the order is finished with nothing outstanding
     frees = lane_match_op_s2.uses_handle && after.state == ORDER_FINISHED &&
-        after.request == REQUEST_NONE && !after.cancel;
+        after.request == REQUEST_NONE && !after.cancel && !repair;
     if (frees) begin
       after.state = ORDER_FREE;
       after.generation = entry.generation + 1'b1;
@@ -358,6 +369,7 @@ module pl_order_match
   pl_order_entry_t               entry_s3_q;
   pl_order_entry_t               after_s3_q;
   logic                          known_s3_q;
+  logic                          unreadable_s3_q;
   logic                          cross_lane_s3_q;
   logic                          frees_s3_q;
   logic                          deadline_live_s3_q;
@@ -381,7 +393,8 @@ module pl_order_match
     end else begin
       valid_s3_q <= lane_match_valid_s2;
       exp_valid_s3_q <= lane_match_valid_s2 && exp_valid &&
-          (known || lane_match_op_s2.source != SRC_DROPCOPY);
+          (known || lane_match_op_s2.source != SRC_DROPCOPY) &&
+          !(unreadable && lane_match_op_s2.source == SRC_UNWIND);
     end
   end
 
@@ -391,6 +404,7 @@ module pl_order_match
       entry_s3_q            <= entry;
       after_s3_q            <= after;
       known_s3_q            <= known || !names_token;
+      unreadable_s3_q       <= unreadable;
       cross_lane_s3_q       <= cross_lane;
       frees_s3_q            <= frees;
       deadline_live_s3_q    <= deadline_live;
@@ -435,6 +449,8 @@ module pl_order_match
       match_exp_account_s3 = command_s3.account;
       match_exp_side_s3 = 1'b0;
       match_exp_symbol_s3 = command_s3.symbol;
+    end else if (op_s3_q.source == SRC_SCRUB) begin
+      match_exp_slot_s3 = {op_s3_q.payload.scrub.scrub.slot_index, 1'(LANE)};
     end
   end
 
@@ -565,11 +581,12 @@ module pl_order_match
   logic release_ok;
   logic index_current;
 
+  // A repair needs only a handle below the never-used count
   assign index_current = current(command_s3.index, ord_match_fresh_count);
-  assign release_ok = entry_s3_q.state == ORDER_FINISHED &&
+  assign release_ok = command_s3.repair ? index_current : entry_s3_q.state == ORDER_FINISHED &&
       (entry_s3_q.request == REQUEST_NONE || entry_s3_q.request_expired) &&
       (!entry_s3_q.cancel || entry_s3_q.cancel_expired) &&
-      command_s3.generation == entry_s3_q.generation && index_current;
+      command_s3.generation == entry_s3_q.generation && index_current && !unreadable_s3_q;
 
   // ---------------------------------------------------------------------------
   // S4 registers
@@ -579,7 +596,7 @@ module pl_order_match
 
   // Records and unwinds are settled here; messages wait for the decision
   assign applied_early = (op_s3_q.source == SRC_DROPCOPY && cause == CAUSE_NONE) ||
-      op_s3_q.source == SRC_UNWIND;
+      (op_s3_q.source == SRC_UNWIND && !unreadable_s3_q);
 
   always_ff @(posedge clk) begin
     if (valid_s3_q) begin

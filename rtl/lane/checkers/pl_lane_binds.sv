@@ -126,7 +126,11 @@ bind pl_lane_core pl_lane_core_checker #(
     .entry_handle_s7         (entry_handle_s7),
     .entry_final_s7          (entry_final_s7),
     .lane_wheel_unlink_valid (lane_wheel_unlink_valid),
-    .lane_wheel_unlink_handle(lane_wheel_unlink_handle)
+    .lane_wheel_unlink_handle(lane_wheel_unlink_handle),
+    .entry_status_s6         (mem_lane_status_s6),
+    .repair_s7               (u_commit.repair_s7_q),
+    .entry_before_s7         (u_commit.before_s7_q),
+    .op_s7                   (op_q[7])
 );
 
 bind pl_lane_core pl_lane_walk_checker u_walk_checker (
@@ -162,7 +166,13 @@ bind pl_order_table pl_order_table_checker #(
     .inflight_q                (inflight_q),
     .push_q                    (push_q),
     .held                      (held_q),
-    .lowering                  (lower_valid_q)
+    .lowering                  (lower_valid_q),
+    .lane_ord_drop_s6          (lane_ord_drop_s6),
+    .entry_write_s7            (lane_ord_write_s7),
+    .entry_code_s7             (u_entry_ram.write_code_s7),
+    .entry_flip_s7             (u_entry_ram.flip_s7),
+    .free_code_s7              ({push_check, push_data_q} ^ push_flip),
+    .free_flip_s7              (push_flip)
 );
 
 bind pl_exposure pl_exposure_checker u_exposure_checker (

@@ -24,7 +24,11 @@ module pl_lane_core_checker
     input logic            [HANDLE_W-1:0] entry_handle_s7,
     input pl_order_entry_t                entry_final_s7,
     input logic                           lane_wheel_unlink_valid,
-    input logic            [HANDLE_W-1:0] lane_wheel_unlink_handle
+    input logic            [HANDLE_W-1:0] lane_wheel_unlink_handle,
+    input pl_mem_status_t                 entry_status_s6,
+    input logic                           repair_s7,
+    input pl_order_entry_t                entry_before_s7,
+    input pl_lane_op_t                    op_s7
 );
 
   localparam int unsigned REUSE_DEPTH = 8;
@@ -106,6 +110,25 @@ module pl_lane_core_checker
       smp_update_s6.remove_price && smp_update_s6.remove_new_price |->
       smp_update_s6.price != smp_update_s6.new_price)
   else $error("pl_lane_core_checker: ladder update removes one price twice");
+
+  // Nothing is written from an entry read uncorrectable; only an allocation or a repair, which
+  // read nothing, may write over one
+  logic read_uncorrectable_s7_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      read_uncorrectable_s7_q <= op_s6.uses_handle && entry_status_s6.uncorrectable;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 && read_uncorrectable_s7_q |->
+      allocate_s7_q || repair_s7)
+  else $error("pl_lane_core_checker: entry written from a word read uncorrectable");
+
+  // A write-back never rewrites a free entry, which a new order may take after the read
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 && !commit_s7_q |->
+      op_s7.uses_handle && entry_before_s7.state != ORDER_FREE)
+  else $error("pl_lane_core_checker: free entry written back");
 
   // Handles taken by the last decisions
   logic [REUSE_DEPTH-2:0]               reuse_valid_q;
