@@ -64,6 +64,11 @@ module pl_lane_tb;
   logic [LANES-1:0] lane_wheel_unlink_cancel;
   logic [LANES-1:0] st_operation;
   logic st_paired;
+  pl_inject_t reg_lane_inject;
+  logic [LANES-1:0] lane_reg_inject_done;
+  logic [LANES-1:0] lane_mem_event_valid;
+  pl_mem_event_t [LANES-1:0] lane_mem_event;
+  logic [LANES-1:0] lane_mem_scrub_pass;
 
   pl_lane #(
       .SLOT_DEPTH  (SLOT_DEPTH),
@@ -131,7 +136,12 @@ module pl_lane_tb;
       .lane_wheel_report_take(lane_wheel_report_take),
       .lane_wheel_unlink_valid(lane_wheel_unlink_valid),
       .lane_wheel_unlink_handle(lane_wheel_unlink_handle),
-      .lane_wheel_unlink_cancel(lane_wheel_unlink_cancel)
+      .lane_wheel_unlink_cancel(lane_wheel_unlink_cancel),
+      .reg_lane_inject(reg_lane_inject),
+      .lane_reg_inject_done(lane_reg_inject_done),
+      .lane_mem_event_valid(lane_mem_event_valid),
+      .lane_mem_event(lane_mem_event),
+      .lane_mem_scrub_pass(lane_mem_scrub_pass)
   );
 
   always #1 clk = ~clk;
@@ -809,6 +819,7 @@ module pl_lane_tb;
     t.requester = requester;
     t.table_id = id;
     t.write = write;
+    t.repair = 0;
     t.index = 14'(index);
     t.wdata = data;
     table_reqs.push_back(t);
@@ -1203,6 +1214,7 @@ module pl_lane_tb;
     egr_lane_unwind = '0;
     reg_lane_req_valid = 0;
     reg_lane_req = '0;
+    reg_lane_inject = '0;
   end
 
   always @(posedge clk) begin
@@ -1524,6 +1536,21 @@ module pl_lane_tb;
                        unlink_expect[key] / 2, unlink_expect[key][0]));
       end
       if (due) unlink_expect.delete(key);
+    end
+  end
+
+  // Without injection every protected word reads clean, so no memory event and no injection
+  // pulse may appear
+  bit injection_used = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !injection_used) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_mem_event_valid[l])
+          fail($sformatf("lane %0d memory event %h in a run without injection", l,
+                         lane_mem_event[l]));
+        if (lane_reg_inject_done[l]) fail($sformatf("lane %0d injection pulse while disarmed", l));
+      end
     end
   end
 
