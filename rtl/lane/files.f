@@ -2,6 +2,7 @@ rtl/lane/pl_lane_pkg.sv
 rtl/lane/pl_dropcopy_ingest.sv
 rtl/lane/pl_refprice_feed.sv
 rtl/lane/pl_symbol_table.sv
+rtl/lane/pl_scrubber.sv
 rtl/lane/pl_pair_sequencer.sv
 rtl/lane/pl_static_check.sv
 rtl/lane/pl_order_table.sv

@@ -195,45 +195,55 @@ module pl_lane
 
   assign lane_reg_req_ready = !table_hold_q;
 
-  pl_pair_sequencer u_sequencer (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .init_done           (init_done_q),
-      .cfg_seq_smp_accounts(cfg.smp_accounts),
-      .dc_seq_valid_s0     (dc_seq_valid_s0),
-      .dc_seq_record_s0    (dc_seq_record_s0),
-      .dc_seq_ahead_valid  (dc_seq_ahead_valid),
-      .dc_seq_ahead_handle (dc_seq_ahead_handle),
-      .unwind_seq_valid    (unwind_seq_valid),
-      .unwind_seq_data     (unwind_seq_data),
-      .seq_unwind_take     (seq_unwind_take),
-      .table_seq_valid     (table_hold_q),
-      .table_seq_command   (table_command_q),
-      .seq_table_take      (seq_table_take),
-      .walk_seq_valid      (walk_seq_valid),
-      .walk_seq_handle     (walk_seq_handle),
-      .seq_walk_take       (seq_walk_take),
-      .wheel_seq_valid     (wheel_lane_report_valid),
-      .wheel_seq_handle    (wheel_lane_report_handle),
-      .wheel_seq_cancel    (wheel_lane_report_cancel),
-      .seq_wheel_take      (lane_wheel_report_take),
-      .arb_lane_valid      (arb_lane_valid),
-      .arb_lane_msg        (arb_lane_msg),
-      .lane_arb_pop        (lane_arb_pop),
-      .lane_seq_busy_valid (lane_seq_busy_valid),
-      .lane_seq_busy_handle(lane_seq_busy_handle),
-      .seq_lane_valid_s0   (seq_lane_valid_s0),
-      .seq_lane_op_s0      (seq_lane_op_s0)
+  // Never-used counters of the cores, read by the scrubbers
+  logic [NUM_LANES-1:0][QUOTA_W-1:0] lane_fresh_count;
+
+  pl_pair_sequencer #(
+      .SLOT_DEPTH  (SLOT_DEPTH),
+      .HANDLE_DEPTH(HANDLE_DEPTH)
+  ) u_sequencer (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done_q),
+      .cfg_seq_smp_accounts  (cfg.smp_accounts),
+      .cfg_seq_scrub_interval(cfg.scrub_interval),
+      .lane_seq_fresh_count  (lane_fresh_count),
+      .dc_seq_valid_s0       (dc_seq_valid_s0),
+      .dc_seq_record_s0      (dc_seq_record_s0),
+      .dc_seq_ahead_valid    (dc_seq_ahead_valid),
+      .dc_seq_ahead_handle   (dc_seq_ahead_handle),
+      .unwind_seq_valid      (unwind_seq_valid),
+      .unwind_seq_data       (unwind_seq_data),
+      .seq_unwind_take       (seq_unwind_take),
+      .table_seq_valid       (table_hold_q),
+      .table_seq_command     (table_command_q),
+      .seq_table_take        (seq_table_take),
+      .walk_seq_valid        (walk_seq_valid),
+      .walk_seq_handle       (walk_seq_handle),
+      .seq_walk_take         (seq_walk_take),
+      .wheel_seq_valid       (wheel_lane_report_valid),
+      .wheel_seq_handle      (wheel_lane_report_handle),
+      .wheel_seq_cancel      (wheel_lane_report_cancel),
+      .seq_wheel_take        (lane_wheel_report_take),
+      .arb_lane_valid        (arb_lane_valid),
+      .arb_lane_msg          (arb_lane_msg),
+      .lane_arb_pop          (lane_arb_pop),
+      .lane_seq_busy_valid   (lane_seq_busy_valid),
+      .lane_seq_busy_handle  (lane_seq_busy_handle),
+      .seq_lane_valid_s0     (seq_lane_valid_s0),
+      .seq_lane_op_s0        (seq_lane_op_s0)
   );
 
-  // Count operations per lane and cycles with both lanes busy
+  // Count operations per lane and cycles with both lanes busy, leaving out scrub reads
   logic [NUM_LANES-1:0] operation_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       operation_q <= '0;
     end else begin
-      operation_q <= seq_lane_valid_s0;
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        operation_q[l] <= seq_lane_valid_s0[l] && seq_lane_op_s0[l].source != SRC_SCRUB;
+      end
     end
   end
 
@@ -306,7 +316,6 @@ module pl_lane
   logic           [   NUM_LANES-1:0]                   lane_smp_view_side_s7;
   logic           [   NUM_LANES-1:0]                   lane_smp_view_counts_s7;
   logic           [   NUM_LANES-1:0][TABLE_DATA_W-1:0] smp_lane_view_s7;
-  logic           [   NUM_LANES-1:0][     QUOTA_W-1:0] lane_fresh_count;
   logic           [   NUM_LANES-1:0][NUM_SESSIONS-1:0] core_gate_request;
   logic           [   NUM_LANES-1:0]                   core_walk_done;
   logic           [   NUM_LANES-1:0]                   core_walk_left;

@@ -3,11 +3,16 @@
 module pl_pair_sequencer
   import pl_pkg::*;
   import pl_lane_pkg::*;
-(
+#(
+    parameter int unsigned SLOT_DEPTH   = NUM_SLOTS,
+    parameter int unsigned HANDLE_DEPTH = NUM_HANDLES
+) (
     input  logic                                                           clk,
     input  logic                                                           rst_n,
     input  logic                                                           init_done,
     input  logic          [NUM_ACCOUNTS-1:0]                               cfg_seq_smp_accounts,
+    input  logic          [            31:0]                               cfg_seq_scrub_interval,
+    input  logic          [   NUM_LANES-1:0][   QUOTA_W-1:0]               lane_seq_fresh_count,
     input  logic                                                           dc_seq_valid_s0,
     input  pl_dc_rec_t                                                     dc_seq_record_s0,
     input  logic          [             2:0]                               dc_seq_ahead_valid,
@@ -39,14 +44,16 @@ module pl_pair_sequencer
   localparam logic [WAIT_W-1:0] TABLE_URGENT = WAIT_W'(8);
   localparam int unsigned BANK_W = 2;
 
-  // Candidate numbering, in source priority order apart from the urgent table command
+  // Candidate numbering, in source priority order apart from the urgent table command and
+  // urgent scrub reads
   localparam int unsigned CAND_DROPCOPY = 0;
   localparam int unsigned CAND_REPORT = 1;
   localparam int unsigned CAND_UNWIND = CAND_REPORT + NUM_LANES;
   localparam int unsigned CAND_TABLE = CAND_UNWIND + 1;
   localparam int unsigned CAND_WALK = CAND_TABLE + 1;
   localparam int unsigned CAND_MESSAGE = CAND_WALK + 1;
-  localparam int unsigned NUM_CANDIDATES = CAND_MESSAGE + NUM_SESSIONS;
+  localparam int unsigned CAND_SCRUB = CAND_MESSAGE + NUM_SESSIONS;
+  localparam int unsigned NUM_CANDIDATES = CAND_SCRUB + NUM_LANES;
 
   // What the pairing rule needs to know of an operation at select
   typedef struct packed {
@@ -54,6 +61,7 @@ module pl_pair_sequencer
     logic                 report;
     logic                 table_cmd;
     logic                 walk;
+    logic                 scrub;
     logic                 cancel;
     logic                 account_op;
     logic [ACCOUNT_W-1:0] account;
@@ -70,7 +78,7 @@ module pl_pair_sequencer
     if (first.table_cmd || second.table_cmd) begin
       return 1'b0;
     end
-    if (first.report || second.report) begin
+    if (first.report || second.report || first.scrub || second.scrub) begin
       return 1'b1;
     end
     if (first.dropcopy) begin
@@ -182,6 +190,10 @@ module pl_pair_sequencer
   logic                                                 first_message;
   logic                                                 second_message;
   logic                                                 second_in_turn;
+  logic        [     NUM_LANES-1:0]                     scrub_offer;
+  logic        [     NUM_LANES-1:0]                     scrub_urgent;
+  logic        [     NUM_LANES-1:0]                     scrub_entry;
+  logic        [     NUM_LANES-1:0][      HANDLE_W-2:0] scrub_index;
 
   // Route table commands: slot and order tables by index bit 0, the rest to lane 0
   assign table_lane = (table_seq_command.table_id == TABLE_SLOT ||
@@ -411,6 +423,61 @@ module pl_pair_sequencer
     assign candidate_op[CAND_MESSAGE+s] = op;
   end
 
+  // Scrub reads, one scrubber a lane. A read that names its entry waits like a walk read.
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_scrub
+    logic                       last;
+    logic        [  SLOT_W-2:0] slot_index;
+    logic        [HANDLE_W-1:0] handle;
+    logic                       handle_free;
+    pl_lane_op_t                op;
+    pairing_t                   rule;
+
+    pl_scrubber #(
+        .SLOT_DEPTH  (SLOT_DEPTH),
+        .HANDLE_DEPTH(HANDLE_DEPTH)
+    ) u_scrubber (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .init_done           (init_done),
+        .cfg_scrub_interval  (cfg_seq_scrub_interval),
+        .seq_scrub_take      (pick[CAND_SCRUB+l]),
+        .scrub_seq_valid     (scrub_offer[l]),
+        .scrub_seq_urgent    (scrub_urgent[l]),
+        .scrub_seq_last      (last),
+        .scrub_seq_index     (scrub_index[l]),
+        .scrub_seq_slot_index(slot_index)
+    );
+
+    // Read the entry only below the lane's never-used counter at select
+    assign scrub_entry[l] = QUOTA_W'(scrub_index[l]) < lane_seq_fresh_count[l];
+    assign handle = {scrub_index[l], 1'(l)};
+
+    always_comb begin
+      op = '0;
+      op.source = SRC_SCRUB;
+      op.uses_handle = scrub_entry[l];
+      op.handle = handle;
+      op.payload.scrub.scrub.last = last;
+      op.payload.scrub.scrub.entry = scrub_entry[l];
+      op.payload.scrub.scrub.slot_index = slot_index;
+      rule = '0;
+      rule.scrub = 1'b1;
+    end
+
+    assign handle_free = !(hold_urgent_handle && handle == table_seq_command.index) &&
+        !report_holds(
+        handle, wheel_seq_valid, wheel_seq_handle
+    ) && !handle_busy(
+        handle, lane_seq_busy_valid, lane_seq_busy_handle, dc_seq_ahead_valid, dc_seq_ahead_handle
+    );
+
+    assign ready[CAND_SCRUB+l] = scrub_offer[l] && init_done && !bubble_q[l] &&
+        (!scrub_entry[l] || handle_free);
+    assign candidate_lane[CAND_SCRUB+l] = 1'(l);
+    assign pairing[CAND_SCRUB+l] = rule;
+    assign candidate_op[CAND_SCRUB+l] = op;
+  end
+
   assign message_winner = round_robin(message_ready, rr_q);
 
   // Pick the first operation by source priority
@@ -430,13 +497,22 @@ module pl_pair_sequencer
       first_pick[CAND_TABLE] = 1'b1;
     end else if (ready[CAND_WALK]) begin
       first_pick[CAND_WALK] = 1'b1;
-    end else begin
+    end else if (ready[CAND_SCRUB] && scrub_urgent[0]) begin
+      first_pick[CAND_SCRUB] = 1'b1;
+    end else if (ready[CAND_SCRUB+1] && scrub_urgent[1]) begin
+      first_pick[CAND_SCRUB+1] = 1'b1;
+    end else if (|message_ready) begin
       first_pick[CAND_MESSAGE+:NUM_SESSIONS] = message_winner;
+    end else if (ready[CAND_SCRUB]) begin
+      first_pick[CAND_SCRUB] = 1'b1;
+    end else begin
+      first_pick[CAND_SCRUB+1] = ready[CAND_SCRUB+1];
     end
   end
 
   // Pick the second operation for every possible first one in parallel, then keep the one
-  // that belongs to the actual first pick, so no compare follows the first choice
+  // that belongs to the actual first pick, so no compare follows the first choice. Only the
+  // scrub read of the other lane can be allowed beside a first pick.
   logic [NUM_CANDIDATES-1:0][NUM_CANDIDATES-1:0] second_for;
 
   for (genvar f = 0; f < NUM_CANDIDATES; f++) begin : g_second
@@ -456,9 +532,13 @@ module pl_pair_sequencer
         second_for[f][CAND_UNWIND] = 1'b1;
       end else if (allowed[CAND_WALK]) begin
         second_for[f][CAND_WALK] = 1'b1;
-      end else begin
+      end else if (|(allowed[CAND_SCRUB+:NUM_LANES] & scrub_urgent)) begin
+        second_for[f][CAND_SCRUB+:NUM_LANES] = allowed[CAND_SCRUB+:NUM_LANES] & scrub_urgent;
+      end else if (|allowed[CAND_MESSAGE+:NUM_SESSIONS]) begin
         second_for[f][CAND_MESSAGE+:NUM_SESSIONS] =
             round_robin(allowed[CAND_MESSAGE+:NUM_SESSIONS], rr_q);
+      end else begin
+        second_for[f][CAND_SCRUB+:NUM_LANES] = allowed[CAND_SCRUB+:NUM_LANES];
       end
     end
   end
