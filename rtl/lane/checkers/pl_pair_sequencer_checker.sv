@@ -3,11 +3,16 @@
 module pl_pair_sequencer_checker
   import pl_pkg::*;
   import pl_lane_pkg::*;
-(
+#(
+    parameter int unsigned SLOT_DEPTH   = NUM_SLOTS,
+    parameter int unsigned HANDLE_DEPTH = NUM_HANDLES
+) (
     input logic                                                           clk,
     input logic                                                           rst_n,
     input logic                                                           init_done,
     input logic          [NUM_ACCOUNTS-1:0]                               cfg_seq_smp_accounts,
+    input logic          [            31:0]                               cfg_seq_scrub_interval,
+    input logic          [   NUM_LANES-1:0][   QUOTA_W-1:0]               lane_seq_fresh_count,
     input logic                                                           dc_seq_valid_s0,
     input pl_dc_rec_t                                                     dc_seq_record_s0,
     input logic          [             2:0]                               dc_seq_ahead_valid,
@@ -27,7 +32,10 @@ module pl_pair_sequencer_checker
     input logic          [   NUM_LANES-1:0][HANDLE_GAP-2:0]               lane_seq_busy_valid,
     input logic          [   NUM_LANES-1:0][HANDLE_GAP-2:0][HANDLE_W-1:0] lane_seq_busy_handle,
     input logic          [   NUM_LANES-1:0]                               seq_lane_valid_s0,
-    input pl_lane_op_t   [   NUM_LANES-1:0]                               seq_lane_op_s0
+    input pl_lane_op_t   [   NUM_LANES-1:0]                               seq_lane_op_s0,
+    input logic          [   NUM_LANES-1:0]                               scrub_offer,
+    input logic          [   NUM_LANES-1:0]                               scrub_urgent,
+    input logic          [   NUM_LANES-1:0][  HANDLE_W-2:0]               scrub_index
 );
 
   localparam int unsigned GAP = HANDLE_GAP - 1;
@@ -81,7 +89,8 @@ module pl_pair_sequencer_checker
     if (one.source == SRC_TABLE || two.source == SRC_TABLE) begin
       return 1'b0;
     end
-    if (one.source == SRC_DEADLINE || two.source == SRC_DEADLINE) begin
+    if (one.source inside {SRC_DEADLINE, SRC_SCRUB} ||
+        two.source inside {SRC_DEADLINE, SRC_SCRUB}) begin
       return 1'b1;
     end
     record_pair = (one.source == SRC_DROPCOPY &&
@@ -446,6 +455,177 @@ module pl_pair_sequencer_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) report_free && 32'(run_q) >= REPORT_RUN_BOUND |-> seq_wheel_take[l])
     else $error("pl_pair_sequencer_checker: free report waited past its bound");
+  end
+
+  // Scrub reads
+  localparam int unsigned SCRUB_DEPTH = (SLOT_DEPTH > HANDLE_DEPTH) ? SLOT_DEPTH : HANDLE_DEPTH;
+  localparam int unsigned SCRUB_READS = SCRUB_DEPTH / 2;
+  localparam int unsigned SCRUB_SLOT_WORDS = SLOT_DEPTH / 2;
+  localparam int unsigned SCRUB_URGENT_AGE = 16;
+  localparam int unsigned SCRUB_RUN_BOUND = 3;
+  localparam int unsigned SCRUB_TIMED_INTERVAL = 256;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_scrub
+    pl_lane_op_t                op;
+    pl_scrub_t                  scrub;
+    logic                       took;
+    logic        [HANDLE_W-1:0] handle;
+    logic                       entry;
+    logic                       held;
+    logic                       ready;
+    logic                       lane_taken;
+    logic                       free_run;
+    logic        [HANDLE_W-2:0] next_index_q;
+    logic        [        31:0] count_q;
+    logic                       reach;
+    logic                       due_q;
+    logic                       offer_q;
+    logic        [         4:0] age_q;
+    logic        [         1:0] run_q;
+    logic        [        63:0] pass_cycles_q;
+    logic        [        31:0] pass_interval_q;
+    logic                       pass_steady_q;
+
+    assign op = seq_lane_op_s0[l];
+    assign scrub = op.payload.scrub.scrub;
+    assign took = seq_lane_valid_s0[l] && op.source == SRC_SCRUB;
+    assign handle = {scrub_index[l], 1'(l)};
+    assign entry = QUOTA_W'(scrub_index[l]) < lane_seq_fresh_count[l];
+
+    // The handle rule of a walk read: operations and records on the handle, an offered
+    // report on it, an order command on it that has waited 8 cycles
+    assign held = busy_in_lane(
+        lane_seq_busy_valid, lane_seq_busy_handle, handle, GAP
+    ) || record_ahead(
+        dc_seq_ahead_valid, dc_seq_ahead_handle, handle
+    ) || (wheel_seq_valid[0] && wheel_seq_handle[0] == handle) ||
+        (wheel_seq_valid[1] && wheel_seq_handle[1] == handle) ||
+        (init_done && order_command && table_wait_q == 4'd8 && table_seq_command.index == handle);
+    assign ready = scrub_offer[l] && init_done && !slot_write_q[l] && !(entry && held);
+
+    // Sources that rank above an urgent read, and cycles in which only they can keep it out
+    assign lane_taken = seq_table_take || (seq_lane_valid_s0[l] &&
+        op.source inside {SRC_DROPCOPY, SRC_DEADLINE, SRC_UNWIND, SRC_WALK});
+    assign free_run = scrub_urgent[l] && ready && !seq_table_take &&
+        !(seq_lane_valid_s0[l] && op.source inside {SRC_UNWIND, SRC_WALK});
+
+    assert property (@(posedge clk) disable iff (!rst_n) took |-> !seq_table_take)
+    else $error("pl_pair_sequencer_checker: scrub read beside a table command");
+
+    assert property (@(posedge clk) disable iff (!rst_n) took |-> !slot_write_q[l])
+    else $error("pl_pair_sequencer_checker: scrub read in the cycle after a slot write");
+
+    assert property (@(posedge clk) disable iff (!rst_n) took && op.uses_handle |-> !held)
+    else $error("pl_pair_sequencer_checker: scrub read on a held handle");
+
+    // Fields of the read: its entry only below the never-used counter, the slot word of its
+    // index, the last read of a pass marked
+    assert property (@(posedge clk) disable iff (!rst_n)
+        took |-> scrub_offer[l] && op.handle == handle && op.uses_handle == entry &&
+        scrub.entry == entry && !op.participate &&
+        scrub.last == (32'(scrub_index[l]) == SCRUB_READS - 1) &&
+        32'(scrub.slot_index) == 32'(scrub_index[l]) % SCRUB_SLOT_WORDS)
+    else $error("pl_pair_sequencer_checker: scrub read with the wrong fields");
+
+    // Count every cycle from initialization. A read falls due when the count reaches the
+    // interval, and is offered from the next cycle unless one is offered then.
+    assign reach = cfg_seq_scrub_interval != '0 && count_q + 1'b1 >= cfg_seq_scrub_interval;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+        due_q   <= 1'b0;
+        offer_q <= 1'b0;
+      end else begin
+        if (init_done) begin
+          count_q <= reach ? '0 : count_q + 1'b1;
+          due_q   <= reach;
+        end
+        offer_q <= scrub_offer[l] ? !took : due_q;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_offer[l] == offer_q)
+    else $error("pl_pair_sequencer_checker: scrub read offered in the wrong cycle");
+
+    // Reads in address order from 0, wrapping after the last
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_index_q <= '0;
+      end else if (took) begin
+        next_index_q <= scrub.last ? '0 : scrub_index[l] + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) took |-> scrub_index[l] == next_index_q)
+    else $error("pl_pair_sequencer_checker: scrub read out of order");
+
+    // Urgent once offered for 16 cycles
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q <= '0;
+      end else if (!scrub_offer[l] || took) begin
+        age_q <= '0;
+      end else if (32'(age_q) < SCRUB_URGENT_AGE) begin
+        age_q <= age_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_urgent[l] == (scrub_offer[l] && 32'(age_q) >= SCRUB_URGENT_AGE))
+    else $error("pl_pair_sequencer_checker: scrub read urgent at the wrong age");
+
+    // A ready read never leaves its lane empty beside anything but a table command, and an
+    // urgent one goes whenever nothing that ranks above it takes its lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ready && !seq_table_take |-> seq_lane_valid_s0[l])
+    else $error("pl_pair_sequencer_checker: lane left empty beside a ready scrub read");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_urgent[l] && ready && !lane_taken |-> took)
+    else $error("pl_pair_sequencer_checker: urgent scrub read passed over");
+
+    // Records come at most one every 4 cycles and reports only in even cycles, so once
+    // urgent and ready a read waits at most 3 cycles in a row in which no table command,
+    // unwind or walk read takes its lane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_q <= '0;
+      end else if (!free_run || took) begin
+        run_q <= '0;
+      end else if (run_q != '1) begin
+        run_q <= run_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_run && 32'(run_q) >= SCRUB_RUN_BOUND |-> took)
+    else $error("pl_pair_sequencer_checker: urgent scrub read waited past its bound");
+
+    // Time each pass from initialization or the end of the pass before, while the interval
+    // stays at one value of at least 256
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pass_cycles_q   <= '0;
+        pass_interval_q <= '0;
+        pass_steady_q   <= 1'b0;
+      end else if (!init_done || (took && scrub.last)) begin
+        pass_cycles_q   <= 64'(init_done);
+        pass_interval_q <= cfg_seq_scrub_interval;
+        pass_steady_q   <= 1'b1;
+      end else begin
+        pass_cycles_q <= pass_cycles_q + 1'b1;
+        if (cfg_seq_scrub_interval != pass_interval_q) begin
+          pass_steady_q <= 1'b0;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        took && scrub.last && pass_steady_q && cfg_seq_scrub_interval == pass_interval_q &&
+        32'(pass_interval_q) >= SCRUB_TIMED_INTERVAL |->
+        100 * pass_cycles_q <= 101 * 64'(SCRUB_READS) * 64'(pass_interval_q))
+    else $error("pl_pair_sequencer_checker: scrub pass took longer than its bound");
   end
 
 endmodule
