@@ -1,9 +1,13 @@
 // Pair sequencer unit testbench
 
-module pl_pair_sequencer_tb;
+module pl_pair_sequencer_tb #(
+    parameter int unsigned SLOT_DEPTH   = 40,
+    parameter int unsigned HANDLE_DEPTH = 56
+);
 
   import pl_pkg::*;
   import pl_lane_pkg::*;
+  import pl_scrub_model_pkg::*;
 
   localparam int unsigned GAP = HANDLE_GAP - 1;
   localparam int unsigned MAX_ERRORS = 20;
@@ -13,6 +17,9 @@ module pl_pair_sequencer_tb;
   localparam int unsigned TABLE_HELD_BOUND = 8;
   localparam int unsigned REPORT_RUN_BOUND = 3;
   localparam int unsigned TURN_BOUND = NUM_SESSIONS - 1;
+  localparam int unsigned URGENT_RUN_BOUND = 3;
+  localparam int unsigned SCRUB_READS = (SLOT_DEPTH > HANDLE_DEPTH ? SLOT_DEPTH : HANDLE_DEPTH) / 2;
+  localparam int unsigned INTERVAL_CHOICES = 7;
 
   // Sources as the model names them, highest priority first apart from the urgent command
   typedef enum int {
@@ -22,6 +29,7 @@ module pl_pair_sequencer_tb;
     KIND_TABLE,
     KIND_WALK,
     KIND_MESSAGE,
+    KIND_SCRUB,
     KIND_NONE
   } kind_e;
 
@@ -62,6 +70,9 @@ module pl_pair_sequencer_tb;
   int unsigned message_percent = 40;
   int unsigned smp_percent = 50;
   int unsigned same_slot_percent = 0;
+  int unsigned scrub_interval = 0;
+  int unsigned scrub_change_permille = 0;
+  int unsigned fresh_percent = 2;
   bit          trace = 1'b0;
 
   // Clock, reset and the unit
@@ -69,6 +80,8 @@ module pl_pair_sequencer_tb;
   logic                                                     rst_n = 1'b0;
   logic                                                     init_done;
   logic          [NUM_ACCOUNTS-1:0]                         cfg_seq_smp_accounts;
+  logic          [            31:0]                         cfg_seq_scrub_interval;
+  logic          [   NUM_LANES-1:0][   QUOTA_W-1:0]         lane_seq_fresh_count;
   logic                                                     dc_seq_valid_s0;
   pl_dc_rec_t                                               dc_seq_record_s0;
   logic          [             2:0]                         dc_seq_ahead_valid;
@@ -96,11 +109,16 @@ module pl_pair_sequencer_tb;
 
   always #1 clk = ~clk;
 
-  pl_pair_sequencer u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .init_done           (init_done),
-      .cfg_seq_smp_accounts(cfg_seq_smp_accounts),
+  pl_pair_sequencer #(
+      .SLOT_DEPTH  (SLOT_DEPTH),
+      .HANDLE_DEPTH(HANDLE_DEPTH)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done),
+      .cfg_seq_smp_accounts  (cfg_seq_smp_accounts),
+      .cfg_seq_scrub_interval(cfg_seq_scrub_interval),
+      .lane_seq_fresh_count  (lane_seq_fresh_count),
       .dc_seq_valid_s0     (dc_seq_valid_s0),
       .dc_seq_record_s0    (dc_seq_record_s0),
       .dc_seq_ahead_valid  (dc_seq_ahead_valid),
@@ -163,6 +181,12 @@ module pl_pair_sequencer_tb;
   int unsigned             init_wait;
   logic [NUM_ACCOUNTS-1:0] smp_accounts;
 
+  // Scrubbers, the never-used counters they read, and the interval in force
+  pl_scrub_model scrub          [NUM_LANES];
+  int unsigned   fresh_count    [NUM_LANES];
+  bit            scrub_taken    [NUM_LANES];
+  int unsigned   interval_choice[INTERVAL_CHOICES] = '{0, 1, 2, 5, 17, 40, 256};
+
   // ---------------------------------------------------------------------------
   // Model state and results
   // ---------------------------------------------------------------------------
@@ -187,6 +211,24 @@ module pl_pair_sequencer_tb;
   int unsigned second_messages;
   int unsigned cross_replaces;
   int unsigned resets_done;
+  int unsigned scrub_reads;
+  int unsigned scrub_entries;
+  int unsigned scrub_passes;
+  int unsigned scrub_urgent_reads;
+  int unsigned scrub_over_message;
+  int unsigned scrub_handle_waits;
+  int unsigned scrub_bubble_waits;
+  int unsigned scrub_while_off;
+  int unsigned scrub_beside_type[3];
+  int unsigned scrub_run[NUM_LANES];
+  int unsigned scrub_run_max;
+  int unsigned scrub_urgent_wait[NUM_LANES];
+  int unsigned scrub_urgent_wait_max;
+  bit          init_seen;
+  longint unsigned pass_start[NUM_LANES];
+  bit          pass_steady[NUM_LANES];
+  int unsigned passes_timed;
+  longint unsigned pass_longest;
 
   function automatic void fail(string text);
     errors++;
@@ -213,6 +255,7 @@ module pl_pair_sequencer_tb;
       KIND_TABLE:    return "table";
       KIND_WALK:     return "walk";
       KIND_MESSAGE:  return "message";
+      KIND_SCRUB:    return "scrub";
       default:       return "none";
     endcase
   endfunction
@@ -316,6 +359,8 @@ module pl_pair_sequencer_tb;
     end
     init_done = init_wait == 0;
     cfg_seq_smp_accounts = smp_accounts;
+    cfg_seq_scrub_interval = scrub_interval;
+    for (int unsigned l = 0; l < NUM_LANES; l++) lane_seq_fresh_count[l] = QUOTA_W'(fresh_count[l]);
   endfunction
 
   // Clear what the reset clears: every queue and stage in front of the lanes and in them
@@ -341,10 +386,24 @@ module pl_pair_sequencer_tb;
     table_since_held = TABLE_BOUND;
     for (int unsigned l = 0; l < NUM_LANES; l++) report_run[l] = 0;
     for (int unsigned s = 0; s < NUM_SESSIONS; s++) turn_wait[s] = 0;
+    init_seen = 1'b0;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      scrub[l].reset();
+      fresh_count[l] = 0;
+      scrub_taken[l] = 1'b0;
+      scrub_run[l] = 0;
+      scrub_urgent_wait[l] = 0;
+      pass_steady[l] = 1'b0;
+    end
   endfunction
 
   // Move the environment one cycle on, given what the unit took
   function automatic void advance_environment();
+    // Scrubbers see this cycle's initialization, interval and the model's own selection
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      scrub[l].step(init_done, 64'(scrub_interval), scrub_taken[l]);
+    end
+
     // Remove what was taken
     for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
       if (lane_arb_pop[s]) void'(admission[s].pop_front());
@@ -430,6 +489,15 @@ module pl_pair_sequencer_tb;
     end
     if (chance(1)) smp_accounts = random_accounts();
     if (init_wait != 0) init_wait--;
+
+    // Never-used counters only grow, and a new interval may be written at any time
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (fresh_count[l] < HANDLE_DEPTH / 2 && chance(fresh_percent)) fresh_count[l]++;
+    end
+    if ($urandom_range(999) < scrub_change_permille) begin
+      scrub_interval = interval_choice[pick_range(INTERVAL_CHOICES)];
+      for (int unsigned l = 0; l < NUM_LANES; l++) pass_steady[l] = 1'b0;
+    end
   endfunction
 
   function automatic logic [NUM_ACCOUNTS-1:0] random_accounts();
@@ -595,6 +663,33 @@ module pl_pair_sequencer_tb;
       if (!new_order && report_on(offer.op.handle)) offer.ready = 1'b0;
       offers.push_back(offer);
     end
+
+    // Scrub reads: the entry is named only below the never-used counter, and a read that
+    // names it waits like a walk read
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      bit entry;
+      entry = scrub[l].index < fresh_count[l];
+      offer = '{kind: KIND_SCRUB, index: l, lane: 1'(l), default: '0};
+      offer.op.source = SRC_SCRUB;
+      offer.op.uses_handle = entry;
+      offer.op.handle = {(HANDLE_W - 1)'(scrub[l].index), 1'(l)};
+      offer.op.payload.scrub.scrub.last = scrub[l].last();
+      offer.op.payload.scrub.scrub.entry = entry;
+      offer.op.payload.scrub.scrub.slot_index = (SLOT_W - 1)'(scrub[l].slot_index());
+      offer.ready = scrub[l].offered && init_done && !lane_in_bubble(offer.lane);
+      if (entry && (handle_waits(offer.op.handle) || report_on(offer.op.handle) ||
+                    (hold_urgent && offer.op.handle == command.index))) begin
+        offer.ready = 1'b0;
+      end
+      offers.push_back(offer);
+    end
+  endfunction
+
+  function automatic int scrub_offer(offer_t offers[$], int unsigned lane);
+    foreach (offers[i]) begin
+      if (offers[i].kind == KIND_SCRUB && offers[i].index == int'(lane)) return i;
+    end
+    return -1;
   endfunction
 
   // The pairing rule, with the reason a pair is refused
@@ -612,6 +707,7 @@ module pl_pair_sequencer_tb;
 
     if (one.kind == KIND_TABLE || two.kind == KIND_TABLE) return BLOCK_TABLE;
     if (one.kind == KIND_REPORT || two.kind == KIND_REPORT) return BLOCK_COUNT;
+    if (one.kind == KIND_SCRUB || two.kind == KIND_SCRUB) return BLOCK_COUNT;
     if (one.kind == KIND_DROPCOPY || two.kind == KIND_DROPCOPY) begin
       offer_t other;
       other = one.kind == KIND_DROPCOPY ? two : one;
@@ -673,8 +769,14 @@ module pl_pair_sequencer_tb;
     for (int i = 0; i < offers.size(); i++) begin
       if (offers[i].kind inside {KIND_UNWIND, KIND_TABLE, KIND_WALK}) order.push_back(i);
     end
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (scrub[l].urgent()) order.push_back(scrub_offer(offers, l));
+    end
     for (int unsigned n = 0; n < NUM_SESSIONS; n++) begin
       order.push_back(message_offer(offers, (model_pointer + n) % NUM_SESSIONS));
+    end
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (!scrub[l].urgent()) order.push_back(scrub_offer(offers, l));
     end
     foreach (order[i]) begin
       if (offers[order[i]].ready) return order[i];
@@ -694,8 +796,14 @@ module pl_pair_sequencer_tb;
     foreach (offers[i]) begin
       if (offers[i].kind inside {KIND_REPORT, KIND_UNWIND, KIND_WALK}) order.push_back(i);
     end
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (scrub[l].urgent()) order.push_back(scrub_offer(offers, l));
+    end
     for (int unsigned n = 0; n < NUM_SESSIONS; n++) begin
       order.push_back(message_offer(offers, (model_pointer + n) % NUM_SESSIONS));
+    end
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (!scrub[l].urgent()) order.push_back(scrub_offer(offers, l));
     end
     foreach (order[i]) begin
       offer_t candidate;
@@ -708,6 +816,109 @@ module pl_pair_sequencer_tb;
     end
     counted = 1'b1;
     return -1;
+  endfunction
+
+  // Scrub bounds and the cases the scrub tests must reach, from the model's choice
+  function automatic void check_scrub(offer_t offers[$], int first, int second);
+    if (init_done && !init_seen) begin
+      init_seen = 1'b1;
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        pass_start[l] = cycle;
+        pass_steady[l] = 1'b1;
+      end
+    end
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      offer_t offer;
+      bit     other;
+      bit     taken_before;
+      bit     lane_message_ready;
+      offer = offers[scrub_offer(offers, l)];
+      other = !1'(l);
+
+      // Count why an offered read was held back
+      if (scrub[l].offered && init_done) begin
+        if (lane_in_bubble(1'(l))) scrub_bubble_waits++;
+        else if (!offer.ready) scrub_handle_waits++;
+      end
+
+      // What took the lane ahead of the read: a record, report, table command, unwind or walk
+      taken_before = 1'b0;
+      lane_message_ready = 1'b0;
+      foreach (offers[i]) begin
+        if (i != first && i != second) continue;
+        if (offers[i].kind == KIND_TABLE) taken_before = 1'b1;
+        if (offers[i].lane == 1'(l) && offers[i].kind inside {KIND_DROPCOPY, KIND_REPORT,
+                                                                 KIND_UNWIND, KIND_WALK}) begin
+          taken_before = 1'b1;
+        end
+      end
+      foreach (offers[i]) begin
+        if (offers[i].kind == KIND_MESSAGE && offers[i].ready && offers[i].lane == 1'(l)) begin
+          lane_message_ready = 1'b1;
+        end
+      end
+
+      // An urgent read that is ready goes in the first cycle nothing above it takes its lane,
+      // and under records at most one every 4 cycles and reports in even cycles it waits at
+      // most 3 such cycles in a row
+      if (scrub[l].urgent() && offer.ready && !scrub_taken[l] && !taken_before) begin
+        fail($sformatf("urgent scrub read of lane %0d passed over with its lane free", l));
+      end
+      if (scrub[l].urgent() && offer.ready && !scrub_taken[l] && !seq_table_take &&
+          !(seq_lane_valid_s0[l] && seq_lane_op_s0[l].source inside {SRC_UNWIND, SRC_WALK})) begin
+        scrub_run[l]++;
+        if (scrub_run[l] > scrub_run_max) scrub_run_max = scrub_run[l];
+        if (scrub_run[l] > URGENT_RUN_BOUND) begin
+          fail($sformatf("urgent scrub read of lane %0d waited", l));
+        end
+      end else begin
+        scrub_run[l] = 0;
+      end
+      if (scrub[l].urgent() && !scrub_taken[l]) begin
+        scrub_urgent_wait[l]++;
+        if (scrub_urgent_wait[l] > scrub_urgent_wait_max) begin
+          scrub_urgent_wait_max = scrub_urgent_wait[l];
+        end
+      end else begin
+        scrub_urgent_wait[l] = 0;
+      end
+
+      if (!scrub_taken[l]) continue;
+      scrub_reads++;
+      if (seq_lane_valid_s0[other] && seq_lane_op_s0[other].source == SRC_MESSAGE) begin
+        case (seq_lane_op_s0[other].payload.msg.mtype)
+          MSG_NEW:     scrub_beside_type[0]++;
+          MSG_REPLACE: scrub_beside_type[1]++;
+          MSG_CANCEL:  scrub_beside_type[2]++;
+          default: ;
+        endcase
+      end
+      if (offer.op.payload.scrub.scrub.entry) scrub_entries++;
+      if (scrub[l].urgent()) begin
+        scrub_urgent_reads++;
+        if (lane_message_ready) scrub_over_message++;
+      end
+      if (scrub_interval == 0) scrub_while_off++;
+
+      // Time each pass from the end of the one before, or from initialization
+      if (offer.op.payload.scrub.scrub.last) begin
+        longint unsigned span;
+        longint unsigned limit;
+        scrub_passes++;
+        span = cycle - pass_start[l];
+        limit = 64'(SCRUB_READS) * scrub_interval;
+        if (pass_steady[l] && scrub_interval >= 256) begin
+          passes_timed++;
+          if (span > pass_longest) pass_longest = span;
+          if (100 * span > 101 * limit) begin
+            fail($sformatf("scrub pass of lane %0d took %0d cycles, bound %0d plus 1 percent",
+                           l, span, limit));
+          end
+        end
+        pass_start[l] = cycle;
+        pass_steady[l] = 1'b1;
+      end
+    end
   endfunction
 
   // Compare the unit with the model for this cycle, then move the model on
@@ -739,6 +950,7 @@ module pl_pair_sequencer_tb;
     expect_table = 1'b0;
     expect_walk = 1'b0;
     expect_report = '0;
+    scrub_taken = '{default: 1'b0};
     foreach (offers[i]) begin
       if (i != first && i != second) continue;
       expect_valid[offers[i].lane] = 1'b1;
@@ -749,6 +961,7 @@ module pl_pair_sequencer_tb;
         KIND_TABLE:   expect_table = 1'b1;
         KIND_WALK:    expect_walk = 1'b1;
         KIND_REPORT:  expect_report[offers[i].index] = 1'b1;
+        KIND_SCRUB:   scrub_taken[offers[i].index] = 1'b1;
         default: ;
       endcase
     end
@@ -834,6 +1047,8 @@ module pl_pair_sequencer_tb;
       end
     end
 
+    check_scrub(offers, first, second);
+
     // Statistics
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       kinds[l] = KIND_NONE;
@@ -882,6 +1097,42 @@ module pl_pair_sequencer_tb;
     if (!condition) fail($sformatf("stimulus never reached: %s", what));
   endfunction
 
+  // Each scrub test insists on the cases it is written for
+  function automatic void require_scrub(string test_name);
+    require(scrub_reads != 0, "a scrub read");
+    case (test_name)
+      "scrub": begin
+        for (int a = 0; a < KIND_NONE; a++) begin
+          kind_e kind;
+          kind = kind_e'(a);
+          if (kind == KIND_TABLE) begin
+            require(pair_count[KIND_TABLE][KIND_SCRUB] == 0,
+                    "no scrub read beside a table command");
+          end else begin
+            require(pair_count[kind][KIND_SCRUB] != 0,
+                    $sformatf("a scrub read beside a %s", kind_name(kind)));
+          end
+        end
+        require(scrub_beside_type[0] != 0, "a scrub read beside a new order");
+        require(scrub_beside_type[1] != 0, "a scrub read beside a replace");
+        require(scrub_beside_type[2] != 0, "a scrub read beside a cancel");
+        require(scrub_entries != 0 && scrub_entries != scrub_reads,
+                "scrub reads with and without their entry");
+        require(scrub_handle_waits != 0, "a scrub read held by its handle");
+        require(scrub_bubble_waits != 0, "a scrub read held after a slot write");
+        require(scrub_while_off != 0, "a scrub read taken after the interval was set to 0");
+        require(scrub_passes != 0, "a scrub pass that wraps");
+      end
+      "scrub_load": begin
+        require(scrub_over_message != 0, "an urgent scrub read ahead of a ready message");
+        require(scrub_run_max != 0, "an urgent scrub read passed over");
+      end
+      "scrub_pass": require(passes_timed >= 4, "four timed scrub passes");
+      "scrub_full": require(scrub_passes >= 2, "two full-size scrub passes");
+      default: ;
+    endcase
+  endfunction
+
   task automatic reset_pulse();
     rst_n = 1'b0;
     reset_environment();
@@ -911,6 +1162,9 @@ module pl_pair_sequencer_tb;
     void'($value$plusargs("messages=%d", message_percent));
     void'($value$plusargs("smp=%d", smp_percent));
     void'($value$plusargs("same_slot=%d", same_slot_percent));
+    void'($value$plusargs("scrub_interval=%d", scrub_interval));
+    void'($value$plusargs("scrub_change=%d", scrub_change_permille));
+    void'($value$plusargs("fresh=%d", fresh_percent));
     trace = $test$plusargs("trace");
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($urandom(seed));
@@ -920,9 +1174,12 @@ module pl_pair_sequencer_tb;
              handles, symbols, dc_percent, unwind_percent, table_percent, report_percent);
     $display("  walk %0d, message %0d, participation %0d", walk_percent, message_percent,
              smp_percent);
+    $display("  scrub interval %0d, %0d changes per 1000 cycles, %0d reads a pass, never-used %0d",
+             scrub_interval, scrub_change_permille, SCRUB_READS, fresh_percent);
 
     for (int unsigned r = 0; r < resets; r++) reset_at.push_back(64'($urandom_range(100, cycles - 100)));
     smp_accounts = random_accounts();
+    for (int unsigned l = 0; l < NUM_LANES; l++) scrub[l] = new(SLOT_DEPTH, HANDLE_DEPTH);
     reset_environment();
     drive_inputs();
     @(negedge clk);
@@ -968,6 +1225,15 @@ module pl_pair_sequencer_tb;
     $display("  %0d second-pick messages, %0d cross-lane replaces, %0d resets", second_messages,
              cross_replaces, resets_done);
 
+    $display("  scrub reads %0d (%0d with entry, %0d urgent, %0d ahead of a message), %0d passes",
+             scrub_reads, scrub_entries, scrub_urgent_reads, scrub_over_message, scrub_passes);
+    $display("  scrub waits: handle %0d, slot write %0d cycles, %0d reads while off, %0d dropped",
+             scrub_handle_waits, scrub_bubble_waits, scrub_while_off,
+             scrub[0].dropped + scrub[1].dropped);
+    $display("  longest urgent scrub wait %0d, in a free run %0d (bound %0d)",
+             scrub_urgent_wait_max, scrub_run_max, URGENT_RUN_BOUND);
+    $display("  %0d scrub passes timed, longest %0d cycles", passes_timed, pass_longest);
+
     require(paired_cycles != 0, "a paired cycle");
     require(pair_count[KIND_MESSAGE][KIND_MESSAGE] != 0, "two messages paired");
     require(block_count[BLOCK_PORT] != 0, "a pair refused for its port");
@@ -992,6 +1258,7 @@ module pl_pair_sequencer_tb;
       require(block_count[BLOCK_TABLE] != 0, "a table command alone");
     end
     if (resets != 0) require(resets_done == resets, "every reset");
+    if (scrub_interval != 0 || scrub_change_permille != 0) require_scrub(test_name);
 
     if (errors == 0) begin
       $display("PASS pair sequencer %s (%0d cycles, %0d paired)", test_name, cycles,
