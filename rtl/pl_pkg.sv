@@ -429,7 +429,7 @@ package pl_pkg;
   localparam logic [15:0] REG_TENANT_STRIDE = 16'h0800;
 
   localparam logic [31:0] BLOCK_ID = 32'h504C_5054;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0002;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0003;
 
   // Beat packing
   function automatic logic [SESSION_W-1:0] pl_session_of(logic [63:0] beat0);

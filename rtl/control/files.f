@@ -9,4 +9,5 @@ rtl/control/pl_axil_slave.sv
 rtl/control/pl_reg_config.sv
 rtl/control/pl_reg_table.sv
 rtl/control/pl_reg_read.sv
+rtl/control/pl_mem_status.sv
 rtl/control/pl_regfile.sv

@@ -15,6 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_axil_slave.sv" -match "*prot'
 
 // Configuration writes never reach a tenant window, so the tenant field is not read here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_reg_config.sv" -match "*'write_decode'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_mem_status.sv" -match "*'write_decode'*"
 
 // The ring decides a loss from the queue's full flag, so its occupancy count is left unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/control/pl_kill_ring.sv" -match "*'batch_count'*"

@@ -90,7 +90,14 @@ package pl_control_pkg;
     SEL_RING_COUNT,
     SEL_RING_SELECT,
     SEL_RING_LOST,
-    SEL_RING_RECORD
+    SEL_RING_RECORD,
+    SEL_SCRUB_INTERVAL,
+    SEL_MEM_ERROR,
+    SEL_MEM_ERROR_CLEAR,
+    SEL_INJECT_INDEX,
+    SEL_INJECT_BITS,
+    SEL_MEM_COUNT,
+    SEL_SCRUB_PASSES
   } pl_reg_select_e;
 
   // Words of a port block
@@ -127,6 +134,10 @@ package pl_control_pkg;
   localparam logic [15:0] FEED_STATS_BASE = 16'h1280;
   localparam logic [15:0] LANE_STATS_BASE = 16'h1290;
   localparam int unsigned LANE_STATS_WORDS = NUM_LANES + 1;
+
+  // Memory counters of a lane: corrected then uncorrectable words, per table
+  localparam int unsigned MEM_COUNT_WORDS = 2 * MEM_TABLES;
+  typedef logic [MEM_COUNT_WORDS-1:0][31:0] pl_mem_counts_t;
 
   // Decoded register address
   typedef struct packed {
@@ -230,6 +241,28 @@ package pl_control_pkg;
     end else if (addr[15:4] == REG_RING_BASE[15:4] + 12'd1) begin
       decode.select = SEL_RING_RECORD;
       decode.word   = 4'(addr[3:2]);
+    end else if (addr[15:8] == REG_SCRUB_INTERVAL[15:8]) begin
+      if (addr[7:6] == REG_MEM_COUNT_BASE[7:6]) begin
+        if (32'(addr[4:2]) < MEM_COUNT_WORDS) begin
+          decode.select = SEL_MEM_COUNT;
+          decode.index  = 5'(addr[5]);
+          decode.word   = 4'(addr[4:2]);
+        end
+      end else if (addr[7:3] == REG_SCRUB_PASSES[7:3]) begin
+        decode.select = SEL_SCRUB_PASSES;
+        decode.index  = 5'(addr[2]);
+      end else begin
+        case ({
+          addr[7:2], 2'b00
+        })
+          REG_SCRUB_INTERVAL[7:0]: decode.select = SEL_SCRUB_INTERVAL;
+          REG_MEM_ERROR[7:0]: decode.select = SEL_MEM_ERROR;
+          REG_MEM_ERROR_CLEAR[7:0]: decode.select = SEL_MEM_ERROR_CLEAR;
+          REG_INJECT_INDEX[7:0]: decode.select = SEL_INJECT_INDEX;
+          REG_INJECT_BITS[7:0]: decode.select = SEL_INJECT_BITS;
+          default: decode.select = SEL_NONE;
+        endcase
+      end
     end else if (addr[15:14] == REG_TENANT_BASE[15:14]) begin
       if (32'(addr[5:2]) < ACCOUNT_WORDS) begin
         decode.select = SEL_TENANT;
@@ -246,7 +279,8 @@ package pl_control_pkg;
     case (select)
       SEL_ARM, SEL_RESET_WINDOW, SEL_ECHO_TIMEOUT, SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT,
           SEL_EPOCH, SEL_SMP_ACCOUNTS, SEL_SESSION_MODE, SEL_KILL_ACTION, SEL_PORT, SEL_WATCHDOG,
-          SEL_ACCOUNT:
+          SEL_ACCOUNT, SEL_SCRUB_INTERVAL, SEL_MEM_ERROR_CLEAR, SEL_INJECT_INDEX, SEL_INJECT_BITS,
+          SEL_MEM_COUNT:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -259,7 +293,8 @@ package pl_control_pkg;
           SEL_ACK_TIMEOUT, SEL_WALK_TIMEOUT, SEL_EPOCH, SEL_SMP_ACCOUNTS, SEL_SESSION_MODE,
           SEL_KILL_ACTION,
           SEL_TABLE_CMD, SEL_TABLE_INDEX, SEL_TABLE_DATA, SEL_PORT, SEL_WATCHDOG,
-          SEL_RING_SELECT:
+          SEL_RING_SELECT, SEL_SCRUB_INTERVAL, SEL_MEM_ERROR_CLEAR, SEL_INJECT_INDEX,
+          SEL_INJECT_BITS, SEL_MEM_COUNT:
       return 1'b1;
       SEL_ACCOUNT: return 32'(decode.word) <= ACCOUNT_TENANT;
       default: return 1'b0;

@@ -39,6 +39,7 @@ module pl_reg_config
   logic [EPOCH_W-1:0] epoch_q;
   logic epoch_written_q;
   logic [NUM_ACCOUNTS-1:0] smp_accounts_q;
+  logic [31:0] scrub_interval_q;
 
   logic [WORD_W-1:0] data;
   logic write_single;
@@ -96,6 +97,15 @@ module pl_reg_config
       smp_accounts_q <= '0;
     end else if (write_single && write_decode.select == SEL_SMP_ACCOUNTS) begin
       smp_accounts_q <= data[NUM_ACCOUNTS-1:0];
+    end
+  end
+
+  // Store the scrub interval, reset to its default
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_interval_q <= SCRUB_INTERVAL_RESET;
+    end else if (write_single && write_decode.select == SEL_SCRUB_INTERVAL) begin
+      scrub_interval_q <= data;
     end
   end
 
@@ -297,6 +307,7 @@ module pl_reg_config
   assign cfg.reset_window = reset_window_q;
   assign cfg.epoch = epoch_q;
   assign cfg.smp_accounts = smp_accounts_q;
+  assign cfg.scrub_interval = scrub_interval_q;
   assign epoch_written = epoch_written_q;
 
 endmodule

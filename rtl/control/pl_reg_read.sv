@@ -24,6 +24,12 @@ module pl_reg_read
     input  logic           [                 31:0]                   ring_count,
     input  logic           [                 31:0]                   ring_lost,
     input  logic           [NUM_CONTROL_PORTS-1:0][             7:0] ring_select,
+    input  logic                                                     mem_error_held,
+    input  logic           [      AXIL_DATA_W-1:0]                   mem_error_word,
+    input  logic           [      AXIL_DATA_W-1:0]                   inject_index_word,
+    input  logic           [      AXIL_DATA_W-1:0]                   inject_bits_word,
+    input  pl_mem_counts_t [        NUM_LANES-1:0]                   mem_count,
+    input  logic           [        NUM_LANES-1:0][ AXIL_DATA_W-1:0] scrub_passes,
     output logic           [      AXIL_DATA_W-1:0]                   read_data,
     output logic                                                     read_error,
     output logic                                                     read_stats,
@@ -37,6 +43,7 @@ module pl_reg_read
   localparam int unsigned PORT_SLOTS = 2 ** 3;
   localparam int unsigned ACCOUNT_SLOTS = 2 ** 4;
   localparam int unsigned WATCHDOG_SLOTS = 2 ** 5;
+  localparam int unsigned MEM_COUNT_SLOTS = 2 ** 3;
 
   // STATUS bits
   localparam int unsigned STATUS_INIT_DONE = 0;
@@ -44,6 +51,7 @@ module pl_reg_read
   localparam int unsigned STATUS_WALK = 2;
   localparam int unsigned STATUS_RING_OVERFLOW = 3;
   localparam int unsigned STATUS_EPOCH_SET = 4;
+  localparam int unsigned STATUS_MEM_ERROR = 5;
 
   logic [WORD_W-1:0] status_word;
   logic [NUM_SCOPES-1:0] scope_tripped;
@@ -55,6 +63,7 @@ module pl_reg_read
   logic [WATCHDOG_SLOTS-1:0][TIMEOUT_W-1:0] watchdog_timeouts;
   logic [2*WORD_W-1:0] kill_action_words;
   logic [SCOPES_PER_WORD*4-1:0][1:0] scope_state_padded;
+  logic [NUM_LANES-1:0][MEM_COUNT_SLOTS-1:0][WORD_W-1:0] mem_count_padded;
 
   assign index = decode.index;
 
@@ -70,6 +79,7 @@ module pl_reg_read
     status_word[STATUS_WALK] = walk_active;
     status_word[STATUS_RING_OVERFLOW] = ring_overflow;
     status_word[STATUS_EPOCH_SET] = epoch_written;
+    status_word[STATUS_MEM_ERROR] = mem_error_held;
   end
 
   // Gather port block words
@@ -108,7 +118,12 @@ module pl_reg_read
   assign port_word = port_words[index[3:0]][decode.word[2:0]];
   assign account_word = account_words[index][decode.word];
 
-  assign kill_action_words = (2 * WORD_W)'(cfg.kill_action);
+  // Gather the memory counters of each lane
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_mem_count
+    assign mem_count_padded[lane] = $bits(mem_count_padded[lane])'(mem_count[lane]);
+  end
+
+  assign kill_action_words  = (2 * WORD_W)'(cfg.kill_action);
   assign scope_state_padded = $bits(scope_state_padded)'(scope_state);
 
   // Select the word
@@ -150,7 +165,13 @@ module pl_reg_read
       SEL_RING_SELECT: read_data = WORD_W'(ring_select[port]);
       SEL_RING_LOST: read_data = ring_lost;
       SEL_RING_RECORD: read_ring = 1'b1;
-      SEL_HEARTBEAT, SEL_RESET_KEY, SEL_TRIP, SEL_ARM: read_data = '0;
+      SEL_SCRUB_INTERVAL: read_data = cfg.scrub_interval;
+      SEL_MEM_ERROR: read_data = mem_error_word;
+      SEL_INJECT_INDEX: read_data = inject_index_word;
+      SEL_INJECT_BITS: read_data = inject_bits_word;
+      SEL_MEM_COUNT: read_data = mem_count_padded[index[0]][decode.word[2:0]];
+      SEL_SCRUB_PASSES: read_data = scrub_passes[index[0]];
+      SEL_HEARTBEAT, SEL_RESET_KEY, SEL_TRIP, SEL_ARM, SEL_MEM_ERROR_CLEAR: read_data = '0;
       default: read_error = 1'b1;
     endcase
   end

@@ -25,12 +25,16 @@ module pl_reg_table
   // TABLE_CMD fields
   localparam int unsigned CMD_TABLE_LSB = 0;
   localparam int unsigned CMD_WRITE_BIT = 4;
+  localparam int unsigned CMD_REPAIR_BIT = 5;
   localparam int unsigned CMD_GO_BIT = 8;
   localparam int unsigned CMD_ERROR_BIT = 9;
+  localparam int unsigned CMD_MEM_ERROR_BIT = 10;
 
   logic [NUM_CONTROL_PORTS-1:0][1:0] table_id_q;
   logic [NUM_CONTROL_PORTS-1:0] write_q;
+  logic [NUM_CONTROL_PORTS-1:0] repair_q;
   logic [NUM_CONTROL_PORTS-1:0] error_q;
+  logic [NUM_CONTROL_PORTS-1:0] mem_error_q;
   logic [NUM_CONTROL_PORTS-1:0] pending_q;
   logic [NUM_CONTROL_PORTS-1:0] busy_q;
   logic [NUM_CONTROL_PORTS-1:0][HANDLE_W-1:0] index_q;
@@ -54,10 +58,12 @@ module pl_reg_table
   for (genvar p = 0; p < NUM_CONTROL_PORTS; p++) begin : g_port
     logic [1:0] new_table;
     logic new_write;
+    logic new_repair;
 
     assign cmd_write[p] = write_apply[p] && write_decode[p].select == SEL_TABLE_CMD;
     assign new_table = write_data[p][CMD_TABLE_LSB+:2];
     assign new_write = write_data[p][CMD_WRITE_BIT];
+    assign new_repair = write_data[p][CMD_REPAIR_BIT];
     assign go[p] = cmd_write[p] && write_data[p][CMD_GO_BIT];
 
     // Refuse safety-port writes here, without a lane slot
@@ -68,9 +74,11 @@ module pl_reg_table
       if (!rst_n) begin
         table_id_q[p] <= '0;
         write_q[p]    <= 1'b0;
+        repair_q[p]   <= 1'b0;
       end else if (cmd_write[p]) begin
         table_id_q[p] <= new_table;
         write_q[p]    <= new_write;
+        repair_q[p]   <= new_repair;
       end
     end
 
@@ -97,6 +105,14 @@ module pl_reg_table
         error_q[p] <= go_refused[p];
       end else if (response[p]) begin
         error_q[p] <= lane_reg_rsp.error;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mem_error_q[p] <= 1'b0;
+      end else if (go[p] || response[p]) begin
+        mem_error_q[p] <= !go[p] && lane_reg_rsp.mem_error;
       end
     end
 
@@ -130,8 +146,10 @@ module pl_reg_table
       table_cmd_word[p] = '0;
       table_cmd_word[p][CMD_TABLE_LSB+:2] = table_id_q[p];
       table_cmd_word[p][CMD_WRITE_BIT] = write_q[p];
+      table_cmd_word[p][CMD_REPAIR_BIT] = repair_q[p];
       table_cmd_word[p][CMD_GO_BIT] = busy_q[p];
       table_cmd_word[p][CMD_ERROR_BIT] = error_q[p];
+      table_cmd_word[p][CMD_MEM_ERROR_BIT] = mem_error_q[p];
     end
   end
 
@@ -153,6 +171,7 @@ module pl_reg_table
       req_q.requester <= load[CONTROL_SAFETY];
       req_q.table_id  <= pl_table_e'(table_id_q[load[CONTROL_SAFETY]]);
       req_q.write     <= write_q[load[CONTROL_SAFETY]];
+      req_q.repair    <= write_q[load[CONTROL_SAFETY]] && repair_q[load[CONTROL_SAFETY]];
       req_q.index     <= index_q[load[CONTROL_SAFETY]];
       req_q.wdata     <= data_q[load[CONTROL_SAFETY]];
     end

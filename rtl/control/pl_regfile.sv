@@ -68,6 +68,14 @@ module pl_regfile
     input  pl_table_rsp_t                                         lane_reg_rsp,
     input  logic          [     NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_buy,
     input  logic          [     NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_sell,
+    output pl_inject_t                                            reg_lane_inject,
+    input  logic          [        NUM_LANES-1:0]                 lane_reg_inject_done,
+    input  logic          [        NUM_LANES-1:0]                 lane_mem_event_valid,
+    input  pl_mem_event_t [        NUM_LANES-1:0]                 lane_mem_event,
+    input  logic          [        NUM_LANES-1:0]                 lane_mem_scrub_pass,
+    output logic                                                  mem_kill_trip_valid,
+    output pl_trip_t                                              mem_kill_trip,
+    output logic                                                  mem_kill_held,
     output logic          [      AXIL_ADDR_W-1:0]                 reg_stats_addr,
     input  logic          [      AXIL_DATA_W-1:0]                 stats_reg_rdata,
     output logic          [NUM_CONTROL_PORTS-1:0]                 reg_wdog_heartbeat,
@@ -127,6 +135,13 @@ module pl_regfile
   logic capture_sell_r1;
   pl_cfg_t cfg_q;
   logic epoch_written;
+
+  // Memory protection registers
+  logic [AXIL_DATA_W-1:0] mem_error_word;
+  logic [AXIL_DATA_W-1:0] inject_index_word;
+  logic [AXIL_DATA_W-1:0] inject_bits_word;
+  pl_mem_counts_t [NUM_LANES-1:0] mem_count;
+  logic [NUM_LANES-1:0][AXIL_DATA_W-1:0] scrub_passes;
 
   // Connect the desk port
   pl_axil_slave u_desk (
@@ -299,6 +314,28 @@ module pl_regfile
       .lane_reg_rsp      (lane_reg_rsp)
   );
 
+  // Hold the memory error record, counters and injection register
+  pl_mem_status u_mem_status (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .write_apply         (write_apply[CONTROL_DESK]),
+      .write_decode        (write_decode[CONTROL_DESK]),
+      .write_data          (write_data[CONTROL_DESK]),
+      .reg_lane_inject     (reg_lane_inject),
+      .lane_reg_inject_done(lane_reg_inject_done),
+      .lane_mem_event_valid(lane_mem_event_valid),
+      .lane_mem_event      (lane_mem_event),
+      .lane_mem_scrub_pass (lane_mem_scrub_pass),
+      .mem_kill_trip_valid (mem_kill_trip_valid),
+      .mem_kill_trip       (mem_kill_trip),
+      .mem_kill_held       (mem_kill_held),
+      .mem_error_word      (mem_error_word),
+      .inject_index_word   (inject_index_word),
+      .inject_bits_word    (inject_bits_word),
+      .mem_count           (mem_count),
+      .scrub_passes        (scrub_passes)
+  );
+
   // Issue one read per cycle, desk first
   assign read_issue[CONTROL_DESK] = read_request[CONTROL_DESK];
   assign read_issue[CONTROL_SAFETY] = read_request[CONTROL_SAFETY] && !read_request[CONTROL_DESK];
@@ -308,30 +345,36 @@ module pl_regfile
   assign reg_stats_addr = read_addr[issue_port_r1];
 
   pl_reg_read u_read (
-      .decode        (issue_decode_r1),
-      .port          (issue_port_r1),
-      .cfg           (cfg_q),
-      .init_done     (init_done),
-      .walk_active   (kill_reg_walk_active),
-      .ring_overflow (kill_reg_ring_overflow),
-      .epoch_written (epoch_written),
-      .scope_state   (kill_reg_scope_state),
-      .nonce         (kill_reg_nonce),
-      .error_addr    (error_addr),
-      .table_cmd_word(table_cmd_word),
-      .table_index   (table_index),
-      .table_data    (table_data),
-      .open_buy_low  (open_buy_low),
-      .open_sell_low (open_sell_low),
-      .open_buy_high (open_buy_high_q),
-      .open_sell_high(open_sell_high_q),
-      .ring_count    (kill_reg_ring_count),
-      .ring_lost     (kill_reg_ring_lost),
-      .ring_select   (ring_select_q),
-      .read_data     (local_data_r1),
-      .read_error    (local_error_r1),
-      .read_stats    (local_stats_r1),
-      .read_ring     (local_ring_r1)
+      .decode           (issue_decode_r1),
+      .port             (issue_port_r1),
+      .cfg              (cfg_q),
+      .init_done        (init_done),
+      .walk_active      (kill_reg_walk_active),
+      .ring_overflow    (kill_reg_ring_overflow),
+      .epoch_written    (epoch_written),
+      .scope_state      (kill_reg_scope_state),
+      .nonce            (kill_reg_nonce),
+      .error_addr       (error_addr),
+      .table_cmd_word   (table_cmd_word),
+      .table_index      (table_index),
+      .table_data       (table_data),
+      .open_buy_low     (open_buy_low),
+      .open_sell_low    (open_sell_low),
+      .open_buy_high    (open_buy_high_q),
+      .open_sell_high   (open_sell_high_q),
+      .ring_count       (kill_reg_ring_count),
+      .ring_lost        (kill_reg_ring_lost),
+      .ring_select      (ring_select_q),
+      .mem_error_held   (mem_kill_held),
+      .mem_error_word   (mem_error_word),
+      .inject_index_word(inject_index_word),
+      .inject_bits_word (inject_bits_word),
+      .mem_count        (mem_count),
+      .scrub_passes     (scrub_passes),
+      .read_data        (local_data_r1),
+      .read_error       (local_error_r1),
+      .read_stats       (local_stats_r1),
+      .read_ring        (local_ring_r1)
   );
 
   // Read ring entries in the first stage, so they arrive with the statistics word

@@ -137,3 +137,21 @@ bind pl_kill_walk pl_kill_walk_checker u_walk_checker (
     .trip_hit            (trip_hit),
     .finish              (finish)
 );
+
+bind pl_mem_status pl_mem_status_checker u_mem_status_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .write_apply         (write_apply),
+    .write_decode        (write_decode),
+    .write_data          (write_data),
+    .lane_reg_inject_done(lane_reg_inject_done),
+    .lane_mem_event_valid(lane_mem_event_valid),
+    .lane_mem_event      (lane_mem_event),
+    .lane_mem_scrub_pass (lane_mem_scrub_pass),
+    .mem_kill_trip_valid (mem_kill_trip_valid),
+    .mem_kill_trip       (mem_kill_trip),
+    .mem_kill_held       (mem_kill_held),
+    .reg_lane_inject     (reg_lane_inject),
+    .mem_count           (mem_count),
+    .scrub_passes        (scrub_passes)
+);

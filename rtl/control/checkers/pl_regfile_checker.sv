@@ -174,6 +174,15 @@ module pl_regfile_checker
     else $error("pl_regfile_checker: session %0d enabled before the epoch was written", s);
   end
 
+  // A memory error ends a command with the error bit, and only a write can repair
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_reg_rsp_valid && lane_reg_rsp.mem_error |-> lane_reg_rsp.error)
+  else $error("pl_regfile_checker: table response with a memory error but no error");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_lane_req_valid && reg_lane_req.repair |-> reg_lane_req.write)
+  else $error("pl_regfile_checker: repair sent without write");
+
   // Safety port never writes tables
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_lane_req_valid && reg_lane_req.requester |-> !reg_lane_req.write)
