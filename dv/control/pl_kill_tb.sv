@@ -41,6 +41,10 @@ module pl_kill_tb;
   pl_trip_t [NUM_LANES-1:0] lane_trip = '0;
   logic [NUM_WATCHDOGS-1:0] wdog_expire = '0;
   logic [NUM_WATCHDOGS-1:0] wdog_clear = '1;
+  logic mem_valid = 1'b0;
+  pl_trip_t mem_trip = '0;
+  logic mem_held_next = 1'b0;
+  logic mem_held = 1'b0;
   logic ring_read = 1'b0;
   logic [7:0] ring_select = '0;
 
@@ -53,6 +57,9 @@ module pl_kill_tb;
   logic [31:0] ring_lost;
   logic ring_overflow;
   logic [NUM_SESSIONS-1:0] session_inhibit;
+
+  // The memory error record is a register that rises with its trip at the kill controller
+  always_ff @(posedge clk) mem_held <= mem_held_next;
 
   // Walk side: a stand-in lane that reports each read a fixed time after it takes it
   localparam int WALK_LATENCY = 10;
@@ -111,6 +118,9 @@ module pl_kill_tb;
       .echo_kill_clear     (echo_clear),
       .lane_kill_trip_valid(lane_valid),
       .lane_kill_trip      (lane_trip),
+      .mem_kill_trip_valid (mem_valid),
+      .mem_kill_trip       (mem_trip),
+      .mem_kill_held       (mem_held),
       .wdog_kill_expire    (wdog_expire),
       .wdog_kill_clear     (wdog_clear),
       .kill_state          (kill_state),
@@ -169,6 +179,9 @@ module pl_kill_tb;
   int resets_done = 0;
   int resets_refused = 0;
   int arms_done = 0;
+  int mem_trips = 0;
+  int mem_refusals = 0;
+  int mem_resets = 0;
 
   // Event ring queue: records left to write in each queued cycle, the records written and lost
   localparam int RING_QUEUE_CYCLES = 8;
@@ -219,6 +232,7 @@ module pl_kill_tb;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       if (!echo_clear[s] && scope == SCOPE_SESSION_BASE + s) return 0;
     end
+    if (mem_held_next && scope == SCOPE_GLOBAL) return 0;
     return 1;
   endfunction
 
@@ -253,6 +267,10 @@ module pl_kill_tb;
         add_record(KIND_TRIP, echo_trip[s].cause, int'(echo_trip[s].scope), echo_trip[s].detail);
       end
     end
+    if (mem_valid) begin
+      hit[mem_trip.scope] = 1;
+      add_record(KIND_TRIP, mem_trip.cause, int'(mem_trip.scope), mem_trip.detail);
+    end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (lane_valid[lane]) begin
         hit[lane_trip[lane].scope] = 1;
@@ -270,6 +288,11 @@ module pl_kill_tb;
     pair = (key_now[0] || key_now[1]) && (key_now[0] || live[0]) && (key_now[1] || live[1])
         && scope_of[0] == scope_of[1];
     pair_scope = scope_of[0];
+    if (mem_valid) mem_trips++;
+    if (pair && pair_scope == SCOPE_GLOBAL && state[pair_scope] == TRIPPED && !trip_any) begin
+      if (mem_held_next) mem_refusals++;
+      else if (cause_clear(pair_scope)) mem_resets++;
+    end
     if (pair) begin
       if (state[pair_scope] == TRIPPED && cause_clear(pair_scope) && !trip_any) begin
         reset = 1;
@@ -385,6 +408,7 @@ module pl_kill_tb;
     echo_valid  = '0;
     lane_valid  = '0;
     wdog_expire = '0;
+    mem_valid   = 1'b0;
     for (int p = 0; p < 2; p++) begin
       if (!quiet && $urandom_range(0, 99) < 2) begin
         trip_valid[p] = 1'b1;
@@ -420,6 +444,20 @@ module pl_kill_tb;
             pl_cause_e'($urandom_range(32'(CAUSE_DC_UNKNOWN_TOKEN), 32'(CAUSE_DC_ACK_DEADLINE)));
         lane_trip[lane].detail = $urandom();
       end
+    end
+    // A memory error trips global and holds its cause until the desk clears it, which can
+    // come in the cycle of the next error
+    if (!quiet && $urandom_range(0, 999) < 2 * load) begin
+      if (!mem_held_next || $urandom_range(0, 3) == 0) begin
+        mem_valid = 1'b1;
+        mem_trip.cause = CAUSE_MEMORY_ERROR;
+        mem_trip.scope = SCOPE_W'(SCOPE_GLOBAL);
+        mem_trip.detail = $urandom() & 32'h0007_1FFF;
+        mem_held_next = 1'b1;
+        if ($urandom_range(0, 1) == 0) target = SCOPE_GLOBAL;
+      end
+    end else if (mem_held_next && $urandom_range(0, 99) < 3) begin
+      mem_held_next = 1'b0;
     end
     // Now and then every watchdog expires in each of 12 cycles, more than the ring queue holds
     if (!quiet && storm_left == 0 && $urandom_range(0, 2999) == 0) begin
@@ -938,6 +976,7 @@ module pl_kill_tb;
     echo_valid  = '0;
     lane_valid  = '0;
     wdog_expire = '0;
+    mem_valid   = 1'b0;
     for (int c = 0; c < 300; c++) begin
       int first;
       first = records.size();
@@ -976,6 +1015,12 @@ module pl_kill_tb;
     $display("[%0d] pl_kill_tb: %0d resets, %0d refused, %0d arms", cycle, resets_done,
              resets_refused, arms_done);
     check(resets_done > 20 && arms_done > 10 && resets_refused > 20, "too few resets exercised");
+    $display("[%0d] pl_kill_tb: %0d memory trips, %0d global resets refused while held, %0d done",
+             cycle, mem_trips, mem_refusals, mem_resets);
+    check(mem_trips > 5 && mem_refusals > 0 && mem_resets > 0,
+          $sformatf("memory error: %0d trips, %0d global resets refused while held, %0d done",
+                    mem_trips, mem_refusals, mem_resets));
+    mem_held_next = 1'b0;
     walk_directed();
     walk_reset_directed();
     walk_join_directed();

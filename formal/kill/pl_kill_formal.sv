@@ -19,6 +19,9 @@ module pl_kill_formal
     input logic     [ NUM_SESSIONS-1:0]       echo_kill_clear,
     input logic     [NUM_LANES-1:0]           lane_kill_trip_valid,
     input pl_trip_t [NUM_LANES-1:0]           lane_kill_trip,
+    input logic                               mem_kill_trip_valid,
+    input pl_trip_t                           mem_kill_trip,
+    input logic                               mem_kill_held,
     input logic     [NUM_WATCHDOGS-1:0]       wdog_kill_expire,
     input logic     [NUM_WATCHDOGS-1:0]       wdog_kill_clear,
     input logic                               reg_kill_ring_read,
@@ -44,6 +47,7 @@ module pl_kill_formal
   logic           [  NUM_SCOPES-1:0]              clear_in;
   logic           [  NUM_SCOPES-1:0]              trip_q;
   logic           [  NUM_SCOPES-1:0]              clear_q;
+  logic           [  NUM_SCOPES-1:0]              clear_now;
   logic           [    NUM_KEYS-1:0]              key_valid_q;
   logic           [    NUM_KEYS-1:0][       31:0] key_q;
   logic                                           arm_valid_q;
@@ -113,6 +117,9 @@ module pl_kill_formal
       .echo_kill_clear     (echo_kill_clear),
       .lane_kill_trip_valid(lane_kill_trip_valid),
       .lane_kill_trip      (lane_kill_trip),
+      .mem_kill_trip_valid (mem_kill_trip_valid),
+      .mem_kill_trip       (mem_kill_trip),
+      .mem_kill_held       (mem_kill_held),
       .wdog_kill_expire    (wdog_kill_expire),
       .wdog_kill_clear     (wdog_kill_clear),
       .kill_state          (kill_state),
@@ -170,6 +177,9 @@ module pl_kill_formal
         trip_in[lane_kill_trip[lane].scope] = 1'b1;
       end
     end
+    if (mem_kill_trip_valid && mem_kill_trip.scope < SCOPE_W'(NUM_SCOPES)) begin
+      trip_in[mem_kill_trip.scope] = 1'b1;
+    end
     for (int unsigned w = 0; w < 16; w++) begin
       trip_in[w]  = trip_in[w] | wdog_kill_expire[w];
       clear_in[w] = clear_in[w] & wdog_kill_clear[w];
@@ -205,6 +215,12 @@ module pl_kill_formal
 
   assign trip_any = |trip_q;
 
+  // The memory error record is itself a register, so it holds global's cause in its own cycle
+  always_comb begin
+    clear_now = clear_q;
+    clear_now[52] = clear_q[52] && !mem_kill_held;
+  end
+
   // Keys that carry the nonce of their cycle and name a scope
   for (genvar p = 0; p < NUM_KEYS; p++) begin : g_key
     assign key_scope[p] = key_q[p][KEY_SCOPE_LSB+:8];
@@ -218,7 +234,7 @@ module pl_kill_formal
   // The second key completes a pair, which is then used up whatever the outcome
   assign pair = (|key_now) && (&key_present) && key_present_scope[0] == key_present_scope[1];
   assign pair_scope = SCOPE_W'(key_present_scope[0]);
-  assign expect_reset = pair && model_state[pair_scope] == TRIPPED && clear_q[pair_scope] &&
+  assign expect_reset = pair && model_state[pair_scope] == TRIPPED && clear_now[pair_scope] &&
       !model_walked[pair_scope] && !trip_any;
 
   // A cancel-on-kill trip always joins the walked set, and the walk's end clears the rest
@@ -321,7 +337,7 @@ module pl_kill_formal
     past_state           <= scope_state;
     past_nonce           <= nonce;
     past_trip            <= trip_q;
-    past_clear           <= clear_q;
+    past_clear           <= clear_now;
     past_keys_ok         <= keys_ok;
     past_arm             <= arm_hit;
     past_trip_any        <= trip_any;
@@ -364,7 +380,7 @@ module pl_kill_formal
 
   inv_cause_stage :
   assert property (@(posedge clk) !rst_n || (u_kill.trip_hit_s1 == trip_q &&
-      u_kill.cause_clear_s1 == clear_q && u_kill.arm_valid_s1 == arm_valid_q &&
+      u_kill.cause_clear_s1 == clear_now && u_kill.arm_valid_s1 == arm_valid_q &&
       (!arm_valid_q || u_kill.arm_scope_s1 == arm_scope_q)));
 
   // Controller agrees with the model
@@ -432,7 +448,7 @@ module pl_kill_formal
 
   cov_refused_walked :
   cover property (@(posedge clk) rst_n && pair && model_state[pair_scope] == TRIPPED &&
-      clear_q[pair_scope] && model_walked[pair_scope] && !trip_any);
+      clear_now[pair_scope] && model_walked[pair_scope] && !trip_any);
 
   cov_reset_after_walk :
   cover property (@(posedge clk) past_valid && |(left_tripped & walked_seen));
@@ -440,5 +456,13 @@ module pl_kill_formal
   cov_refused_not_clear :
   cover property (@(posedge clk) rst_n && pair && model_state[pair_scope] == TRIPPED &&
       !clear_q[pair_scope] && !trip_any);
+
+  cov_refused_memory_error :
+  cover property (@(posedge clk) rst_n && pair && pair_scope == SCOPE_W'(52) &&
+      model_state[52] == TRIPPED && clear_q[52] && mem_kill_held && !trip_any);
+
+  cov_reset_after_memory_error :
+  cover property (@(posedge clk) past_valid && left_tripped[52] && !mem_kill_held &&
+      $past(mem_kill_held, 2));
 
 endmodule

@@ -21,6 +21,10 @@ module pl_kill_formal_tb;
   logic [NUM_SESSIONS-1:0] echo_clear = '1;
   logic [NUM_LANES-1:0] lane_valid = '0;
   pl_trip_t [NUM_LANES-1:0] lane_trip = '0;
+  logic mem_valid = 1'b0;
+  pl_trip_t mem_trip = '0;
+  logic mem_held = 1'b0;
+  int memory_refusals;
   logic [NUM_WATCHDOGS-1:0] wdog_expire = '0;
   logic [NUM_WATCHDOGS-1:0] wdog_clear = '1;
   int resets;
@@ -47,6 +51,9 @@ module pl_kill_formal_tb;
       .echo_kill_clear     (echo_clear),
       .lane_kill_trip_valid(lane_valid),
       .lane_kill_trip      (lane_trip),
+      .mem_kill_trip_valid (mem_valid),
+      .mem_kill_trip       (mem_trip),
+      .mem_kill_held       (mem_held),
       .wdog_kill_expire    (wdog_expire),
       .wdog_kill_clear     (wdog_clear),
       .reg_kill_ring_read  (1'b0),
@@ -82,6 +89,14 @@ module pl_kill_formal_tb;
     if ($urandom_range(299) == 0) begin
       echo_valid[$urandom_range(NUM_SESSIONS-1)] = 1'b1;
     end
+    mem_valid = $urandom_range(399) == 0;
+    mem_trip.scope = SCOPE_W'(52);
+    mem_trip.cause = CAUSE_MEMORY_ERROR;
+    if (mem_valid) begin
+      mem_held = 1'b1;
+    end else if ($urandom_range(99) < 2) begin
+      mem_held = 1'b0;
+    end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       echo_trip[s].scope = SCOPE_W'(48 + s);
     end
@@ -113,13 +128,15 @@ module pl_kill_formal_tb;
                  cycle + 1, resets, arms, walk_refusals);
       end
     end
-    if (resets == 0 || arms == 0 || walk_refusals == 0 || resets_after_walk == 0) begin
-      $error(
-          "pl_kill_formal_tb: a reset, an arm, a walk refusal or a reset after a walk was not reached");
+    if (resets == 0 || arms == 0 || walk_refusals == 0 || resets_after_walk == 0 ||
+        memory_refusals == 0) begin
+      $error({"pl_kill_formal_tb: a reset, an arm, a walk refusal, a reset after a walk or a ",
+              "refusal for a memory error was not reached"});
     end
     $display(
         "pl_kill_formal_tb: done, %0d resets (%0d after a walk), %0d arms, %0d refused for a walk",
         resets, resets_after_walk, arms, walk_refusals);
+    $display("pl_kill_formal_tb: %0d global resets refused for a memory error", memory_refusals);
     $finish;
   end
 
@@ -134,7 +151,10 @@ module pl_kill_formal_tb;
     if (rst_n) begin
       walk_refusals <= walk_refusals + int'(u_formal.pair &&
           u_formal.model_state[u_formal.pair_scope] == 2'd1 &&
-          u_formal.clear_q[u_formal.pair_scope] && u_formal.model_walked[u_formal.pair_scope] &&
+          u_formal.clear_now[u_formal.pair_scope] && u_formal.model_walked[u_formal.pair_scope] &&
+          !u_formal.trip_any);
+      memory_refusals <= memory_refusals + int'(u_formal.pair && u_formal.pair_scope == 52 &&
+          u_formal.model_state[52] == 2'd1 && u_formal.clear_q[52] && mem_held &&
           !u_formal.trip_any);
     end
   end

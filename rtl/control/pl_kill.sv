@@ -20,6 +20,9 @@ module pl_kill
     input  logic           [     NUM_SESSIONS-1:0]              echo_kill_clear,
     input  logic           [        NUM_LANES-1:0]              lane_kill_trip_valid,
     input  pl_trip_t       [        NUM_LANES-1:0]              lane_kill_trip,
+    input  logic                                                mem_kill_trip_valid,
+    input  pl_trip_t                                            mem_kill_trip,
+    input  logic                                                mem_kill_held,
     input  logic           [    NUM_WATCHDOGS-1:0]              wdog_kill_expire,
     input  logic           [    NUM_WATCHDOGS-1:0]              wdog_kill_clear,
     output pl_kill_state_t                                      kill_state,
@@ -63,6 +66,8 @@ module pl_kill
   logic [NUM_SESSIONS-1:0] echo_clear_s1;
   logic [NUM_LANES-1:0] lane_valid_s1;
   pl_trip_t [NUM_LANES-1:0] lane_trip_s1;
+  logic mem_valid_s1;
+  pl_trip_t mem_trip_s1;
   logic [NUM_WATCHDOGS-1:0] wdog_expire_s1;
   logic [NUM_WATCHDOGS-1:0] wdog_clear_s1;
 
@@ -70,6 +75,7 @@ module pl_kill
   logic [NUM_CONTROL_PORTS-1:0] manual_applied_s1;
   logic [NUM_SESSIONS-1:0] echo_applied_s1;
   logic [NUM_LANES-1:0] lane_applied_s1;
+  logic mem_applied_s1;
   logic [NUM_SCOPES-1:0] trip_hit_s1;
   logic trip_any_s1;
   logic [NUM_SCOPES-1:0] cause_clear_s1;
@@ -111,6 +117,7 @@ module pl_kill
       arm_valid_s1    <= 1'b0;
       echo_valid_s1   <= '0;
       lane_valid_s1   <= '0;
+      mem_valid_s1    <= 1'b0;
       wdog_expire_s1  <= '0;
       echo_clear_s1   <= '1;
       wdog_clear_s1   <= '1;
@@ -120,6 +127,7 @@ module pl_kill
       arm_valid_s1    <= reg_kill_arm_valid;
       echo_valid_s1   <= echo_kill_trip_valid;
       lane_valid_s1   <= lane_kill_trip_valid;
+      mem_valid_s1    <= mem_kill_trip_valid;
       wdog_expire_s1  <= wdog_kill_expire;
       echo_clear_s1   <= echo_kill_clear;
       wdog_clear_s1   <= wdog_kill_clear;
@@ -165,6 +173,14 @@ module pl_kill
         lane_trip_s1[lane].scope < SCOPE_W'(NUM_SCOPES);
   end
 
+  always_ff @(posedge clk) begin
+    if (mem_kill_trip_valid) begin
+      mem_trip_s1 <= mem_kill_trip;
+    end
+  end
+
+  assign mem_applied_s1 = mem_valid_s1 && mem_trip_s1.scope < SCOPE_W'(NUM_SCOPES);
+
   // Drop requests naming no scope
   for (genvar p = 0; p < NUM_CONTROL_PORTS; p++) begin : g_manual_applied
     assign manual_applied_s1[p] = manual_valid_s1[p] && manual_scope_s1[p] < SCOPE_W'(NUM_SCOPES);
@@ -192,6 +208,9 @@ module pl_kill
         trip_hit_s1[echo_trip_s1[s].scope] = 1'b1;
       end
     end
+    if (mem_applied_s1) begin
+      trip_hit_s1[mem_trip_s1.scope] = 1'b1;
+    end
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       if (lane_applied_s1[lane]) begin
         trip_hit_s1[lane_trip_s1[lane].scope] = 1'b1;
@@ -201,7 +220,9 @@ module pl_kill
 
   assign trip_any_s1 = |trip_hit_s1;
 
-  // Clear a scope's cause once every source that can hold it is healthy
+  // Clear a scope's cause once every source that can hold it is healthy. The memory error
+  // record is already a register that rises with the trip at this stage, so it is not
+  // registered again.
   always_comb begin
     cause_clear_s1 = '1;
     for (int unsigned w = 0; w < NUM_WATCHDOGS; w++) begin
@@ -213,6 +234,9 @@ module pl_kill
       if (!echo_clear_s1[s]) begin
         cause_clear_s1[SCOPE_SESSION_BASE+s] = 1'b0;
       end
+    end
+    if (mem_kill_held) begin
+      cause_clear_s1[SCOPE_GLOBAL] = 1'b0;
     end
   end
 
@@ -387,6 +411,8 @@ module pl_kill
       .wdog_valid   (wdog_expire_s1),
       .echo_valid   (echo_applied_s1),
       .echo_trip    (echo_trip_s1),
+      .mem_valid    (mem_applied_s1),
+      .mem_trip     (mem_trip_s1),
       .lane_valid   (lane_applied_s1),
       .lane_trip    (lane_trip_s1),
       .reset_valid  (reset_valid_s1),

@@ -15,6 +15,8 @@ module pl_kill_ring
     input  logic      [    NUM_WATCHDOGS-1:0]              wdog_valid,
     input  logic      [     NUM_SESSIONS-1:0]              echo_valid,
     input  pl_trip_t  [     NUM_SESSIONS-1:0]              echo_trip,
+    input  logic                                           mem_valid,
+    input  pl_trip_t                                       mem_trip,
     input  logic      [        NUM_LANES-1:0]              lane_valid,
     input  pl_trip_t  [        NUM_LANES-1:0]              lane_trip,
     input  logic                                           reset_valid,
@@ -36,6 +38,7 @@ module pl_kill_ring
     logic [TOD_W-1:0]                          time_of_day;
     logic [NUM_CONTROL_PORTS-1:0][SCOPE_W-1:0] manual_scope;
     pl_trip_t [NUM_SESSIONS-1:0]               echo_trip;
+    pl_trip_t                                  mem_trip;
     pl_trip_t [NUM_LANES-1:0]                  lane_trip;
     logic [SCOPE_W-1:0]                        reset_scope;
     logic [NONCE_W-1:0]                        reset_nonce;
@@ -86,12 +89,14 @@ module pl_kill_ring
     batch_in.valid[EVENT_SAFETY] = manual_valid[CONTROL_SAFETY];
     batch_in.valid[EVENT_WDOG_BASE+:NUM_WATCHDOGS] = wdog_valid;
     batch_in.valid[EVENT_ECHO_BASE+:NUM_SESSIONS] = echo_valid;
+    batch_in.valid[EVENT_MEMORY] = mem_valid;
     batch_in.valid[EVENT_LANE_BASE+:NUM_LANES] = lane_valid;
     batch_in.valid[EVENT_RESET_SOURCE] = reset_valid;
     batch_in.valid[EVENT_ARM_SOURCE] = arm_valid;
     batch_in.time_of_day = tod;
     batch_in.manual_scope = manual_scope;
     batch_in.echo_trip = echo_trip;
+    batch_in.mem_trip = mem_trip;
     batch_in.lane_trip = lane_trip;
     batch_in.reset_scope = reset_scope;
     batch_in.reset_nonce = reset_nonce;
@@ -154,10 +159,14 @@ module pl_kill_ring
           pick_record.cause  = pl_wdog_cause(i - EVENT_WDOG_BASE);
           pick_record.scope  = pl_wdog_scope(i - EVENT_WDOG_BASE);
           pick_record.detail = i - EVENT_WDOG_BASE;
-        end else if (i < EVENT_LANE_BASE) begin
+        end else if (i < EVENT_MEMORY) begin
           pick_record.cause  = batch_head.echo_trip[i-EVENT_ECHO_BASE].cause;
           pick_record.scope  = batch_head.echo_trip[i-EVENT_ECHO_BASE].scope;
           pick_record.detail = batch_head.echo_trip[i-EVENT_ECHO_BASE].detail;
+        end else if (i == EVENT_MEMORY) begin
+          pick_record.cause  = batch_head.mem_trip.cause;
+          pick_record.scope  = batch_head.mem_trip.scope;
+          pick_record.detail = batch_head.mem_trip.detail;
         end else if (i < EVENT_RESET_SOURCE) begin
           pick_record.cause  = batch_head.lane_trip[i-EVENT_LANE_BASE].cause;
           pick_record.scope  = batch_head.lane_trip[i-EVENT_LANE_BASE].scope;

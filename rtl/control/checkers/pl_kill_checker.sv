@@ -20,8 +20,12 @@ module pl_kill_checker
     input logic           [ NUM_SESSIONS-1:0]              echo_kill_clear,
     input logic           [    NUM_LANES-1:0]              lane_kill_trip_valid,
     input pl_trip_t       [    NUM_LANES-1:0]              lane_kill_trip,
+    input logic                                            mem_kill_trip_valid,
+    input pl_trip_t                                        mem_kill_trip,
+    input logic                                            mem_kill_held,
+    input logic           [   NUM_SCOPES-1:0]              cause_clear_s1,
     input logic           [NUM_WATCHDOGS-1:0]              wdog_kill_expire,
-    input logic           [ NUM_SESSIONS:0]                action_q,
+    input logic           [   NUM_SESSIONS:0]              action_q,
     input logic           [   NUM_SCOPES-1:0]              kill_action,
     input logic           [    TIMEOUT_W-1:0]              walk_timeout,
     input logic           [ NUM_SESSIONS-1:0]              walk_session_clear,
@@ -69,6 +73,9 @@ module pl_kill_checker
       if (lane_kill_trip_valid[lane] && lane_kill_trip[lane].scope < SCOPE_W'(NUM_SCOPES)) begin
         trip_input[lane_kill_trip[lane].scope] = 1'b1;
       end
+    end
+    if (mem_kill_trip_valid && mem_kill_trip.scope < SCOPE_W'(NUM_SCOPES)) begin
+      trip_input[mem_kill_trip.scope] = 1'b1;
     end
     for (int unsigned w = 0; w < NUM_WATCHDOGS; w++) begin
       if (wdog_kill_expire[w]) begin
@@ -142,10 +149,25 @@ module pl_kill_checker
     else $error("pl_kill_checker: lane %0d trip names no scope", lane);
   end
 
-  // Two lane trips of one cycle both reach the latches in the next
+  // A memory trip names global, and global's cause stays set while the record is held
   assert property (@(posedge clk) disable iff (!rst_n)
-      &lane_kill_trip_valid |=> trip_hit_s1[$past(lane_kill_trip[0].scope)] &&
-      trip_hit_s1[$past(lane_kill_trip[1].scope)])
+      mem_kill_trip_valid |-> mem_kill_trip.scope == SCOPE_W'(SCOPE_GLOBAL))
+  else $error("pl_kill_checker: memory trip names another scope");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_kill_held |-> !cause_clear_s1[SCOPE_GLOBAL])
+  else $error("pl_kill_checker: global cause clear while the memory error is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_kill_held |-> !reset_hit_s1[SCOPE_GLOBAL])
+  else $error("pl_kill_checker: global reset while the memory error is held");
+
+  // Two lane trips of one cycle both reach the latches in the next
+  assert property (@(posedge clk) disable iff (!rst_n) &lane_kill_trip_valid |=> trip_hit_s1[$past(
+      lane_kill_trip[0].scope
+  )] && trip_hit_s1[$past(
+      lane_kill_trip[1].scope
+  )])
   else $error("pl_kill_checker: one of two lane trips in a cycle was lost");
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_echo
