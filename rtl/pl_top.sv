@@ -197,6 +197,9 @@ module pl_top
   logic             [             31:0]                 kill_reg_ring_lost;
   logic                                                 kill_reg_ring_overflow;
   logic                                                 kill_reg_walk_active;
+  logic                                                 mem_kill_trip_valid;
+  pl_trip_t                                             mem_kill_trip;
+  logic                                                 mem_kill_held;
 
   // Mass-cancel walk
   logic                                                 kill_lane_walk_valid;
@@ -219,6 +222,13 @@ module pl_top
   pl_table_rsp_t                                        lane_reg_rsp;
   logic             [ NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_buy;
   logic             [ NUM_ACCOUNTS-1:0][NOTIONAL_W-1:0] lane_reg_open_sell;
+
+  // Memory protection
+  pl_inject_t                                           reg_lane_inject;
+  logic             [    NUM_LANES-1:0]                 lane_reg_inject_done;
+  logic             [    NUM_LANES-1:0]                 lane_mem_event_valid;
+  pl_mem_event_t    [    NUM_LANES-1:0]                 lane_mem_event;
+  logic             [    NUM_LANES-1:0]                 lane_mem_scrub_pass;
 
   // Watchdogs and statistics
   logic             [              1:0]                 reg_wdog_heartbeat;
@@ -349,6 +359,11 @@ module pl_top
       .lane_reg_rsp                 (lane_reg_rsp),
       .lane_reg_open_buy            (lane_reg_open_buy),
       .lane_reg_open_sell           (lane_reg_open_sell),
+      .reg_lane_inject              (reg_lane_inject),
+      .lane_reg_inject_done         (lane_reg_inject_done),
+      .lane_mem_event_valid         (lane_mem_event_valid),
+      .lane_mem_event               (lane_mem_event),
+      .lane_mem_scrub_pass          (lane_mem_scrub_pass),
       .lane_wdog_dropcopy           (lane_wdog_dropcopy),
       .lane_wdog_refprice           (lane_wdog_refprice),
       .lane_stats_dropcopy_applied  (lane_stats_dropcopy_applied),
@@ -477,6 +492,9 @@ module pl_top
       .echo_kill_clear     (echo_kill_clear),
       .lane_kill_trip_valid(lane_kill_trip_valid),
       .lane_kill_trip      (lane_kill_trip),
+      .mem_kill_trip_valid (mem_kill_trip_valid),
+      .mem_kill_trip       (mem_kill_trip),
+      .mem_kill_held       (mem_kill_held),
       .wdog_kill_expire    (wdog_kill_expire),
       .wdog_kill_clear     (wdog_kill_clear),
       .kill_state          (kill_state),
@@ -569,6 +587,14 @@ module pl_top
       .lane_reg_rsp          (lane_reg_rsp),
       .lane_reg_open_buy     (lane_reg_open_buy),
       .lane_reg_open_sell    (lane_reg_open_sell),
+      .reg_lane_inject       (reg_lane_inject),
+      .lane_reg_inject_done  (lane_reg_inject_done),
+      .lane_mem_event_valid  (lane_mem_event_valid),
+      .lane_mem_event        (lane_mem_event),
+      .lane_mem_scrub_pass   (lane_mem_scrub_pass),
+      .mem_kill_trip_valid   (mem_kill_trip_valid),
+      .mem_kill_trip         (mem_kill_trip),
+      .mem_kill_held         (mem_kill_held),
       .reg_stats_addr        (reg_stats_addr),
       .stats_reg_rdata       (stats_reg_rdata),
       .reg_wdog_heartbeat    (reg_wdog_heartbeat),
