@@ -2840,9 +2840,8 @@ operation meets the word as the scrub read did, so it counts a corrected word
 again and writes it back again, and an error injected into the scrub's
 write-back is overwritten by it unseen.
 
-Each lane has a 32-bit cycle counter, which is 0 when initialization is done
-and in the cycle after a SCRUB_INTERVAL write is applied. In every other
-cycle in which SCRUB_INTERVAL is not 0 and the count plus 1 is at least
+Each lane has a 32-bit cycle counter, which is 0 when initialization is done.
+In every cycle in which SCRUB_INTERVAL is not 0 and the count plus 1 is at least
 SCRUB_INTERVAL, a scrub read falls due and the count becomes 0, and otherwise
 the count rises by 1. Reads therefore fall due every SCRUB_INTERVAL cycles,
 every cycle at 1, and lowering the interval below the count makes one fall due
