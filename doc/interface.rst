@@ -3546,11 +3546,10 @@ both lanes in one cycle           record first. A MEMORY_ERROR trip comes
                                   goes before both
 MEM_ERROR: first uncorrectable    Lane 0's word is recorded and trips, lane
 words of both lanes in one cycle  1's is counted
-MEM_ERROR: a clear and a first    The word is recorded and trips, and the
-uncorrectable word recorded in    clear has no effect
-one cycle
-Global two-key reset: the second  The cause is still set in the clear's cycle,
-key and a MEM_ERROR clear         so the reset is refused
+MEM_ERROR: a clear and an         The clear applies first, so the word is
+uncorrectable word in one cycle   recorded and trips
+Global two-key reset: the second  The cause counts as cleared in the clear's
+key and a MEM_ERROR clear         cycle, so the reset can complete
 INJECT_BITS: an arming write and  The flip disarms the register and the
 the flip of the armed injection   arming write is lost
 INJECT_INDEX: a write while armed The flip uses the index held 1 cycle before
