@@ -2840,9 +2840,8 @@ operation meets the word as the scrub read did, so it counts a corrected word
 again and writes it back again, and an error injected into the scrub's
 write-back is overwritten by it unseen.
 
-Each lane has a 32-bit cycle counter, which is 0 when initialization is done
-and in the cycle after a SCRUB_INTERVAL write is applied. In every other
-cycle in which SCRUB_INTERVAL is not 0 and the count plus 1 is at least
+Each lane has a 32-bit cycle counter, which is 0 when initialization is done.
+In every cycle in which SCRUB_INTERVAL is not 0 and the count plus 1 is at least
 SCRUB_INTERVAL, a scrub read falls due and the count becomes 0, and otherwise
 the count rises by 1. Reads therefore fall due every SCRUB_INTERVAL cycles,
 every cycle at 1, and lowering the interval below the count makes one fall due
@@ -3547,11 +3546,10 @@ both lanes in one cycle           record first. A MEMORY_ERROR trip comes
                                   goes before both
 MEM_ERROR: first uncorrectable    Lane 0's word is recorded and trips, lane
 words of both lanes in one cycle  1's is counted
-MEM_ERROR: a clear and a first    The word is recorded and trips, and the
-uncorrectable word recorded in    clear has no effect
-one cycle
-Global two-key reset: the second  The cause is still set in the clear's cycle,
-key and a MEM_ERROR clear         so the reset is refused
+MEM_ERROR: a clear and an         The clear applies first, so the word is
+uncorrectable word in one cycle   recorded and trips
+Global two-key reset: the second  The cause counts as cleared in the clear's
+key and a MEM_ERROR clear         cycle, so the reset can complete
 INJECT_BITS: an arming write and  The flip disarms the register and the
 the flip of the armed injection   arming write is lost
 INJECT_INDEX: a write while armed The flip uses the index held 1 cycle before
