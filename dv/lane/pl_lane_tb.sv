@@ -994,6 +994,7 @@ module pl_lane_tb;
     gap_flood_dropcopy = $test$plusargs("gap-flood-dropcopy");
     gap_mode = gap_flood || $test$plusargs("gap-cases");
     reuse_mode = $test$plusargs("reuse");
+    flips_mode = $test$plusargs("flips");
     for (int p = 0; p < 16; p++) begin
       cfg.port_rate[p]  = (p < 3) ? 17'(65536 / 60) : 17'(65536 / 6);
       cfg.port_depth[p] = (p == 15) ? 16'd0 : 16'd4;
@@ -1540,16 +1541,65 @@ module pl_lane_tb;
   end
 
   // Without injection every protected word reads clean, so no memory event and no injection
-  // pulse may appear
+  // pulse may appear. With single flips planted in live entries and free-list words every
+  // output stays as the model has it, and no word reads uncorrectable.
+  bit flips_mode;
   bit injection_used = 0;
+  int n_armed = 0;
+  int n_flipped = 0;
+  int n_corrected[3] = '{default: 0};
+  longint unsigned next_arm = 0;
 
   always @(posedge clk) begin
-    if (rst_n && !injection_used) begin
+    if (rst_n) begin
       for (int l = 0; l < LANES; l++) begin
-        if (lane_mem_event_valid[l])
+        if (lane_mem_event_valid[l] && !injection_used)
           fail($sformatf("lane %0d memory event %h in a run without injection", l,
                          lane_mem_event[l]));
-        if (lane_reg_inject_done[l]) fail($sformatf("lane %0d injection pulse while disarmed", l));
+        if (lane_mem_event_valid[l] && lane_mem_event[l].uncorrectable != '0)
+          fail($sformatf("lane %0d uncorrectable event %h from single flips", l, lane_mem_event[l]));
+        if (lane_mem_event_valid[l]) begin
+          for (int t = 0; t < 3; t++) n_corrected[t] += int'(lane_mem_event[l].corrected[t]);
+        end
+        if (lane_reg_inject_done[l] && !reg_lane_inject.armed)
+          fail($sformatf("lane %0d injection pulse while disarmed", l));
+        if (lane_reg_inject_done[l] && reg_lane_inject.lane != 1'(l))
+          fail($sformatf("lane %0d injection pulse for the other lane", l));
+      end
+      if (lane_reg_inject_done == '1) fail("injection pulses in both lanes");
+
+      // Disarm at the end of the done cycle, then arm again after a pause
+      if (|lane_reg_inject_done) begin
+        reg_lane_inject.armed <= 1'b0;
+        n_flipped++;
+        next_arm = cycle + 20 + $urandom_range(0, 100);
+      end else if (reg_lane_inject.armed && cycle >= next_arm + 600) begin
+        // Give up on a word nothing writes again
+        reg_lane_inject.armed <= 1'b0;
+        next_arm = cycle + 2;
+      end else if (flips_mode && init_done && !reg_lane_inject.armed && cycle >= next_arm &&
+                   cycle > 500) begin
+        int lane;
+        int handles[$];
+        pl_inject_t i;
+        lane = $urandom_range(0, LANES - 1);
+        foreach (exch[k]) if (k % 2 == lane && current(k)) handles.push_back(k);
+        i = '0;
+        i.armed = 1'b1;
+        i.lane = 1'(lane);
+        i.enable = 2'b01;
+        if ($urandom_range(0, 99) < 30 || handles.size() == 0) begin
+          i.table_id = MEM_FREE;
+          i.position[0] = 8'($urandom_range(0, 28));
+        end else begin
+          i.table_id = MEM_ENTRY;
+          i.index = 13'(handles[$urandom_range(0, handles.size() - 1)] / 2);
+          i.position[0] = 8'($urandom_range(0, 224));
+        end
+        reg_lane_inject <= i;
+        next_arm = cycle;
+        injection_used = 1;
+        n_armed++;
       end
     end
   end
@@ -2150,6 +2200,12 @@ module pl_lane_tb;
       $display("pl_lane_tb: %0d answered timers reported, %0d withdrawn by an unlink, %0d taken, %0d discarded",
                n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded);
       if (n_report_discarded == 0) fail("no report of an answered timer reached the lane");
+    end
+    if (flips_mode) begin
+      $display("pl_lane_tb: %0d single flips armed, %0d planted, corrected words met: %0d slot, %0d entry, %0d free list",
+               n_armed, n_flipped, n_corrected[0], n_corrected[1], n_corrected[2]);
+      if (n_flipped < 20 || n_corrected[1] == 0 || n_corrected[2] == 0)
+        fail("too few flips planted or met");
     end
     if (errors != 0) $fatal(1, "pl_lane_tb: FAIL (%0d errors)", errors);
     $display("pl_lane_tb: PASS");

@@ -75,3 +75,43 @@ test-lane-gap-flood: build-test-lane-gap-flood
 # The same, with 25 back-to-back records on every fourth polled order
 test-lane-gap-flood-dropcopy: build-test-lane-gap-flood-dropcopy
 	$(LANE_BUILD)/Vtb +seed=8 +cycles=20000 +gap-flood-dropcopy +verilator+rand+reset+2 +verilator+seed+8
+
+# Memory protection: directed errors planted through the injection port, and random single
+# flips in live entries and free-list words, which must leave every output unchanged
+LANE_ECC_TB := dv/lane/pl_lane_ecc_tb.sv
+TESTS += test-lane-ecc test-lane-ecc-4state test-lane-flips
+.PHONY: test-lane-ecc test-lane-ecc-4state test-lane-flips build-test-lane-ecc \
+  build-test-lane-ecc-4state build-test-lane-flips
+TEST_BUILDS += $(LANE_BUILD)/ecc/Vtb
+
+build-test-lane-ecc: $(LANE_BUILD)/ecc/Vtb
+build-test-lane-flips: $(LANE_BUILD)/Vtb
+
+$(LANE_BUILD)/ecc/Vtb: rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/lane/files.f rtl/lane/checkers.f) \
+  rtl/common/checkers/pl_axis_checker.sv $(LANE_ECC_TB) $(COVERAGE_DEPS)
+	@mkdir -p $(@D)
+	@echo "build: pl_lane_ecc_tb in $(@D)"
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) rtl/pl_pkg.sv \
+	  -f rtl/common/files.f -f rtl/lane/files.f rtl/common/checkers/pl_axis_checker.sv \
+	  -f rtl/lane/checkers.f $(LANE_ECC_TB) --top-module pl_lane_ecc_tb \
+	  $(call VERILATOR_COVERAGE,pl_lane_ecc_tb) -Mdir $(@D) -o Vtb \
+	  >$(@D)/build.out 2>&1 || { tail -n 20 $(@D)/build.out; exit 1; }
+
+test-lane-ecc: build-test-lane-ecc
+	$(LANE_BUILD)/ecc/Vtb +verilator+rand+reset+2 +verilator+seed+1
+
+$(LANE_BUILD)/ecc-4state/files.f: rtl/pl_pkg.sv rtl/common/files.f rtl/lane/files.f rtl/lane/checkers.f
+	@mkdir -p $(@D)
+	@{ echo rtl/pl_pkg.sv; cat rtl/common/files.f rtl/lane/files.f; \
+	  echo rtl/common/checkers/pl_axis_checker.sv; cat rtl/lane/checkers.f; \
+	  echo $(LANE_ECC_TB); } >$@
+
+build-test-lane-ecc-4state: $(LANE_BUILD)/ecc-4state/files.f
+	$(call SIM4_ELAB_CMD,$<,pl_lane_ecc_tb)
+
+test-lane-ecc-4state: build-test-lane-ecc-4state
+	$(call SIM4_RUN_CMD,$(LANE_BUILD)/ecc-4state/files.f,pl_lane_ecc_tb,1)
+
+test-lane-flips: build-test-lane-flips
+	$(LANE_BUILD)/Vtb +seed=11 +cycles=100000 +flips +verilator+rand+reset+2 +verilator+seed+11
+	$(LANE_BUILD)/Vtb +seed=12 +cycles=150000 +full +flips +verilator+rand+reset+2 +verilator+seed+12
