@@ -35,7 +35,7 @@ module pl_lane_ecc_tb;
   logic lane_kill_walk_ready;
   logic [NUM_SCOPES-1:0] kill_lane_walked;
   logic lane_kill_walk_done, lane_kill_walk_left, lane_kill_walk_sent;
-  logic [1:0] lane_kill_walk_session;
+  logic [ 1:0] lane_kill_walk_session;
   logic [14:0] lane_kill_handle_count;
   logic dropcopy_tvalid, dropcopy_tready, dropcopy_tlast;
   logic [63:0] dropcopy_tdata;
@@ -188,7 +188,7 @@ module pl_lane_ecc_tb;
     kill_lane_walk_valid = walk_handles.size() != 0;
     kill_lane_walk_handle = walk_handles.size() != 0 ? HANDLE_W'(walk_handles[0]) : '0;
     for (int l = 0; l < LANES; l++) begin
-      wheel_report_valid[l] = report_handles.size() != 0 && report_handles[0] % 2 == l;
+      wheel_report_valid[l]  = report_handles.size() != 0 && report_handles[0] % 2 == l;
       wheel_report_handle[l] = report_handles.size() != 0 ? HANDLE_W'(report_handles[0]) : '0;
       wheel_report_cancel[l] = report_cancels.size() != 0 ? report_cancels[0] : 1'b0;
     end
@@ -357,27 +357,44 @@ module pl_lane_ecc_tb;
   // Place a new order and return its token
   task automatic new_order(int port, int slot, int qty, output pl_token_t token);
     send(order_msg(MSG_NEW, port, slot, qty, '0));
-    check(egress_log.size() == 1 && rsp_log.size() == 0,
-          $sformatf("new order on slot %0d not admitted (%0d egress, %0d responses%s)", slot,
-                    egress_log.size(), rsp_log.size(),
-                    rsp_log.size() != 0 ? $sformatf(", reason %s", rsp_log[0].rsp.rsp.reason.name()) : ""));
+    check(egress_log.size() == 1 && rsp_log.size() == 0, $sformatf(
+          "new order on slot %0d not admitted (%0d egress, %0d responses%s)",
+          slot,
+          egress_log.size(),
+          rsp_log.size(),
+          rsp_log.size() != 0 ? $sformatf(
+              ", reason %s", rsp_log[0].rsp.rsp.reason.name()
+          ) : ""
+          ));
     token = (egress_log.size() != 0) ? egress_log[0].entry.msg.token : '0;
   endtask
 
   task automatic expect_reject(pl_msg_t m, pl_reason_e reason, string what);
     send(m);
     check(egress_log.size() == 0 && rsp_log.size() == 1 && rsp_log[0].rsp.rsp.reason == reason,
-          $sformatf("%s: expected reject %s, got %0d egress and %0d responses%s", what,
-                    reason.name(), egress_log.size(), rsp_log.size(),
-                    rsp_log.size() != 0 ? $sformatf(", reason %s", rsp_log[0].rsp.rsp.reason.name()) : ""));
+          $sformatf(
+          "%s: expected reject %s, got %0d egress and %0d responses%s",
+          what,
+          reason.name(),
+          egress_log.size(),
+          rsp_log.size(),
+          rsp_log.size() != 0 ? $sformatf(
+              ", reason %s", rsp_log[0].rsp.rsp.reason.name()
+          ) : ""
+          ));
   endtask
 
   task automatic expect_admit(pl_msg_t m, string what);
     send(m);
-    check(egress_log.size() == 1 && rsp_log.size() == 0,
-          $sformatf("%s: expected egress, got %0d egress and %0d responses%s", what,
-                    egress_log.size(), rsp_log.size(),
-                    rsp_log.size() != 0 ? $sformatf(", reason %s", rsp_log[0].rsp.rsp.reason.name()) : ""));
+    check(egress_log.size() == 1 && rsp_log.size() == 0, $sformatf(
+          "%s: expected egress, got %0d egress and %0d responses%s",
+          what,
+          egress_log.size(),
+          rsp_log.size(),
+          rsp_log.size() != 0 ? $sformatf(
+              ", reason %s", rsp_log[0].rsp.rsp.reason.name()
+          ) : ""
+          ));
   endtask
 
   function automatic void push_dc(pl_dc_rec_t r);
@@ -398,8 +415,7 @@ module pl_lane_ecc_tb;
     dc_lasts.push_back(1);
   endfunction
 
-  task automatic record(pl_dc_type_e rtype, pl_token_t token, int port, int slot, int qty,
-                        int cum);
+  task automatic record(pl_dc_type_e rtype, pl_token_t token, int port, int slot, int qty, int cum);
     pl_dc_rec_t r;
     r = '0;
     r.rtype = rtype;
@@ -428,8 +444,8 @@ module pl_lane_ecc_tb;
     clear_logs();
     table_reqs.push_back(t);
     repeat (2 * STEP_CYCLES) @(posedge clk);
-    check(table_log.size() == 1, $sformatf("table command on index %0d: %0d responses", index,
-                                           table_log.size()));
+    check(table_log.size() == 1, $sformatf(
+          "table command on index %0d: %0d responses", index, table_log.size()));
     rsp = (table_log.size() != 0) ? table_log[0] : '0;
   endtask
 
@@ -458,8 +474,8 @@ module pl_lane_ecc_tb;
 
   // Exactly one event, with the given masks and, for an uncorrectable word, its record
   function automatic void expect_event(int lane, logic [2:0] corrected, logic [2:0] uncorrectable,
-                                       pl_mem_table_e id, int index, logic [SYNDROME_W-1:0] syndrome,
-                                       string what);
+                                       pl_mem_table_e id, int index,
+                                       logic [SYNDROME_W-1:0] syndrome, string what);
     pl_mem_event_t e;
     if (event_log.size() != 1) begin
       check(0, $sformatf("%s: %0d memory events, expected 1", what, event_log.size()));
@@ -467,27 +483,48 @@ module pl_lane_ecc_tb;
     end
     e = event_log[0].mem_event;
     check(event_log[0].lane == lane && e.corrected == corrected && e.uncorrectable == uncorrectable,
-          $sformatf("%s: event in lane %0d corrected %b uncorrectable %b, expected lane %0d %b %b",
-                    what, event_log[0].lane, e.corrected, e.uncorrectable, lane, corrected,
-                    uncorrectable));
+          $sformatf(
+          "%s: event in lane %0d corrected %b uncorrectable %b, expected lane %0d %b %b",
+          what,
+          event_log[0].lane,
+          e.corrected,
+          e.uncorrectable,
+          lane,
+          corrected,
+          uncorrectable
+          ));
     if (uncorrectable != '0) begin
-      check(e.table_id == id && int'(e.index) == index && e.syndrome == syndrome,
-            $sformatf("%s: event records table %0d index %0d syndrome %h, expected %0d %0d %h",
-                      what, e.table_id, e.index, e.syndrome, id, index, syndrome));
+      check(e.table_id == id && int'(e.index) == index && e.syndrome == syndrome, $sformatf(
+            "%s: event records table %0d index %0d syndrome %h, expected %0d %0d %h",
+            what,
+            e.table_id,
+            e.index,
+            e.syndrome,
+            id,
+            index,
+            syndrome
+            ));
     end
   endfunction
 
   function automatic void expect_no_event(string what);
-    check(event_log.size() == 0, $sformatf("%s: %0d memory events, expected none", what,
-                                           event_log.size()));
+    check(event_log.size() == 0, $sformatf(
+          "%s: %0d memory events, expected none", what, event_log.size()));
   endfunction
 
   // The flip lands in the commit stage of the writer, one cycle before its outputs
   function automatic void expect_done(int lane, longint unsigned output_cycle, string what);
-    check(done_log[lane].size() == 1 && done_log[lane][0] == output_cycle - 1 &&
+    check(
+        done_log[lane].size() == 1 && done_log[lane][0] == output_cycle - 1 &&
           done_log[1-lane].size() == 0,
-          $sformatf("%s: injection pulses %0d/%0d in lanes 0/1, expected one in lane %0d at cycle %0d",
-                    what, done_log[0].size(), done_log[1].size(), lane, output_cycle - 1));
+        $sformatf(
+        "%s: injection pulses %0d/%0d in lanes 0/1, expected one in lane %0d at cycle %0d",
+        what,
+        done_log[0].size(),
+        done_log[1].size(),
+        lane,
+        output_cycle - 1
+        ));
   endfunction
 
   // Order table layout of a live order with a cancel or nothing pending
@@ -529,8 +566,12 @@ module pl_lane_ecc_tb;
     expect_no_event("cancel that writes the flip");
     table_command(TABLE_ORDER, 0, 0, h, '0, rsp);
     check(!rsp.error && !rsp.mem_error && rsp.rdata == order_view(t, 1, 2, 10, 0, 1, 1, 1),
-          $sformatf("read of corrected entry: error %b memory error %b data %h", rsp.error,
-                    rsp.mem_error, rsp.rdata));
+          $sformatf(
+          "read of corrected entry: error %b memory error %b data %h",
+          rsp.error,
+          rsp.mem_error,
+          rsp.rdata
+          ));
     expect_event(h % 2, 3'b010, 3'b000, MEM_SLOT, 0, '0, "read of corrected entry");
     table_command(TABLE_ORDER, 0, 0, h, '0, rsp);
     expect_no_event("read after the write-back");
@@ -540,8 +581,8 @@ module pl_lane_ecc_tb;
     arm(MEM_ENTRY, h % 2, h / 2, 3, -1);
     clear_logs();
     push_dc('{rtype: DC_CANCEL_REJECT, session: 2'd1, side: SIDE_BUY, solicited: 1'b0,
-              symbol: 12'(slot_symbol(2)), token: t, price: 32'd1000, quantity: 32'd10,
-              cum_quantity: 32'd0});
+            symbol: 12'(slot_symbol(2)), token: t, price: 32'd1000, quantity: 32'd10,
+            cum_quantity: 32'd0});
     step();
     check(trip_log.size() == 0 && unlink_log.size() == 1, "cancel reject of a flipped write");
     check(done_log[h%2].size() == 1, "cancel reject write flipped");
@@ -584,7 +625,8 @@ module pl_lane_ecc_tb;
                   "cancel of bad entry, account tripped");
     kill_state.account_tripped = '0;
     kill_state.port_tripped[2] = 1'b1;
-    expect_reject(order_msg(MSG_CANCEL, 2, 0, 0, t), RSN_KILLED, "cancel of bad entry, port tripped");
+    expect_reject(order_msg(MSG_CANCEL, 2, 0, 0, t), RSN_KILLED,
+                  "cancel of bad entry, port tripped");
     expect_event(h % 2, 3'b000, 3'b010, MEM_ENTRY, h / 2, syndrome, "killed cancel of bad entry");
     kill_state.port_tripped = '0;
 
@@ -612,7 +654,7 @@ module pl_lane_ecc_tb;
     // An unwind is discarded
     clear_logs();
     unwinds.push_back('{mtype: MSG_CANCEL, handle: HANDLE_W'(h), port: 4'd2, session: 2'd2,
-                        account: 5'(slot_account(3)), symbol: 12'(slot_symbol(3))});
+                      account: 5'(slot_account(3)), symbol: 12'(slot_symbol(3))});
     step();
     expect_event(h % 2, 3'b000, 3'b010, MEM_ENTRY, h / 2, syndrome, "unwind of bad entry");
 
@@ -620,9 +662,13 @@ module pl_lane_ecc_tb;
     view = order_view(t, 2, 3, 12, 0, 1, 1, 1);
     view[128] = 1'b1;
     table_command(TABLE_ORDER, 0, 0, h, '0, rsp);
-    check(rsp.error && rsp.mem_error && rsp.rdata == view,
-          $sformatf("read of bad entry: error %b memory error %b data %h, expected %h", rsp.error,
-                    rsp.mem_error, rsp.rdata, view));
+    check(rsp.error && rsp.mem_error && rsp.rdata == view, $sformatf(
+          "read of bad entry: error %b memory error %b data %h, expected %h",
+          rsp.error,
+          rsp.mem_error,
+          rsp.rdata,
+          view
+          ));
     expect_event(h % 2, 3'b000, 3'b010, MEM_ENTRY, h / 2, syndrome, "read of bad entry");
     table_command(TABLE_ORDER, 1, 0, h, view, rsp);
     check(rsp.error && rsp.mem_error, "release of bad entry not refused with memory error");
@@ -635,9 +681,8 @@ module pl_lane_ecc_tb;
     check(!rsp.error && !rsp.mem_error, "repair refused");
     expect_no_event("repair");
     table_command(TABLE_ORDER, 0, 0, h, '0, rsp);
-    check(!rsp.error && !rsp.mem_error && rsp.rdata == repaired,
-          $sformatf("read after repair: error %b data %h, expected %h", rsp.error, rsp.rdata,
-                    repaired));
+    check(!rsp.error && !rsp.mem_error && rsp.rdata == repaired, $sformatf(
+          "read after repair: error %b data %h, expected %h", rsp.error, rsp.rdata, repaired));
     expect_no_event("read after repair");
 
     // The repaired entry is finished with its request expired, so a release frees it
@@ -645,8 +690,8 @@ module pl_lane_ecc_tb;
     check(!rsp.error && !rsp.mem_error, "release of repaired entry refused");
     frees[h%2]++;
     table_command(TABLE_ORDER, 0, 0, h, '0, rsp);
-    check(!rsp.error && rsp.rdata == {22'd0, GEN_W'(t.generation + 1), 224'd0},
-          $sformatf("released entry reads %h", rsp.rdata));
+    check(!rsp.error && rsp.rdata == {22'd0, GEN_W'(t.generation + 1), 224'd0}, $sformatf(
+          "released entry reads %h", rsp.rdata));
   endtask
 
   // A corrected free entry is counted on every read but never written back
@@ -663,8 +708,8 @@ module pl_lane_ecc_tb;
     frees[h%2]++;
     for (int n = 0; n < 2; n++) begin
       table_command(TABLE_ORDER, 0, 0, h, '0, rsp);
-      check(!rsp.error && rsp.rdata == {22'd0, GEN_W'(t.generation + 1), 224'd0},
-            $sformatf("read of corrected free entry: %h", rsp.rdata));
+      check(!rsp.error && rsp.rdata == {22'd0, GEN_W'(t.generation + 1), 224'd0}, $sformatf(
+            "read of corrected free entry: %h", rsp.rdata));
       expect_event(h % 2, 3'b010, 3'b000, MEM_SLOT, 0, '0, "read of corrected free entry");
     end
   endtask
@@ -714,9 +759,13 @@ module pl_lane_ecc_tb;
     frees[lane]++;
     repeat (8) @(posedge clk);
     new_order(5, 1, 8, t2);
-    check(t2.handle == t.handle && t2.generation == GEN_W'(t.generation + 1),
-          $sformatf("handle %0d generation %0d taken, expected %0d generation %0d", t2.handle,
-                    t2.generation, t.handle, t.generation + 1));
+    check(t2.handle == t.handle && t2.generation == GEN_W'(t.generation + 1), $sformatf(
+          "handle %0d generation %0d taken, expected %0d generation %0d",
+          t2.handle,
+          t2.generation,
+          t.handle,
+          t.generation + 1
+          ));
     expect_event(lane, 3'b100, 3'b000, MEM_SLOT, 0, '0, "allocation of corrected word");
   endtask
 
@@ -743,14 +792,20 @@ module pl_lane_ecc_tb;
     @(posedge clk);
     queue_msgs[3].push_back(order_msg(MSG_CANCEL, 3, 0, 0, t));
     step();
-    check(egress_log.size() == 1 && rsp_log.size() == 1 &&
+    check(
+        egress_log.size() == 1 && rsp_log.size() == 1 &&
           rsp_log[0].rsp.rsp.reason == RSN_UNKNOWN_ORDER,
-          $sformatf("cancel behind the new order taking its handle: %0d egress, %0d responses%s",
-                    egress_log.size(), rsp_log.size(),
-                    rsp_log.size() != 0 ? $sformatf(", reason %s", rsp_log[0].rsp.rsp.reason.name()) : ""));
+        $sformatf(
+        "cancel behind the new order taking its handle: %0d egress, %0d responses%s",
+        egress_log.size(),
+        rsp_log.size(),
+        rsp_log.size() != 0 ? $sformatf(
+            ", reason %s", rsp_log[0].rsp.rsp.reason.name()
+        ) : ""
+        ));
     t2 = (egress_log.size() != 0) ? egress_log[0].entry.msg.token : '0;
-    check(t2.handle == t.handle, $sformatf("new order took handle %0d, expected %0d", t2.handle,
-                                           t.handle));
+    check(t2.handle == t.handle, $sformatf(
+          "new order took handle %0d, expected %0d", t2.handle, t.handle));
     expect_no_event("cancel behind the new order taking its handle");
   endtask
 
@@ -807,9 +862,17 @@ module pl_lane_ecc_tb;
     select_log.delete();
     select_source.delete();
     select_handle = h;
-    fill = '{rtype: DC_FILL, session: 2'(port % 4), side: SIDE_BUY, solicited: 1'b0,
-             symbol: 12'(slot_symbol(4)), token: t, price: 32'd1000, quantity: 32'd1,
-             cum_quantity: 32'd1};
+    fill = '{
+        rtype: DC_FILL,
+        session: 2'(port % 4),
+        side: SIDE_BUY,
+        solicited: 1'b0,
+        symbol: 12'(slot_symbol(4)),
+        token: t,
+        price: 32'd1000,
+        quantity: 32'd1,
+        cum_quantity: 32'd1
+    };
     if (offset < 0) begin
       queue_msgs[port%4].push_back(order_msg(MSG_CANCEL, port, 0, 0, t));
       repeat (-offset) @(posedge clk);
@@ -831,25 +894,26 @@ module pl_lane_ecc_tb;
     distance = int'(select_log[1] - select_log[0]);
     follower_record = select_source[1] == int'(pl_lane_pkg::SRC_DROPCOPY);
     via_ram = distance > 7;
-    distance_seen[distance < 15 ? distance : 15]++;
+    distance_seen[distance<15?distance : 15]++;
     check(done_log[h%2].size() == 1, "first write not flipped");
     if (second < 0) begin
       check(trip_log.size() == 0 && rsp_log.size() == 0 && egress_log.size() == int'(!two_fills),
             "operations over a corrected entry changed outcome");
-      expect_event(h % 2, 3'b010, 3'b000, MEM_SLOT, 0, '0,
-                   $sformatf("follower %0d cycles behind a corrected write", distance));
+      expect_event(h % 2, 3'b010, 3'b000, MEM_SLOT, 0, '0, $sformatf(
+                   "follower %0d cycles behind a corrected write", distance));
     end else begin
       if (follower_record) begin
         check(trip_log.size() == 0 && egress_log.size() == int'(!two_fills) && rsp_log.size() == 0,
               $sformatf("record %0d cycles behind a bad write not discarded", distance));
       end else begin
-        check(egress_log.size() == 0 && rsp_log.size() == 1 &&
+        check(
+            egress_log.size() == 0 && rsp_log.size() == 1 &&
               rsp_log[0].rsp.rsp.reason == RSN_MEMORY_ERROR,
-              $sformatf("cancel %0d cycles behind a bad write not rejected MEMORY_ERROR", distance));
+            $sformatf("cancel %0d cycles behind a bad write not rejected MEMORY_ERROR", distance));
       end
-      expect_event(h % 2, 3'b000, 3'b010, MEM_ENTRY, h / 2,
-                   via_ram ? syndrome_of(ENTRY_W, first, second) : '0,
-                   $sformatf("follower %0d cycles behind a bad write", distance));
+      expect_event(h % 2, 3'b000, 3'b010, MEM_ENTRY, h / 2, via_ram ? syndrome_of(
+                   ENTRY_W, first, second) : '0, $sformatf(
+                   "follower %0d cycles behind a bad write", distance));
     end
   endtask
 
@@ -891,7 +955,7 @@ module pl_lane_ecc_tb;
     cfg.scrub_interval = '0;
     for (int s = 0; s < 4; s++) cfg.session_mode[s] = MODE_LIVE;
     for (int p = 0; p < 16; p++) begin
-      cfg.port_rate[p] = 17'd65536;
+      cfg.port_rate[p]  = 17'd65536;
       cfg.port_depth[p] = 16'd8;
       cfg.port_quota[p] = 15'd8;
     end

@@ -49,7 +49,7 @@ module pl_lane_commit
     input  logic             [TABLE_DATA_W-1:0] smp_lane_view_s7,
     input  logic             [TABLE_DATA_W-1:0] lane_repair_data,
     output pl_order_entry_t                     commit_final_s6,
-    output logic                                commit_entry_write_s6,
+    output logic                                commit_record_write_s6,
     output logic                                commit_allocate_s6,
     output logic                                commit_drop_s6,
     output logic                                commit_allocate_s7,
@@ -230,8 +230,10 @@ module pl_lane_commit
 
   assign writeback_s6 = mem_lane_entry_fixed_s6 && result_s6_q.entry_before.state != ORDER_FREE;
   assign repair_s6 = lane_op_s6.source == SRC_TABLE && lane_op_s6.payload.table_cmd.command.repair;
-  assign commit_entry_write_s6 = lane_valid_s6 &&
-      ((decide_commit_s6 && (decide_allocate_s6 || lane_op_s6.uses_handle)) || writeback_s6);
+  // A drop-copy record writes its entry when it has no anomaly or writes it back. This is
+  // the decision's outcome for a record, formed from registers so that it stays off the
+  // decision path.
+  assign commit_record_write_s6 = result_s6_q.cause == CAUSE_NONE || writeback_s6;
 
   // A table command that met an uncorrectable slot word or entry
   always_comb begin

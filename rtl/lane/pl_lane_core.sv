@@ -169,29 +169,29 @@ module pl_lane_core
   // Order table
   // ---------------------------------------------------------------------------
 
-  pl_order_entry_t                 ord_lane_entry_s1;
-  pl_mem_status_t                  ord_lane_status_s1;
-  logic                            entry_write_s7;
-  logic            [ HANDLE_W-1:0] entry_handle_s7;
-  pl_order_entry_t                 entry_final_s7;
-  logic                            entry_write_s8_q;
-  logic            [ HANDLE_W-1:0] entry_handle_s8_q;
-  pl_order_entry_t                 entry_final_s8_q;
-  logic                            ord_lane_free_valid_s6;
-  pl_free_handle_t                 ord_lane_free_handle_s6;
-  pl_mem_status_t                  ord_lane_free_status_s6;
-  logic          [MEM_INDEX_W-1:0] ord_lane_free_index_s6;
-  logic            [NUM_PORTS-1:0] ord_lane_quota_full_s6;
-  logic            [  QUOTA_W-1:0] ord_lane_fresh_count;
-  logic            [ HANDLE_W-1:0] write_handle_s6;
-  pl_mem_status_t                  ord_lane_write_status_s6;
-  pl_mem_status_t                  ord_lane_write_status_s7;
-  logic                            ord_lane_inject_done;
-  logic                            decide_allocate_s6;
-  logic                            decide_drop_s6;
-  logic                            decide_release_s6;
-  pl_free_handle_t                 release_handle_s6;
-  logic            [   PORT_W-1:0] release_port_s6;
+  pl_order_entry_t                   ord_lane_entry_s1;
+  pl_mem_status_t                    ord_lane_status_s1;
+  logic                              entry_write_s7;
+  logic            [   HANDLE_W-1:0] entry_handle_s7;
+  pl_order_entry_t                   entry_final_s7;
+  logic                              entry_write_s8_q;
+  logic            [   HANDLE_W-1:0] entry_handle_s8_q;
+  pl_order_entry_t                   entry_final_s8_q;
+  logic                              ord_lane_free_valid_s6;
+  pl_free_handle_t                   ord_lane_free_handle_s6;
+  pl_mem_status_t                    ord_lane_free_status_s6;
+  logic            [MEM_INDEX_W-1:0] ord_lane_free_index_s6;
+  logic            [  NUM_PORTS-1:0] ord_lane_quota_full_s6;
+  logic            [    QUOTA_W-1:0] ord_lane_fresh_count;
+  logic            [   HANDLE_W-1:0] write_handle_s6;
+  pl_mem_status_t                    ord_lane_write_status_s6;
+  pl_mem_status_t                    ord_lane_write_status_s7;
+  logic                              ord_lane_inject_done;
+  logic                              decide_allocate_s6;
+  logic                              decide_drop_s6;
+  logic                              decide_release_s6;
+  pl_free_handle_t                   release_handle_s6;
+  logic            [     PORT_W-1:0] release_port_s6;
 
   // Address the operation in S6 will write, for the injection compare
   assign write_handle_s6 = (op_q[6].source == SRC_MESSAGE && op_q[6].payload.msg.mtype == MSG_NEW) ?
@@ -247,7 +247,7 @@ module pl_lane_core
   // Take entries written in the read cycle (S8) or being written now (S7)
   assign s1_hit_s7 = entry_write_s7 && entry_handle_s7 == op_q[1].handle;
   assign s1_hit_s8 = entry_write_s8_q && entry_handle_s8_q == op_q[1].handle;
-  assign entry_s1  = s1_hit_s7 ? entry_final_s7 : s1_hit_s8 ? entry_final_s8_q : ord_lane_entry_s1;
+  assign entry_s1 = s1_hit_s7 ? entry_final_s7 : s1_hit_s8 ? entry_final_s8_q : ord_lane_entry_s1;
 
   // A written copy carries the errors that injection planted in its word
   assign status_s1 = s1_hit_s7 ? ord_lane_write_status_s7 : s1_hit_s8 ? write_status_s8_q :
@@ -350,7 +350,7 @@ module pl_lane_core
   pl_mem_status_t  status_s2;
   pl_mem_status_t  record_status_s6;
   pl_mem_status_t  mem_lane_status_s6;
-  logic            commit_entry_write_s6;
+  logic            commit_record_write_s6;
   logic            unreadable_s2;
 
   // The operation five ahead has decided, and a record four ahead is settled
@@ -360,7 +360,7 @@ module pl_lane_core
   assign entry_s2 = s2_hit_s7 ? entry_final_s7 : s2_hit_s6 ? final_s6 : entry_s2_q;
 
   // A record that writes passes on its written word, one that does not the word it read
-  assign record_status_s6 = commit_entry_write_s6 ? ord_lane_write_status_s6 : mem_lane_status_s6;
+  assign record_status_s6 = commit_record_write_s6 ? ord_lane_write_status_s6 : mem_lane_status_s6;
   assign status_s2 = s2_hit_s7 ? ord_lane_write_status_s7 : s2_hit_s6 ? record_status_s6 :
       status_s2_q;
   assign unreadable_s2 = op_q[2].uses_handle && status_s2.uncorrectable;
@@ -462,17 +462,17 @@ module pl_lane_core
   // S3: exposure request, slot half here and account half shared
   // ---------------------------------------------------------------------------
 
-  logic          exp_lane_owner_ok_s6;
-  logic          exp_lane_slot_ok_s6;
-  logic          exp_lane_corrected_s6;
-  logic          exp_lane_uncorrectable_s6;
-  logic [SYNDROME_W-1:0] exp_lane_syndrome_s6;
-  logic          exp_lane_inject_done;
-  logic          commit_s7_q;
-  pl_slot_view_t exp_lane_slot_s7;
-  pl_table_cmd_t command_s3;
-  logic          known_s4_q;
-  logic          allocated_s4_q;
+  logic                           exp_lane_owner_ok_s6;
+  logic                           exp_lane_slot_ok_s6;
+  logic                           exp_lane_corrected_s6;
+  logic                           exp_lane_uncorrectable_s6;
+  logic          [SYNDROME_W-1:0] exp_lane_syndrome_s6;
+  logic                           exp_lane_inject_done;
+  logic                           commit_s7_q;
+  pl_slot_view_t                  exp_lane_slot_s7;
+  pl_table_cmd_t                  command_s3;
+  logic                           known_s4_q;
+  logic                           allocated_s4_q;
 
   assign command_s3 = op_q[3].payload.table_cmd.command;
 
@@ -614,7 +614,7 @@ module pl_lane_core
       .smp_lane_view_s7              (smp_lane_view_s7),
       .lane_repair_data              (lane_repair_data),
       .commit_final_s6               (final_s6),
-      .commit_entry_write_s6         (commit_entry_write_s6),
+      .commit_record_write_s6        (commit_record_write_s6),
       .commit_allocate_s6            (decide_allocate_s6),
       .commit_drop_s6                (decide_drop_s6),
       .commit_allocate_s7            (allocate_s7),

@@ -8,19 +8,19 @@ module pl_lane_inject
     localparam int unsigned ENTRY_DATA_W = $bits(pl_order_entry_t),
     localparam int unsigned ENTRY_CODE_W = ENTRY_DATA_W + pl_secded_pkg::check_width(ENTRY_DATA_W)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  pl_inject_t                           lane_inject,
-    input  logic           [     HANDLE_W-1:0]   lane_inject_handle_s6,
-    input  logic                                 lane_inject_entry_write_s7,
-    input  logic                                 lane_inject_free_push_s7,
-    output logic                                 inject_entry_s7,
-    output logic                                 inject_free_s7,
-    output logic           [              1:0]   inject_enable_s7,
-    output logic           [              1:0][CODE_POS_W-1:0] inject_position_s7,
-    output pl_mem_status_t                       inject_entry_status_s6,
-    output pl_mem_status_t                       inject_entry_status_s7,
-    output logic                                 inject_lane_done
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  pl_inject_t                                    lane_inject,
+    input  logic           [HANDLE_W-1:0]                 lane_inject_handle_s6,
+    input  logic                                          lane_inject_entry_write_s7,
+    input  logic                                          lane_inject_free_push_s7,
+    output logic                                          inject_entry_s7,
+    output logic                                          inject_free_s7,
+    output logic           [         1:0]                 inject_enable_s7,
+    output logic           [         1:0][CODE_POS_W-1:0] inject_position_s7,
+    output pl_mem_status_t                                inject_entry_status_s6,
+    output pl_mem_status_t                                inject_entry_status_s7,
+    output logic                                          inject_lane_done
 );
 
   logic                       open;

@@ -173,9 +173,9 @@ package pl_lane_pkg;
 
   // Scrub read: a slot word and, when entry is set, the entry of the operation's handle
   typedef struct packed {
-    logic                last;
-    logic                entry;
-    logic [SLOT_W-2:0]   slot_index;
+    logic              last;
+    logic              entry;
+    logic [SLOT_W-2:0] slot_index;
   } pl_scrub_t;
 
   typedef struct packed {

@@ -10,16 +10,16 @@ module pl_order_entry_ram
     localparam int unsigned CHECK_W      = pl_secded_pkg::check_width(DATA_W),
     localparam int unsigned CODE_W       = DATA_W + CHECK_W
 ) (
-    input  logic                                   clk,
-    input  logic                                   lane_entry_read_s0,
-    input  logic            [      ADDR_W-1:0]     lane_entry_read_index_s0,
-    output pl_order_entry_t                        entry_lane_data_s1,
-    output pl_mem_status_t                         entry_lane_status_s1,
-    input  logic                                   lane_entry_write_s7,
-    input  logic            [      ADDR_W-1:0]     lane_entry_write_index_s7,
-    input  pl_order_entry_t                        lane_entry_data_s7,
-    input  logic            [             1:0]     inject_entry_enable_s7,
-    input  logic            [             1:0][CODE_POS_W-1:0] inject_entry_position_s7
+    input  logic                                         clk,
+    input  logic                                         lane_entry_read_s0,
+    input  logic            [ADDR_W-1:0]                 lane_entry_read_index_s0,
+    output pl_order_entry_t                              entry_lane_data_s1,
+    output pl_mem_status_t                               entry_lane_status_s1,
+    input  logic                                         lane_entry_write_s7,
+    input  logic            [ADDR_W-1:0]                 lane_entry_write_index_s7,
+    input  pl_order_entry_t                              lane_entry_data_s7,
+    input  logic            [       1:0]                 inject_entry_enable_s7,
+    input  logic            [       1:0][CODE_POS_W-1:0] inject_entry_position_s7
 );
 
   logic [CHECK_W-1:0] write_check_s7;

@@ -8,33 +8,33 @@ module pl_order_table
     parameter  int unsigned HANDLE_DEPTH  = NUM_HANDLES / NUM_LANES,
     localparam int unsigned HANDLE_ADDR_W = (HANDLE_DEPTH > 1) ? $clog2(HANDLE_DEPTH) : 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  pl_cfg_t                         cfg,
-    input  logic                            lane_ord_read_s0,
-    input  logic            [ HANDLE_W-1:0] lane_ord_handle_s0,
-    output pl_order_entry_t                 ord_lane_entry_s1,
-    output pl_mem_status_t                  ord_lane_status_s1,
-    input  logic                            lane_ord_write_s7,
-    input  logic            [ HANDLE_W-1:0] lane_ord_handle_s7,
-    input  pl_order_entry_t                 lane_ord_entry_s7,
-    input  pl_inject_t                      lane_ord_inject,
-    input  logic            [ HANDLE_W-1:0] lane_ord_write_handle_s6,
-    output pl_mem_status_t                  ord_lane_write_status_s6,
-    output pl_mem_status_t                  ord_lane_write_status_s7,
-    output logic                            ord_lane_inject_done,
-    output logic                            ord_lane_free_valid_s6,
-    output pl_free_handle_t                 ord_lane_free_handle_s6,
-    output pl_mem_status_t                  ord_lane_free_status_s6,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  pl_cfg_t                           cfg,
+    input  logic                              lane_ord_read_s0,
+    input  logic            [   HANDLE_W-1:0] lane_ord_handle_s0,
+    output pl_order_entry_t                   ord_lane_entry_s1,
+    output pl_mem_status_t                    ord_lane_status_s1,
+    input  logic                              lane_ord_write_s7,
+    input  logic            [   HANDLE_W-1:0] lane_ord_handle_s7,
+    input  pl_order_entry_t                   lane_ord_entry_s7,
+    input  pl_inject_t                        lane_ord_inject,
+    input  logic            [   HANDLE_W-1:0] lane_ord_write_handle_s6,
+    output pl_mem_status_t                    ord_lane_write_status_s6,
+    output pl_mem_status_t                    ord_lane_write_status_s7,
+    output logic                              ord_lane_inject_done,
+    output logic                              ord_lane_free_valid_s6,
+    output pl_free_handle_t                   ord_lane_free_handle_s6,
+    output pl_mem_status_t                    ord_lane_free_status_s6,
     output logic            [MEM_INDEX_W-1:0] ord_lane_free_index_s6,
-    input  logic                            lane_ord_allocate_s6,
-    input  logic                            lane_ord_drop_s6,
-    input  logic            [   PORT_W-1:0] lane_ord_allocate_port_s6,
-    input  logic                            lane_ord_release_s6,
-    input  pl_free_handle_t                 lane_ord_release_handle_s6,
-    input  logic            [   PORT_W-1:0] lane_ord_release_port_s6,
-    output logic            [NUM_PORTS-1:0] ord_lane_quota_full_s6,
-    output logic            [  QUOTA_W-1:0] ord_lane_fresh_count
+    input  logic                              lane_ord_allocate_s6,
+    input  logic                              lane_ord_drop_s6,
+    input  logic            [     PORT_W-1:0] lane_ord_allocate_port_s6,
+    input  logic                              lane_ord_release_s6,
+    input  pl_free_handle_t                   lane_ord_release_handle_s6,
+    input  logic            [     PORT_W-1:0] lane_ord_release_port_s6,
+    output logic            [  NUM_PORTS-1:0] ord_lane_quota_full_s6,
+    output logic            [    QUOTA_W-1:0] ord_lane_fresh_count
 );
 
   localparam int unsigned PREFETCH = 3;
@@ -110,9 +110,9 @@ module pl_order_table
 
   // Prefetched word with its decode and the RAM address it came from
   typedef struct packed {
-    free_index_t                word;
-    pl_mem_status_t             status;
-    logic [HANDLE_ADDR_W-1:0]   address;
+    free_index_t              word;
+    pl_mem_status_t           status;
+    logic [HANDLE_ADDR_W-1:0] address;
   } prefetch_t;
 
   free_index_t                        push_data_q;

@@ -130,7 +130,8 @@ bind pl_lane_core pl_lane_core_checker #(
     .entry_status_s6         (mem_lane_status_s6),
     .repair_s7               (u_commit.repair_s7_q),
     .entry_before_s7         (u_commit.before_s7_q),
-    .op_s7                   (op_q[7])
+    .op_s7                   (op_q[7]),
+    .record_write_s6         (commit_record_write_s6)
 );
 
 bind pl_lane_core pl_lane_walk_checker u_walk_checker (

@@ -28,7 +28,8 @@ module pl_lane_core_checker
     input pl_mem_status_t                 entry_status_s6,
     input logic                           repair_s7,
     input pl_order_entry_t                entry_before_s7,
-    input pl_lane_op_t                    op_s7
+    input pl_lane_op_t                    op_s7,
+    input logic                           record_write_s6
 );
 
   localparam int unsigned REUSE_DEPTH = 8;
@@ -129,6 +130,13 @@ module pl_lane_core_checker
   assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 && !commit_s7_q |->
       op_s7.uses_handle && entry_before_s7.state != ORDER_FREE)
   else $error("pl_lane_core_checker: free entry written back");
+
+  // The write a record passes on to a record four behind is the write it makes
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 && op_s6.source == SRC_DROPCOPY |=>
+      entry_write_s7 == $past(
+      record_write_s6
+  ))
+  else $error("pl_lane_core_checker: record forwarded a write it does not make");
 
   // Handles taken by the last decisions
   logic [REUSE_DEPTH-2:0]               reuse_valid_q;

@@ -11,26 +11,26 @@ module pl_order_table_checker
     localparam int unsigned FREE_W       = GEN_W + HANDLE_W - 1,
     localparam int unsigned FREE_CODE_W  = FREE_W + pl_secded_pkg::check_width(FREE_W)
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         lane_ord_allocate_s6,
-    input logic                                         ord_lane_free_valid_s6,
-    input pl_free_handle_t                              ord_lane_free_handle_s6,
-    input logic                                         lane_ord_release_s6,
-    input pl_free_handle_t                              lane_ord_release_handle_s6,
-    input logic            [  QUOTA_W-1:0]              fresh_q,
-    input logic            [  QUOTA_W-1:0]              stored_q,
-    input logic            [          1:0]              prefetch_count_q,
-    input logic                                         inflight_q,
-    input logic                                         push_q,
-    input logic            [NUM_PORTS-1:0][QUOTA_W-1:0] held,
-    input logic            [          2:0]              lowering,
-    input logic                                         lane_ord_drop_s6,
-    input logic                                         entry_write_s7,
-    input logic            [ENTRY_CODE_W-1:0]           entry_code_s7,
-    input logic            [ENTRY_CODE_W-1:0]           entry_flip_s7,
-    input logic            [ FREE_CODE_W-1:0]           free_code_s7,
-    input logic            [ FREE_CODE_W-1:0]           free_flip_s7
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            lane_ord_allocate_s6,
+    input logic                                            ord_lane_free_valid_s6,
+    input pl_free_handle_t                                 ord_lane_free_handle_s6,
+    input logic                                            lane_ord_release_s6,
+    input pl_free_handle_t                                 lane_ord_release_handle_s6,
+    input logic            [     QUOTA_W-1:0]              fresh_q,
+    input logic            [     QUOTA_W-1:0]              stored_q,
+    input logic            [             1:0]              prefetch_count_q,
+    input logic                                            inflight_q,
+    input logic                                            push_q,
+    input logic            [   NUM_PORTS-1:0][QUOTA_W-1:0] held,
+    input logic            [             2:0]              lowering,
+    input logic                                            lane_ord_drop_s6,
+    input logic                                            entry_write_s7,
+    input logic            [ENTRY_CODE_W-1:0]              entry_code_s7,
+    input logic            [ENTRY_CODE_W-1:0]              entry_flip_s7,
+    input logic            [ FREE_CODE_W-1:0]              free_code_s7,
+    input logic            [ FREE_CODE_W-1:0]              free_flip_s7
 );
 
   localparam int unsigned INDEX_W = (HANDLE_DEPTH > 1) ? $clog2(HANDLE_DEPTH) : 1;
@@ -143,7 +143,9 @@ module pl_order_table_checker
   assert property (@(posedge clk) disable iff (!rst_n) push_q |->
       (free_syndrome == '0) == (free_flip_s7 == '0))
   else
-    $error("pl_order_table_checker: free-list word written as no codeword, or injected without error");
+    $error(
+        "pl_order_table_checker: free-list word written as no codeword, or injected without error"
+    );
 
 
 endmodule
