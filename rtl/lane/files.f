@@ -8,6 +8,7 @@ rtl/lane/pl_lane_inject.sv
 rtl/lane/pl_order_entry_ram.sv
 rtl/lane/pl_order_table.sv
 rtl/lane/pl_order_match.sv
+rtl/lane/pl_exposure_slot_ram.sv
 rtl/lane/pl_exposure.sv
 rtl/lane/pl_rate_limiter.sv
 rtl/lane/pl_lane_shared.sv
