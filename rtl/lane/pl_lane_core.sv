@@ -477,6 +477,7 @@ module pl_lane_core
   assign command_s3 = op_q[3].payload.table_cmd.command;
 
   pl_exposure #(
+      .LANE      (LANE),
       .SLOT_DEPTH(SLOT_DEPTH)
   ) u_exposure (
       .clk                        (clk),
