@@ -809,6 +809,118 @@ module pl_lane_ecc_tb;
     expect_no_event("cancel behind the new order taking its handle");
   endtask
 
+  // Slot table layout
+  function automatic logic [255:0] slot_view(int slot, int position, int open_buy);
+    logic [255:0] d;
+    d = '0;
+    d[31:0] = 32'd100000;
+    d[63:32] = 32'd100000;
+    d[95:64] = 32'(position);
+    d[127:96] = 32'(open_buy);
+    d[164:160] = 5'(slot_account(slot));
+    d[187:176] = 12'(slot_symbol(slot));
+    return d;
+  endfunction
+
+  // A single flip in a slot word is corrected and written back by the next operation on it
+  task automatic slot_single_flip();
+    pl_table_rsp_t rsp;
+    pl_token_t t;
+    int slot;
+    slot = 6;
+    $display("pl_lane_ecc_tb: single flip in a slot word, planted by a slot write");
+    arm(MEM_SLOT, slot % 2, slot / 2, 120, -1);
+    table_command(TABLE_SLOT, 1, 0, slot, slot_view(slot, 0, 0), rsp);
+    check(!rsp.error && done_log[slot%2].size() == 1, "slot write over a flip");
+    new_order(7, slot, 5, t);
+    expect_event(slot % 2, 3'b001, 3'b000, MEM_SLOT, 0, '0, "new order on corrected slot");
+    table_command(TABLE_SLOT, 0, 0, slot, '0, rsp);
+    check(!rsp.error && !rsp.mem_error && rsp.rdata == slot_view(slot, 0, 5),
+          $sformatf("read of slot after the new order: %h", rsp.rdata));
+    expect_no_event("read of slot after the new order");
+  endtask
+
+  // A double flip in a slot word: orders on it are rejected, records and unwinds of good
+  // entries change everything but the slot word, and a repair restores it
+  task automatic slot_double_flip();
+    pl_table_rsp_t rsp;
+    pl_token_t t;
+    pl_token_t t2;
+    int slot;
+    int account;
+    int held;
+    longint unsigned notional;
+    logic [SYNDROME_W-1:0] syndrome;
+    slot = 2;
+    account = slot_account(slot);
+    $display("pl_lane_ecc_tb: double flip in a slot word, planted by a slot write");
+
+    // Start from the quantity and notional that earlier cases left held
+    table_command(TABLE_SLOT, 0, 0, slot, '0, rsp);
+    held = int'(rsp.rdata[127:96]);
+    notional = lane_reg_open_buy[account];
+    new_order(8, slot, 10, t);
+    new_order(9, slot, 3, t2);
+    check(lane_reg_open_buy[account] == notional + 13000,
+          $sformatf("open notional before the flip: %0d", lane_reg_open_buy[account]));
+
+    // Flip two bits of the stored short headroom, which the desk does not see
+    arm(MEM_SLOT, slot % 2, slot / 2, 0, 1);
+    syndrome = syndrome_of(SLOT_W_DATA, 0, 1);
+    table_command(TABLE_SLOT, 1, 0, slot, slot_view(slot, 0, 0), rsp);
+    check(!rsp.error && done_log[slot%2].size() == 1, "slot write over a double flip");
+
+    expect_reject(order_msg(MSG_NEW, 10, slot, 5, '0), RSN_MEMORY_ERROR, "new order on bad slot");
+    expect_event(slot % 2, 3'b000, 3'b001, MEM_SLOT, slot / 2, syndrome, "new order on bad slot");
+    expect_reject(order_msg(MSG_REPLACE, 8, slot, 12, t), RSN_MEMORY_ERROR,
+                  "replace on bad slot");
+    expect_event(slot % 2, 3'b000, 3'b001, MEM_SLOT, slot / 2, syndrome, "replace on bad slot");
+    table_command(TABLE_SLOT, 0, 0, slot, '0, rsp);
+    check(rsp.error && rsp.mem_error && rsp.rdata == slot_view(slot, 0, held + 13),
+          $sformatf("read of bad slot: error %b memory error %b data %h", rsp.error,
+                    rsp.mem_error, rsp.rdata));
+    expect_event(slot % 2, 3'b000, 3'b001, MEM_SLOT, slot / 2, syndrome, "read of bad slot");
+    table_command(TABLE_SLOT, 1, 0, slot, slot_view(slot, 7, 0), rsp);
+    check(rsp.error && rsp.mem_error, "write of bad slot not refused");
+    expect_event(slot % 2, 3'b000, 3'b001, MEM_SLOT, slot / 2, syndrome, "write of bad slot");
+
+    // A fill changes the entry and the account but leaves the slot word
+    record(DC_FILL, t, 8, slot, 4, 4);
+    check(trip_log.size() == 0, "fill on bad slot tripped");
+    expect_event(slot % 2, 3'b000, 3'b001, MEM_SLOT, slot / 2, syndrome, "fill on bad slot");
+    check(lane_reg_open_buy[account] == notional + 9000,
+          $sformatf("open notional after the fill: %0d", lane_reg_open_buy[account]));
+    table_command(TABLE_ORDER, 0, 0, t.handle, '0, rsp);
+    check(!rsp.error && rsp.rdata == order_view(t, 8, slot, 10, 4, 1, 1, 0),
+          $sformatf("entry after the fill on bad slot: %h", rsp.rdata));
+
+    // An unwind of the other order frees its handle and its notional
+    clear_logs();
+    unwinds.push_back('{mtype: MSG_NEW, handle: t2.handle, port: 4'd9, session: 2'(9 % 4),
+                        account: 5'(account), symbol: 12'(slot_symbol(slot))});
+    step();
+    frees[slot%2]++;
+    expect_event(slot % 2, 3'b000, 3'b001, MEM_SLOT, slot / 2, syndrome, "unwind on bad slot");
+    check(lane_reg_open_buy[account] == notional + 6000,
+          $sformatf("open notional after the unwind: %0d", lane_reg_open_buy[account]));
+    table_command(TABLE_ORDER, 0, 0, t2.handle, '0, rsp);
+    check(!rsp.error && rsp.rdata == {22'd0, GEN_W'(t2.generation + 1), 224'd0},
+          $sformatf("entry after the unwind on bad slot: %h", rsp.rdata));
+
+    // The repair writes every field and reads nothing
+    table_command(TABLE_SLOT, 1, 1, slot, slot_view(slot, 4, held + 6), rsp);
+    check(!rsp.error && !rsp.mem_error, "slot repair refused");
+    expect_no_event("slot repair");
+    table_command(TABLE_SLOT, 0, 0, slot, '0, rsp);
+    check(!rsp.error && rsp.rdata == slot_view(slot, 4, held + 6),
+          $sformatf("read of repaired slot: %h", rsp.rdata));
+    new_order(10, slot, 5, t2);
+    expect_no_event("new order on repaired slot");
+    table_command(TABLE_SLOT, 0, 0, slot, '0, rsp);
+    check(!rsp.error && rsp.rdata == slot_view(slot, 4, held + 11),
+          $sformatf("read of repaired slot after a new order: %h", rsp.rdata));
+  endtask
+
   // Repairs the specification refuses
   task automatic repair_errors();
     pl_table_rsp_t rsp;
@@ -1004,6 +1116,8 @@ module pl_lane_ecc_tb;
     free_list_single_flip();
     forwarding_cases();
     allocation_ahead();
+    slot_single_flip();
+    slot_double_flip();
     repair_errors();
 
     $display("pl_lane_ecc_tb: %0d checks, %0d failed", checks, errors);

@@ -1588,7 +1588,11 @@ module pl_lane_tb;
         i.armed = 1'b1;
         i.lane = 1'(lane);
         i.enable = 2'b01;
-        if ($urandom_range(0, 99) < 30 || handles.size() == 0) begin
+        if ($urandom_range(0, 99) < 30) begin
+          i.table_id = MEM_SLOT;
+          i.index = 13'($urandom_range(0, N_SLOTS / 2 - 1));
+          i.position[0] = 8'($urandom_range(0, 255));
+        end else if ($urandom_range(0, 99) < 40 || handles.size() == 0) begin
           i.table_id = MEM_FREE;
           i.position[0] = 8'($urandom_range(0, 28));
         end else begin
@@ -2204,7 +2208,7 @@ module pl_lane_tb;
     if (flips_mode) begin
       $display("pl_lane_tb: %0d single flips armed, %0d planted, corrected words met: %0d slot, %0d entry, %0d free list",
                n_armed, n_flipped, n_corrected[0], n_corrected[1], n_corrected[2]);
-      if (n_flipped < 20 || n_corrected[1] == 0 || n_corrected[2] == 0)
+      if (n_flipped < 20 || n_corrected[0] == 0 || n_corrected[1] == 0 || n_corrected[2] == 0)
         fail("too few flips planted or met");
     end
     if (errors != 0) $fatal(1, "pl_lane_tb: FAIL (%0d errors)", errors);
