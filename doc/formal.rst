@@ -84,8 +84,8 @@ covers
 ``smp`` 3 levels   k-induction, bitwuzla        2        Unbounded  20 to 27 s
 ``smp`` 3 levels   BMC, bitwuzla                10       15 of 15   19 to 20 s
 covers
-``pair_sequencer`` k-induction, bitwuzla        16       Unbounded  118 s
-``pair_sequencer`` BMC, bitwuzla                24       8 of 8     64 s
+``pair_sequencer`` k-induction, bitwuzla        16       Unbounded  48 s
+``pair_sequencer`` BMC, bitwuzla                24       11 of 11   195 s
 covers
 ``wheel``          k-induction, bitwuzla        4        Unbounded  6 to 9 s
 ``wheel`` 8 timers k-induction, bitwuzla        4        Unbounded  69 to 75 s
@@ -518,8 +518,9 @@ Pair sequencer
 ==============
 
 The harness ``pl_pair_sequencer_formal`` instantiates ``pl_pair_sequencer``
-with the package's widths and four sessions, and keeps handles below 8, ports
-below 4 and accounts below 4, so that operations meet often. It stands in for
+with the package's widths, table sizes and four sessions, and with the two
+scrubbers inside it. It keeps handles below 8, ports below 4 and accounts below
+4, so that operations meet often. It stands in for
 the lanes and the drop-copy ingest. It carries each selected operation through
 the 4 stages after select of its lane and drives the sequencer's busy inputs
 from them, and it delays records through three stages with a look-ahead as the
@@ -533,7 +534,10 @@ ingest does. The inputs are free within these assumptions:
 * each admission queue head carries its own session and is a new order, a
   replace or a cancel;
 * a record's token beat is in hand at least one cycle before its last beat,
-  and records come at most one every 4 cycles.
+  and records come at most one every 4 cycles;
+* the scrub interval is at most 7 and may change in any cycle, so that reads
+  fall due within the depth of the covers, and the never-used counters are
+  free.
 
 The pairing rule is written out again in the harness from the
 *Pairing* section of the specification, as a function of what each operation
@@ -559,8 +563,8 @@ Bubble                              After a slot table write only a report enter
 Report hold                         Only a record or a report names the handle
                                     of an offered report
 Urgent order command                Once an order table command has waited 8
-                                    cycles, no unwind or walk read names its
-                                    handle
+                                    cycles, no unwind, walk read or scrub read
+                                    of an entry names its handle
 Order command and new orders        An order table command is taken with no new
                                     order in the 4 stages of its lane, and holds
                                     new orders of that lane unless a record on
@@ -579,26 +583,53 @@ Report bound                        Reports are taken only in even cycles. A
                                     lane, so within 3 cycles
 Round robin                         A ready queue head is passed over in at most
                                     3 cycles that select only messages
+Scrub read                          A scrub read is taken only while offered,
+                                    names its entry only below the never-used
+                                    counter, and never goes beside a table
+                                    command
+Scrub lane                          A ready scrub read never leaves its lane
+                                    empty beside anything but a table command
+Urgent scrub read                   A scrub read is urgent exactly when it has
+                                    been offered for 16 cycles. An urgent read
+                                    that is ready is taken unless a record,
+                                    report, table command, unwind or walk read
+                                    takes its lane
+Scrub bound                         Once urgent and ready, a scrub read is
+                                    passed over in at most 3 cycles in a row in
+                                    which no table command, unwind or walk read
+                                    takes its lane
 =================================== ============================================
+
+The pairing, routing, handle spacing, bubble and report hold properties apply
+to scrub reads as to every other operation, with the pairing rule extended by
+the scrub read's row of the specification's table.
 
 The properties are unlabelled assertions, grouped in the harness under these
 headings. Further assertions tie the harness's stage history, urgency count,
-phase and turn counters to the sequencer's own registers, so the induction
-closes at depth 16.
+phase, turn counters and scrub ages to the sequencer's own registers, so the
+induction closes at depth 16. The base case does not reach an urgent scrub
+read, which needs 16 cycles of offer after initialization, so the scrub
+urgency properties rest on the induction step.
 
 The covers reach two messages paired, a record beside a message, a walk read
 beside a record, reports of both wheels, an unwind beside a message, an urgent
-order table command taken, a table command that has waited 9 cycles, and a
-ready head that waits while another queue's head of the same port is taken.
+order table command taken, a table command that has waited 9 cycles, a
+ready head that waits while another queue's head of the same port is taken,
+the scrub reads of both lanes together, a scrub read of an entry beside a
+record, and an urgent scrub read beside a message.
 
 In simulation the bench ``pl_pair_sequencer_formal_bench`` drives two copies
 of the harness, one at the proof size and one with 64 handles, 16 ports and
-32 accounts, with random offers, walks, reports and records. Each copy fails
-unless it pairs, takes a table command and takes a report. With seed 1 the two
-copies paired 4,871 and 10,553 of their 20,000 cycles, and took 1,661 and
-1,614 table commands and 5,062 and 6,540 reports.
+32 accounts, with random offers, walks, reports, records, scrub intervals and
+never-used counters. Each copy fails unless it pairs, takes a table command,
+takes a report and takes a scrub read. With seed 1 the two copies paired
+10,768 and 14,283 of their 20,000 cycles, and took 1,653 and 1,707 table
+commands, 4,871 and 6,617 reports and 7,607 and 4,168 scrub reads.
 
-The proof covers the sequencer's choice, not what the lanes then change. That
+The proof covers the sequencer's choice, not what the lanes then change. The
+scrubbers' interval counting, their order of reads and the time of a pass are
+checked in simulation only, by the sequencer checker and its unit testbench.
+That
 two operations of one cycle change nothing in common is asserted at the
 commit stage by ``pl_lane_pair_checker`` in every simulation of the lanes. The
 wait of a drop-copy record is zero by construction and is proved, but the
@@ -772,6 +803,14 @@ Reports ready in odd cycles too    ``pair_sequencer`` fails the even-cycle
 Table command urgent after 12      ``pair_sequencer`` fails the urgent order
 cycles instead of 8                command property and the urgency count
                                    invariant at step 10 of the base case
+Scrub read pairs with a table      ``pair_sequencer`` fails the pairing and
+command                            scrub read properties at step 4 of the
+                                   base case
+Urgent scrub read ranked below     ``pair_sequencer`` fails the urgent scrub
+the strategy messages beside a     read property in the induction step
+first pick
+Scrub read urgent after 15 cycles  ``pair_sequencer`` fails the scrub age
+instead of 16                      property in the induction step
 ================================== ============================================
 
 The ladder harness was written before the ladder RTL could be run, and it was

@@ -30,8 +30,9 @@ FORMAL_smp_SOURCES := rtl/pl_pkg.sv rtl/lane/pl_lane_pkg.sv rtl/lane/pl_smp_upda
   formal/smp/pl_smp_formal_tb.sv
 FORMAL_smp_TASKS := prove_2 cover_2 prove_3 cover_3
 
-# The pair sequencer is proved with eight handles, four ports and four accounts
-FORMAL_pair_sequencer_SOURCES := rtl/pl_pkg.sv rtl/lane/pl_lane_pkg.sv \
+# The pair sequencer is proved with eight handles, four ports and four accounts, and scrub
+# intervals up to 7
+FORMAL_pair_sequencer_SOURCES := rtl/pl_pkg.sv rtl/lane/pl_lane_pkg.sv rtl/lane/pl_scrubber.sv \
   rtl/lane/pl_pair_sequencer.sv formal/pair_sequencer/pl_pair_sequencer_formal.sv \
   formal/pair_sequencer/pl_pair_sequencer_formal_bench.sv \
   formal/pair_sequencer/pl_pair_sequencer_formal_tb.sv

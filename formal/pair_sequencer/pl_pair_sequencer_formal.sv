@@ -12,6 +12,8 @@ module pl_pair_sequencer_formal
     input logic                                    rst_n,
     input logic                                    init_done,
     input logic          [NUM_ACCOUNTS-1:0]        cfg_seq_smp_accounts,
+    input logic          [            31:0]        cfg_seq_scrub_interval,
+    input logic          [   NUM_LANES-1:0][QUOTA_W-1:0] lane_seq_fresh_count,
     // Drop-copy record whose last beat is accepted, and a token beat in hand
     input logic                                    record_valid,
     input pl_dc_rec_t                              record,
@@ -41,6 +43,9 @@ module pl_pair_sequencer_formal
   localparam int unsigned TABLE_HELD_BOUND = 8;
   localparam int unsigned REPORT_RUN_BOUND = 3;
   localparam int unsigned TURN_BOUND = NUM_SESSIONS - 1;
+  localparam int unsigned SCRUB_URGENT_AGE = 16;
+  localparam int unsigned SCRUB_RUN_BOUND = 3;
+  localparam int unsigned SCRUB_INTERVAL_MAX = 7;
 
   // What the proof keeps of an operation in the stages after select
   typedef struct packed {
@@ -66,6 +71,8 @@ module pl_pair_sequencer_formal
       .rst_n               (rst_n),
       .init_done           (init_done),
       .cfg_seq_smp_accounts(cfg_seq_smp_accounts),
+      .cfg_seq_scrub_interval(cfg_seq_scrub_interval),
+      .lane_seq_fresh_count(lane_seq_fresh_count),
       .dc_seq_valid_s0     (dc_seq_valid_s0),
       .dc_seq_record_s0    (dc_seq_record_s0),
       .dc_seq_ahead_valid  (dc_seq_ahead_valid),
@@ -121,6 +128,10 @@ module pl_pair_sequencer_formal
 
   assume property (@(posedge clk) !rst_n || 32'(unwind_seq_data.port) < PORTS &&
                    32'(unwind_seq_data.account) < ACCOUNTS);
+
+  // Short scrub intervals, so that reads fall due within the depth of the covers. The
+  // never-used counters are free.
+  assume property (@(posedge clk) !rst_n || 32'(cfg_seq_scrub_interval) <= SCRUB_INTERVAL_MAX);
 
   // Each wheel offers handles of its own lane
   assume property (@(posedge clk) !rst_n || wheel_seq_handle[0][0] == 1'b0 && wheel_seq_handle[1][0] == 1'b1);
@@ -333,6 +344,7 @@ module pl_pair_sequencer_formal
     two_bank = two.source == SRC_MESSAGE ? two_msg.symbol[1:0] : two_unwind.symbol[1:0];
     if (one.source == SRC_TABLE || two.source == SRC_TABLE) return 1'b0;
     if (one.source == SRC_DEADLINE || two.source == SRC_DEADLINE) return 1'b1;
+    if (one.source == SRC_SCRUB || two.source == SRC_SCRUB) return 1'b1;
     if (one.source == SRC_DROPCOPY) return record_partner(two);
     if (two.source == SRC_DROPCOPY) return record_partner(one);
     if (!strategy(one) || !strategy(two)) return 1'b0;
@@ -484,9 +496,11 @@ module pl_pair_sequencer_formal
                      op.source == SRC_DROPCOPY || op.source == SRC_DEADLINE ||
                      !report_offered(wheel_seq_valid, wheel_seq_handle, op.handle));
 
-    // No unwind or walk read on the handle of an order command that has waited 8 cycles
+    // No unwind, walk read or scrub read of an entry on the handle of an order command that
+    // has waited 8 cycles
     assert property (@(posedge clk) !rst_n || !order_urgent || !seq_lane_valid_s0[l] ||
-                     !(op.source == SRC_UNWIND || op.source == SRC_WALK) ||
+                     !(op.source == SRC_UNWIND || op.source == SRC_WALK ||
+                       (op.source == SRC_SCRUB && op.uses_handle)) ||
                      op.handle != table_seq_command.index);
 
     assert property (@(posedge clk) !rst_n || seq_wheel_take[l] == (seq_lane_valid_s0[l] &&
@@ -657,6 +671,81 @@ module pl_pair_sequencer_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Scrub reads
+  // ---------------------------------------------------------------------------
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_scrub
+    pl_lane_op_t         op;
+    logic                took;
+    logic [HANDLE_W-1:0] handle;
+    logic                entry;
+    logic                ready;
+    logic                taken_above;
+    logic                free_run;
+    logic [         4:0] age_q;
+    logic [         1:0] run_q;
+
+    assign op = seq_lane_op_s0[l];
+    assign took = seq_lane_valid_s0[l] && op.source == SRC_SCRUB;
+    assign handle = {u_sequencer.scrub_index[l], 1'(l)};
+    assign entry = QUOTA_W'(u_sequencer.scrub_index[l]) < lane_seq_fresh_count[l];
+    assign ready = u_sequencer.scrub_offer[l] && init_done &&
+        !(stage_q[l][1].valid && stage_q[l][1].slot_write) &&
+        !(entry && (in_flight(stage_q, dc_seq_ahead_valid, dc_seq_ahead_handle, handle) ||
+                    report_offered(wheel_seq_valid, wheel_seq_handle, handle) ||
+                    (order_urgent && table_seq_command.index == handle)));
+    assign taken_above = seq_table_take || (seq_lane_valid_s0[l] &&
+        (op.source == SRC_DROPCOPY || op.source == SRC_DEADLINE || op.source == SRC_UNWIND ||
+         op.source == SRC_WALK));
+    assign free_run = u_sequencer.scrub_urgent[l] && ready && !seq_table_take &&
+        !(seq_lane_valid_s0[l] && (op.source == SRC_UNWIND || op.source == SRC_WALK));
+
+    // A read is taken only while offered, names its entry only below the never-used counter,
+    // and never goes beside a table command
+    assert property (@(posedge clk) !rst_n || !took || (u_sequencer.scrub_offer[l] &&
+                     op.handle == handle && op.uses_handle == entry &&
+                     op.payload.scrub.scrub.entry == entry && !seq_table_take));
+
+    // A ready read never leaves its lane empty beside anything but a table command, and an
+    // urgent one goes whenever no record, report, table command, unwind or walk read takes
+    // its lane
+    assert property (@(posedge clk) !rst_n || !ready || seq_table_take || seq_lane_valid_s0[l]);
+    assert property (@(posedge clk) !rst_n || !u_sequencer.scrub_urgent[l] || !ready || took ||
+                     taken_above);
+
+    // Urgent once offered for 16 cycles
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q <= '0;
+      end else if (!u_sequencer.scrub_offer[l] || took) begin
+        age_q <= '0;
+      end else if (32'(age_q) < SCRUB_URGENT_AGE) begin
+        age_q <= age_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) !rst_n || u_sequencer.scrub_urgent[l] ==
+                     (u_sequencer.scrub_offer[l] && 32'(age_q) >= SCRUB_URGENT_AGE));
+
+    // Once urgent and ready, at most 3 cycles in a row without a table command, unwind or
+    // walk read in its lane pass it over
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_q <= '0;
+      end else if (!free_run || took) begin
+        run_q <= '0;
+      end else if (run_q != '1) begin
+        run_q <= run_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) !rst_n || !free_run || 32'(run_q) < SCRUB_RUN_BOUND || took);
+
+    // The harness's age agrees with the scrubber's own
+    assert property (@(posedge clk) !rst_n || u_sequencer.g_scrub[l].u_scrubber.age_q == age_q);
+  end
+
+  // ---------------------------------------------------------------------------
   // Covers: each pairing case and each rule that refuses one
   // ---------------------------------------------------------------------------
 
@@ -675,5 +764,12 @@ module pl_pair_sequencer_formal
   cover property (@(posedge clk) rst_n && arb_lane_valid[0] && arb_lane_valid[1] &&
                   !lane_arb_pop[1] && lane_arb_pop[0] && message_ready[1] &&
                   arb_lane_msg[1].port == arb_lane_msg[0].port);
+  cover property (@(posedge clk) rst_n && &seq_lane_valid_s0 &&
+                  seq_lane_op_s0[0].source == SRC_SCRUB && seq_lane_op_s0[1].source == SRC_SCRUB);
+  cover property (@(posedge clk) rst_n && &seq_lane_valid_s0 &&
+                  seq_lane_op_s0[1].source == SRC_SCRUB && seq_lane_op_s0[1].uses_handle &&
+                  seq_lane_op_s0[0].source == SRC_DROPCOPY);
+  cover property (@(posedge clk) rst_n && g_scrub[0].took && u_sequencer.scrub_urgent[0] &&
+                  seq_lane_valid_s0[1] && seq_lane_op_s0[1].source == SRC_MESSAGE);
 
 endmodule

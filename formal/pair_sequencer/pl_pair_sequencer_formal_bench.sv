@@ -16,6 +16,8 @@ module pl_pair_sequencer_formal_bench
 
   logic                                           init_done = 1'b0;
   logic          [NUM_ACCOUNTS-1:0]               smp_accounts = '0;
+  logic          [            31:0]               scrub_interval = '0;
+  logic          [   NUM_LANES-1:0][ QUOTA_W-1:0] fresh_count = '0;
   logic                                           record_valid = 1'b0;
   pl_dc_rec_t                                     record = '0;
   logic                                           token_valid = 1'b0;
@@ -45,6 +47,7 @@ module pl_pair_sequencer_formal_bench
   int                                             paired;
   int                                             table_takes;
   int                                             report_takes;
+  int                                             scrub_takes;
 
   pl_pair_sequencer_formal #(
       .HANDLES (HANDLES),
@@ -55,6 +58,8 @@ module pl_pair_sequencer_formal_bench
       .rst_n               (rst_n),
       .init_done           (init_done),
       .cfg_seq_smp_accounts(smp_accounts),
+      .cfg_seq_scrub_interval(scrub_interval),
+      .lane_seq_fresh_count(fresh_count),
       .record_valid        (record_valid),
       .record              (record),
       .token_valid         (token_valid),
@@ -106,6 +111,10 @@ module pl_pair_sequencer_formal_bench
       if (init_wait != 0) init_wait--;
       init_done <= init_done || init_wait == 0;
       if ($urandom_range(99) == 0) smp_accounts <= NUM_ACCOUNTS'({$urandom});
+      if ($urandom_range(499) == 0) scrub_interval <= 32'($urandom_range(7));
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if ($urandom_range(49) == 0) fresh_count[l] <= QUOTA_W'($urandom_range(HANDLES));
+      end
 
       // Drop-copy stream: two beats, then the token beat in hand until the last beat
       record_valid <= 1'b0;
@@ -189,6 +198,7 @@ module pl_pair_sequencer_formal_bench
     wheel_took <= rst_n ? wheel_take : '0;
     message_popped <= rst_n ? message_pop : '0;
     if (rst_n && &lane_valid) paired++;
+    if (rst_n) scrub_takes += int'(u_formal.g_scrub[0].took) + int'(u_formal.g_scrub[1].took);
   end
 
   initial begin
@@ -197,7 +207,8 @@ module pl_pair_sequencer_formal_bench
     repeat (CYCLES) @(posedge clk);
     $display("pl_pair_sequencer_formal_bench: %0d cycles, %0d paired, %0d table commands, %0d reports",
              CYCLES, paired, table_takes, report_takes);
-    if (paired == 0 || table_takes == 0 || report_takes == 0) begin
+    $display("pl_pair_sequencer_formal_bench: %0d scrub reads", scrub_takes);
+    if (paired == 0 || table_takes == 0 || report_takes == 0 || scrub_takes == 0) begin
       $error("pl_pair_sequencer_formal_bench: stimulus reached too little");
     end
     done = 1'b1;
