@@ -827,15 +827,18 @@ module pl_lane_ecc_tb;
     pl_table_rsp_t rsp;
     pl_token_t t;
     int slot;
+    int held;
     slot = 6;
     $display("pl_lane_ecc_tb: single flip in a slot word, planted by a slot write");
+    table_command(TABLE_SLOT, 0, 0, slot, '0, rsp);
+    held = int'(rsp.rdata[127:96]);
     arm(MEM_SLOT, slot % 2, slot / 2, 120, -1);
     table_command(TABLE_SLOT, 1, 0, slot, slot_view(slot, 0, 0), rsp);
     check(!rsp.error && done_log[slot%2].size() == 1, "slot write over a flip");
     new_order(7, slot, 5, t);
     expect_event(slot % 2, 3'b001, 3'b000, MEM_SLOT, 0, '0, "new order on corrected slot");
     table_command(TABLE_SLOT, 0, 0, slot, '0, rsp);
-    check(!rsp.error && !rsp.mem_error && rsp.rdata == slot_view(slot, 0, 5),
+    check(!rsp.error && !rsp.mem_error && rsp.rdata == slot_view(slot, 0, held + 5),
           $sformatf("read of slot after the new order: %h", rsp.rdata));
     expect_no_event("read of slot after the new order");
   endtask
@@ -919,6 +922,83 @@ module pl_lane_ecc_tb;
     table_command(TABLE_SLOT, 0, 0, slot, '0, rsp);
     check(!rsp.error && rsp.rdata == slot_view(slot, 4, held + 11),
           $sformatf("read of repaired slot after a new order: %h", rsp.rdata));
+  endtask
+
+  // Scrub reads find planted errors with no other traffic, write back the single flips and
+  // produce nothing but memory events and pass pulses
+  task automatic scrubbing();
+    pl_token_t t;
+    pl_token_t t2;
+    pl_table_rsp_t rsp;
+    int h;
+    int h2;
+    int slot;
+    int fixed_entry;
+    int bad_entry;
+    int bad_slot;
+    int others;
+    slot = 5;
+    $display("pl_lane_ecc_tb: scrub reads over planted errors");
+    new_order(11, 6, 4, t);
+    h = int'(t.handle);
+    arm(MEM_ENTRY, h % 2, h / 2, 30, -1);
+    record(DC_ACK, t, 11, 6, 4, 0);
+    check(done_log[h%2].size() == 1, "ack write not flipped");
+    new_order(12, 6, 4, t2);
+    h2 = int'(t2.handle);
+    arm(MEM_ENTRY, h2 % 2, h2 / 2, 31, 32);
+    record(DC_ACK, t2, 12, 6, 4, 0);
+    check(done_log[h2%2].size() == 1, "second ack write not flipped");
+    arm(MEM_SLOT, slot % 2, slot / 2, 200, 201);
+    table_command(TABLE_SLOT, 1, 0, slot, slot_view(slot, 0, 0), rsp);
+    check(done_log[slot%2].size() == 1, "slot write not flipped");
+
+    // Scrub every cycle; a pass is 32 reads of each lane
+    clear_logs();
+    pass_log = '{default: 0};
+    cfg.scrub_interval = 32'd1;
+    repeat (400) @(posedge clk);
+    cfg.scrub_interval = '0;
+    repeat (40) @(posedge clk);
+    fixed_entry = 0;
+    bad_entry = 0;
+    bad_slot = 0;
+    others = 0;
+    foreach (event_log[i]) begin
+      pl_mem_event_t e;
+      e = event_log[i].mem_event;
+      if (event_log[i].lane == h % 2 && e.corrected == 3'b010 && e.uncorrectable == '0) begin
+        fixed_entry++;
+      end else if (event_log[i].lane == h2 % 2 && e.uncorrectable == 3'b010 &&
+                   e.table_id == MEM_ENTRY && int'(e.index) == h2 / 2 &&
+                   e.syndrome == syndrome_of(ENTRY_W, 31, 32)) begin
+        bad_entry++;
+      end else if (event_log[i].lane == slot % 2 && e.uncorrectable == 3'b001 &&
+                   e.table_id == MEM_SLOT && int'(e.index) == slot / 2 &&
+                   e.syndrome == syndrome_of(SLOT_W_DATA, 200, 201)) begin
+        bad_slot++;
+      end else begin
+        others++;
+      end
+    end
+    $display("pl_lane_ecc_tb: %0d and %0d scrub passes: %0d corrected entry, %0d uncorrectable entry and %0d uncorrectable slot events",
+             pass_log[0], pass_log[1], fixed_entry, bad_entry, bad_slot);
+    check(pass_log[0] >= 3 && pass_log[1] >= 3, "fewer than 3 scrub passes in a lane");
+    check(fixed_entry == 1, $sformatf("corrected entry met %0d times, expected once", fixed_entry));
+    check(bad_entry >= pass_log[h2%2] - 1 && bad_slot >= pass_log[slot%2] - 1 && others == 0,
+          $sformatf("uncorrectable words met %0d and %0d times in %0d passes, %0d other events",
+                    bad_entry, bad_slot, pass_log[h2%2], others));
+    check(egress_log.size() == 0 && rsp_log.size() == 0 && trip_log.size() == 0 &&
+          table_log.size() == 0 && unlink_log.size() == 0, "scrub reads produced output");
+
+    // Repair what the scrub could not
+    table_command(TABLE_SLOT, 1, 1, slot, slot_view(slot, 0, 0), rsp);
+    check(!rsp.error, "slot repair after scrub");
+    table_command(TABLE_ORDER, 0, 0, h2, '0, rsp);
+    rsp.rdata[32] ^= 1'b1;
+    rsp.rdata[31] ^= 1'b1;
+    table_command(TABLE_ORDER, 1, 1, h2, rsp.rdata, rsp);
+    check(!rsp.error, "order repair after scrub");
   endtask
 
   // Repairs the specification refuses
@@ -1109,6 +1189,7 @@ module pl_lane_ecc_tb;
     end
     repeat (40) @(posedge clk);
 
+    scrubbing();
     entry_single_flip();
     entry_double_flip();
     free_entry_flip();

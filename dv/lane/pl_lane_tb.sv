@@ -995,6 +995,7 @@ module pl_lane_tb;
     gap_mode = gap_flood || $test$plusargs("gap-cases");
     reuse_mode = $test$plusargs("reuse");
     flips_mode = $test$plusargs("flips");
+    if ($value$plusargs("scrub=%d", scrub_interval)) cfg.scrub_interval = scrub_interval;
     for (int p = 0; p < 16; p++) begin
       cfg.port_rate[p]  = (p < 3) ? 17'(65536 / 60) : 17'(65536 / 6);
       cfg.port_depth[p] = (p == 15) ? 16'd0 : 16'd4;
@@ -1544,6 +1545,9 @@ module pl_lane_tb;
   // pulse may appear. With single flips planted in live entries and free-list words every
   // output stays as the model has it, and no word reads uncorrectable.
   bit flips_mode;
+  int unsigned scrub_interval = 0;
+  int n_scrub_reads[LANES] = '{default: 0};
+  int n_scrub_passes[LANES] = '{default: 0};
   bit injection_used = 0;
   int n_armed = 0;
   int n_flipped = 0;
@@ -1567,6 +1571,13 @@ module pl_lane_tb;
           fail($sformatf("lane %0d injection pulse for the other lane", l));
       end
       if (lane_reg_inject_done == '1) fail("injection pulses in both lanes");
+
+      // Scrub reads, and the passes their last reads complete
+      for (int l = 0; l < LANES; l++) begin
+        if (dut.seq_lane_valid_s0[l] && dut.seq_lane_op_s0[l].source == pl_lane_pkg::SRC_SCRUB)
+          n_scrub_reads[l]++;
+        if (lane_mem_scrub_pass[l]) n_scrub_passes[l]++;
+      end
 
       // Disarm at the end of the done cycle, then arm again after a pause
       if (|lane_reg_inject_done) begin
@@ -2204,6 +2215,18 @@ module pl_lane_tb;
       $display("pl_lane_tb: %0d answered timers reported, %0d withdrawn by an unlink, %0d taken, %0d discarded",
                n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded);
       if (n_report_discarded == 0) fail("no report of an answered timer reached the lane");
+    end
+    if (scrub_interval != 0) begin
+      $display("pl_lane_tb: scrub interval %0d: %0d and %0d scrub reads, %0d and %0d passes",
+               scrub_interval, n_scrub_reads[0], n_scrub_reads[1], n_scrub_passes[0],
+               n_scrub_passes[1]);
+      for (int l = 0; l < LANES; l++) begin
+        if (n_scrub_passes[l] != n_scrub_reads[l] / (HANDLE_DEPTH / 2) &&
+            n_scrub_passes[l] + 1 != n_scrub_reads[l] / (HANDLE_DEPTH / 2))
+          fail($sformatf("lane %0d: %0d scrub passes for %0d reads", l, n_scrub_passes[l],
+                         n_scrub_reads[l]));
+        if (n_scrub_passes[l] == 0) fail($sformatf("lane %0d completed no scrub pass", l));
+      end
     end
     if (flips_mode) begin
       $display("pl_lane_tb: %0d single flips armed, %0d planted, corrected words met: %0d slot, %0d entry, %0d free list",

@@ -115,3 +115,11 @@ test-lane-ecc-4state: build-test-lane-ecc-4state
 test-lane-flips: build-test-lane-flips
 	$(LANE_BUILD)/Vtb +seed=11 +cycles=100000 +flips +verilator+rand+reset+2 +verilator+seed+11
 	$(LANE_BUILD)/Vtb +seed=12 +cycles=150000 +full +flips +verilator+rand+reset+2 +verilator+seed+12
+
+# Scrub reads every 4 cycles beside random traffic and single flips
+TESTS += test-lane-scrub
+.PHONY: test-lane-scrub build-test-lane-scrub
+build-test-lane-scrub: $(LANE_BUILD)/Vtb
+
+test-lane-scrub: build-test-lane-scrub
+	$(LANE_BUILD)/Vtb +seed=13 +cycles=100000 +scrub=4 +flips +verilator+rand+reset+2 +verilator+seed+13
