@@ -183,7 +183,7 @@ module pl_lane_memory
     event_s6.uncorrectable[MEM_FREE] = lane_mem_drop_s6;
     if (exp_mem_uncorrectable_s6) begin
       event_s6.table_id = MEM_SLOT;
-      event_s6.index = MEM_INDEX_W'(slot_q[LAST] >> 1);
+      event_s6.index = MEM_INDEX_W'(slot_q[LAST][SLOT_W-1:1]);
       event_s6.syndrome = exp_mem_syndrome_s6;
     end else if (mem_lane_entry_bad_s6) begin
       event_s6.table_id = MEM_ENTRY;

@@ -74,7 +74,7 @@ module pl_order_entry_ram
   assign entry_lane_status_s1 = '{
           corrected: corrected_s1,
           uncorrectable: uncorrectable_s1,
-          syndrome: SYNDROME_W'(syndrome_s1)
+          syndrome: syndrome_s1
       };
 
 endmodule

@@ -263,7 +263,11 @@ module pl_order_table
       '{generation: prefetch_q[0].word.generation, handle: {prefetch_q[0].word.index, 1'(LANE)}} :
       '{generation: '0, handle: {(HANDLE_W - 1)'(fresh_q), 1'(LANE)}};
   assign ord_lane_free_status_s6 = (prefetch_count_q != '0) ? prefetch_q[0].status : '0;
-  assign ord_lane_free_index_s6 = MEM_INDEX_W'(prefetch_q[0].address);
+
+  always_comb begin
+    ord_lane_free_index_s6 = '0;
+    ord_lane_free_index_s6[HANDLE_ADDR_W-1:0] = prefetch_q[0].address;
+  end
   assign ord_lane_fresh_count = fresh_q;
 
   // ---------------------------------------------------------------------------
