@@ -1001,6 +1001,28 @@ module pl_lane_ecc_tb;
     check(!rsp.error, "order repair after scrub");
   endtask
 
+  // Injection into the write of an allocation, which takes its handle from the free list
+  task automatic allocation_flip();
+    pl_token_t t;
+    pl_token_t t2;
+    int h;
+    $display("pl_lane_ecc_tb: single flip in the entry a new order allocates");
+    new_order(13, 1, 7, t);
+    h = int'(t.handle);
+    record(DC_EXCH_REJECT, t, 13, 1, 7, 0);
+    frees[h%2]++;
+    repeat (8) @(posedge clk);
+    arm(MEM_ENTRY, h % 2, h / 2, 5, -1);
+    new_order(13, 1, 7, t2);
+    check(t2.handle == t.handle, $sformatf("new order took handle %0d, expected %0d", t2.handle,
+                                           t.handle));
+    if (egress_log.size() != 0) expect_done(h % 2, egress_log[0].cycle, "allocation write");
+    expect_no_event("allocation that writes the flip");
+    send(order_msg(MSG_CANCEL, 13, 0, 0, t2));
+    check(egress_log.size() == 1, "cancel over the flipped allocation not sent");
+    expect_event(h % 2, 3'b010, 3'b000, MEM_SLOT, 0, '0, "cancel over the flipped allocation");
+  endtask
+
   // Repairs the specification refuses
   task automatic repair_errors();
     pl_table_rsp_t rsp;
@@ -1197,6 +1219,7 @@ module pl_lane_ecc_tb;
     free_list_single_flip();
     forwarding_cases();
     allocation_ahead();
+    allocation_flip();
     slot_single_flip();
     slot_double_flip();
     repair_errors();
