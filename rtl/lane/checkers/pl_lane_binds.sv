@@ -22,6 +22,7 @@ bind pl_lane pl_lane_checker u_lane_checker (
     .arb_lane_gate_grant    (arb_lane_gate_grant),
     .core_walk_done         (core_walk_done),
     .seq_lane_valid_s0      (seq_lane_valid_s0),
+    .seq_lane_op_s0         (seq_lane_op_s0),
     .lane_stats_operation   (lane_stats_operation),
     .lane_stats_paired      (lane_stats_paired),
     .epoch                  (cfg.epoch)

@@ -25,6 +25,7 @@ module pl_lane_checker
     input logic             [NUM_SESSIONS-1:0]                arb_lane_gate_grant,
     input logic             [   NUM_LANES-1:0]                core_walk_done,
     input logic             [   NUM_LANES-1:0]                seq_lane_valid_s0,
+    input pl_lane_op_t      [   NUM_LANES-1:0]                seq_lane_op_s0,
     input logic             [   NUM_LANES-1:0]                lane_stats_operation,
     input logic                                               lane_stats_paired,
     input logic             [     EPOCH_W-1:0]                epoch
@@ -109,9 +110,15 @@ module pl_lane_checker
       (arb_lane_gate_grant & ~lane_arb_gate_request) == '0)
   else $error("pl_lane_checker: gate credit granted without a request");
 
-  // Lane statistics follow the selections a cycle later
+  // Lane statistics follow the selections a cycle later, leaving out scrub reads
+  logic [NUM_LANES-1:0] counted;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_counted
+    assign counted[l] = seq_lane_valid_s0[l] && seq_lane_op_s0[l].source != SRC_SCRUB;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) lane_stats_operation == $past(
-      seq_lane_valid_s0
+      counted
   ) && lane_stats_paired == &lane_stats_operation)
   else $error("pl_lane_checker: lane statistics differ from the selections");
 
