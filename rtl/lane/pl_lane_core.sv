@@ -123,9 +123,12 @@ module pl_lane_core
     end
   end
 
-  // Handles in flight, which a later operation on the same handle must wait for
+  // Handles in flight, which a later operation on the same handle must wait for. Nothing
+  // waits for a scrub read: an operation close behind one reads the word it read and
+  // writes the same correction after it.
   for (genvar s = 1; s < HANDLE_GAP; s++) begin : g_busy
-    assign lane_seq_busy_valid[s-1]  = valid_q[s] && op_q[s].uses_handle;
+    assign lane_seq_busy_valid[s-1] = valid_q[s] && op_q[s].uses_handle &&
+        op_q[s].source != SRC_SCRUB;
     assign lane_seq_busy_handle[s-1] = op_q[s].handle;
   end
 
