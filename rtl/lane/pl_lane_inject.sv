@@ -23,14 +23,14 @@ module pl_lane_inject
     output logic                                          inject_lane_done
 );
 
-  logic                       open;
-  logic                       entry_match_s6;
-  logic                       free_match_s6;
-  logic                       entry_q;
-  logic                       free_q;
-  logic                       fired_q;
-  logic [1:0]                 enable_q;
-  logic [1:0][CODE_POS_W-1:0] position_q;
+  logic       open;
+  logic       repeat_value;
+  logic       entry_match_s6;
+  logic       free_match_s6;
+  logic       entry_q;
+  logic       free_q;
+  logic       fired_q;
+  pl_inject_t value_q;
 
   // Errors an entry word carries after the enabled flips
   function automatic pl_mem_status_t flip_status(logic [1:0] enable,
@@ -46,10 +46,13 @@ module pl_lane_inject
     return status;
   endfunction
 
-  // Compare a stage ahead of the write. One arming flips one write only, so nothing matches
-  // in the cycle of a flip or until the register reads disarmed.
+  // Compare a stage ahead of the write. One arming flips one write only, so the value that
+  // took the flips matches nothing in the cycle of the flip, nor after it until the register
+  // reads disarmed. A value written over it before the flip is a new arming and can match in
+  // the flip cycle, as it can in the other lane and in the slot table.
   assign inject_lane_done = inject_entry_s7 || inject_free_s7;
-  assign open = lane_inject.armed && lane_inject.lane == 1'(LANE) && !fired_q && !inject_lane_done;
+  assign repeat_value = inject_lane_done && lane_inject == value_q;
+  assign open = lane_inject.armed && lane_inject.lane == 1'(LANE) && !fired_q && !repeat_value;
   assign entry_match_s6 = open && lane_inject.table_id == MEM_ENTRY &&
       lane_inject.index == MEM_INDEX_W'(lane_inject_handle_s6 >> 1);
   assign free_match_s6 = open && lane_inject.table_id == MEM_FREE;
@@ -68,21 +71,20 @@ module pl_lane_inject
 
   always_ff @(posedge clk) begin
     if (entry_match_s6 || free_match_s6) begin
-      enable_q   <= lane_inject.enable;
-      position_q <= lane_inject.position;
+      value_q <= lane_inject;
     end
   end
 
   // Flip the write of the matched stage
   assign inject_entry_s7 = entry_q && lane_inject_entry_write_s7;
   assign inject_free_s7 = free_q && lane_inject_free_push_s7;
-  assign inject_enable_s7 = enable_q;
-  assign inject_position_s7 = position_q;
+  assign inject_enable_s7 = value_q.enable;
+  assign inject_position_s7 = value_q.position;
 
   // A copy forwarded from a flipped write carries the errors a later read would find
   assign inject_entry_status_s6 = entry_match_s6 ? flip_status(
       lane_inject.enable, lane_inject.position
   ) : '0;
-  assign inject_entry_status_s7 = entry_q ? flip_status(enable_q, position_q) : '0;
+  assign inject_entry_status_s7 = entry_q ? flip_status(value_q.enable, value_q.position) : '0;
 
 endmodule
