@@ -37,8 +37,8 @@ module pl_scrubber
   logic [SLOT_INDEX_W-1:0] slot_q;
   logic                    last_q;
 
-  // Count from initialization. Compare with at least the interval, so that a lowered
-  // interval takes effect at once instead of after the count wraps.
+  // Count from initialization. A count at or above the interval falls due too, so that a
+  // lowered interval takes effect at once instead of after the count wraps.
   assign count_next = count_q + 1'b1;
   assign due = cfg_scrub_interval != '0 && count_next >= cfg_scrub_interval;
 
@@ -72,7 +72,7 @@ module pl_scrubber
     end
   end
 
-  // Step through the pass; the slot word wraps on its own and restarts with the pass
+  // Step through the pass. The slot word wraps on its own and restarts with the pass.
   assign index_next = last_q ? '0 : index_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
