@@ -110,15 +110,15 @@ module pl_lane_checker
       (arb_lane_gate_grant & ~lane_arb_gate_request) == '0)
   else $error("pl_lane_checker: gate credit granted without a request");
 
-  // Lane statistics follow the counted selections a cycle later; scrub reads are not counted
-  logic [NUM_LANES-1:0] counted_s0;
+  // Lane statistics follow the selections a cycle later, leaving out scrub reads
+  logic [NUM_LANES-1:0] counted;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_counted
-    assign counted_s0[l] = seq_lane_valid_s0[l] && seq_lane_op_s0[l].source != SRC_SCRUB;
+    assign counted[l] = seq_lane_valid_s0[l] && seq_lane_op_s0[l].source != SRC_SCRUB;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) lane_stats_operation == $past(
-      counted_s0
+      counted
   ) && lane_stats_paired == &lane_stats_operation)
   else $error("pl_lane_checker: lane statistics differ from the selections");
 
