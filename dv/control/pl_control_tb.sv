@@ -116,6 +116,16 @@ module pl_control_tb;
   logic [3:0] feed_pulse = '0;
   logic [NUM_LANES-1:0] lane_pulse = '0;
 
+  // Memory protection
+  pl_inject_t reg_lane_inject;
+  logic [NUM_LANES-1:0] lane_reg_inject_done = '0;
+  logic [NUM_LANES-1:0] lane_mem_event_valid = '0;
+  pl_mem_event_t [NUM_LANES-1:0] lane_mem_event = '0;
+  logic [NUM_LANES-1:0] lane_mem_scrub_pass = '0;
+  logic mem_kill_trip_valid;
+  pl_trip_t mem_kill_trip;
+  logic mem_kill_held;
+
   assign wdog_heartbeat = {
     refprice_heartbeat, echo_heartbeat, dropcopy_heartbeat, reg_wdog_heartbeat, port_heartbeat
   };
@@ -186,6 +196,14 @@ module pl_control_tb;
       .lane_reg_rsp          (lane_reg_rsp),
       .lane_reg_open_buy     (lane_reg_open_buy),
       .lane_reg_open_sell    (lane_reg_open_sell),
+      .reg_lane_inject       (reg_lane_inject),
+      .lane_reg_inject_done  (lane_reg_inject_done),
+      .lane_mem_event_valid  (lane_mem_event_valid),
+      .lane_mem_event        (lane_mem_event),
+      .lane_mem_scrub_pass   (lane_mem_scrub_pass),
+      .mem_kill_trip_valid   (mem_kill_trip_valid),
+      .mem_kill_trip         (mem_kill_trip),
+      .mem_kill_held         (mem_kill_held),
       .reg_stats_addr        (reg_stats_addr),
       .stats_reg_rdata       (stats_reg_rdata),
       .reg_wdog_heartbeat    (reg_wdog_heartbeat),
@@ -209,6 +227,9 @@ module pl_control_tb;
       .echo_kill_clear     (echo_kill_clear),
       .lane_kill_trip_valid(lane_kill_trip_valid),
       .lane_kill_trip      (lane_kill_trip),
+      .mem_kill_trip_valid (mem_kill_trip_valid),
+      .mem_kill_trip       (mem_kill_trip),
+      .mem_kill_held       (mem_kill_held),
       .wdog_kill_expire    (wdog_kill_expire),
       .wdog_kill_clear     (wdog_kill_clear),
       .kill_state          (kill_state),
@@ -547,6 +568,9 @@ module pl_control_tb;
   bit lane_random_ready = 1'b1;
   int lane_delay = 3;
 
+  // Index whose word the lane model meets uncorrectable, on a read or a write other than a repair
+  int lane_bad_index = -1;
+
   function automatic logic [TABLE_DATA_W-1:0] table_pattern(int table_id, int index);
     logic [TABLE_DATA_W-1:0] data;
     for (int w = 0; w < 8; w++) data[32*w+:32] = 32'(index * 8 + w) ^ (32'(table_id) << 28);
@@ -583,6 +607,9 @@ module pl_control_tb;
           lane_reg_rsp_valid = 1'b1;
           lane_reg_rsp.requester = job.request.requester;
           lane_reg_rsp.error = 32'(job.request.index) >= table_depth(int'(job.request.table_id));
+          lane_reg_rsp.mem_error = int'(job.request.index) == lane_bad_index &&
+              !job.request.repair && !lane_reg_rsp.error;
+          lane_reg_rsp.error = lane_reg_rsp.error || lane_reg_rsp.mem_error;
           lane_reg_rsp.rdata = job.request.write ? '0 :
               table_pattern(int'(job.request.table_id), int'(job.request.index));
         end
@@ -1503,14 +1530,20 @@ module pl_control_tb;
     write_ok(DESK, REG_SESSION_MODE, 32'd0);
     write_ok(DESK, REG_WATCHDOG_BASE, 32'd1000);
     write_ok(SAFETY, REG_TABLE_CMD, 32'h101);
+    mem_load_before_reset();
     fork
       for (int i = 0; i < 6; i++) lane_trip_at(SCOPE_ACCOUNT_BASE + i, CAUSE_DC_OVERFILL, i);
+      mem_events_until_reset();
     join_none
     wait_cycles(5);
     rst_n = 1'b0;
     init_done = 1'b0;
     disable fork;
     lane_kill_trip_valid = '0;
+    lane_mem_event_valid = '0;
+    lane_mem_scrub_pass = '0;
+    lane_reg_inject_done = '0;
+    mem_model_clear_counts();
     lane_jobs.delete();
     wait_cycles(3);
     // Bench model starts again from reset
@@ -1546,6 +1579,7 @@ module pl_control_tb;
     read_expect(SAFETY, REG_ERROR_ADDR, 0);
     read_expect(DESK, REG_RING_BASE + 16'h8, 0);
     read_expect(SAFETY, REG_STATUS, 0);
+    mem_reset_values("reset in mid-traffic");
     check(cfg.epoch == '0, "epoch survived the reset");
     check_states("after reset");
     init_done = 1'b1;
@@ -1567,11 +1601,14 @@ module pl_control_tb;
     check_record(SAFETY, 0);
   endtask
 
+  `include "pl_control_mem_tests.svh"
+
   int seed = 1;
 
   initial begin
     for (int i = 0; i < NUM_SCOPES; i++) model_state[i] = 0;
     model_nonce = 0;
+    mem_model_clear_counts();
     // Give reset a falling edge before the first clock edge
     #0.5 rst_n = 1'b0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1581,6 +1618,7 @@ module pl_control_tb;
     rst_n = 1'b1;
     wait_cycles(2);
     test_reset_values();
+    mem_reset_values("reset");
     test_epoch();
     test_config();
     test_tenant();
@@ -1592,6 +1630,7 @@ module pl_control_tb;
     test_ring_wrap();
     test_ring_overflow();
     test_tables();
+    test_memory();
     test_stats();
     test_backpressure();
     test_reset_mid_traffic();

@@ -2,14 +2,16 @@
 
 CONTROL_BUILD := build/control
 CONTROL_TB := dv/control/pl_control_tb.sv
+CONTROL_INCLUDES := dv/control/pl_control_mem_tests.svh
 CONTROL_SOURCES := rtl/pl_pkg.sv $(shell cat rtl/common/files.f rtl/control/files.f \
-  rtl/common/checkers.f rtl/control/checkers.f) $(CONTROL_TB)
+  rtl/common/checkers.f rtl/control/checkers.f) +incdir+dv/control $(CONTROL_TB)
 
 TESTS += test-control-seed1 test-control-seed2 test-control-4state
 .PHONY: build-test-control-seed1 build-test-control-seed2 build-test-control-4state
 .PHONY: test-control-seed1 test-control-seed2 test-control-4state
 
-$(CONTROL_BUILD)/files.f: $(CONTROL_SOURCES) rtl/control/files.f rtl/control/checkers.f
+$(CONTROL_BUILD)/files.f: $(filter-out +incdir+%,$(CONTROL_SOURCES)) $(CONTROL_INCLUDES) \
+  rtl/control/files.f rtl/control/checkers.f
 	@mkdir -p $(@D)
 	@printf '%s\n' $(CONTROL_SOURCES) >$@
 
@@ -46,7 +48,8 @@ TESTS += $(foreach s,$(KILL_SEEDS),test-control-kill-seed$(s)) test-control-kill
 .PHONY: $(foreach s,$(KILL_SEEDS),test-control-kill-seed$(s) build-test-control-kill-seed$(s))
 .PHONY: test-control-kill-4state build-test-control-kill-4state
 
-$(CONTROL_BUILD)/kill/files.f: $(KILL_SOURCES) rtl/control/files.f rtl/control/checkers.f
+$(CONTROL_BUILD)/kill/files.f: $(filter-out +incdir+%,$(KILL_SOURCES)) rtl/control/files.f \
+  rtl/control/checkers.f
 	@mkdir -p $(@D)
 	@printf '%s\n' $(KILL_SOURCES) >$@
 
