@@ -1,4 +1,4 @@
-// Memory protection register tests, included in pl_control_tb
+// Memory protection tests
 
   localparam logic [31:0] VERSION_ECC = 32'h0001_0003;
   localparam logic [31:0] SCRUB_DEFAULT = 32'd256;
@@ -225,6 +225,11 @@
     check(status[5] == 1'b0 && !mem_kill_held, $sformatf("%s: memory error held", where));
   endtask
 
+  // Addresses in the memory block that name no register
+  logic [15:0] hole_addrs[9] = '{
+      16'h1414, 16'h1418, 16'h143C, 16'h1458, 16'h145C, 16'h1478, 16'h147C, 16'h1488, 16'h14FC
+  };
+
   task automatic test_mem_access();
     logic [31:0] value;
     $display("[%0d] test: memory protection register access types", cycle);
@@ -311,10 +316,6 @@
     read_expect(DESK, REG_ERROR_ADDR, 32'(hole_addrs[$size(hole_addrs)-1]));
     mem_check("register access");
   endtask
-
-  logic [15:0] hole_addrs[9] = '{
-      16'h1414, 16'h1418, 16'h143C, 16'h1458, 16'h145C, 16'h1478, 16'h147C, 16'h1488, 16'h14FC
-  };
 
   // A counter and a pass counter show a word DECISION_TO_COUNT cycles after the decision
   task automatic test_mem_count_timing();
