@@ -72,7 +72,8 @@ enum Reason {
   RSN_QUOTA = 0x29,
   RSN_TABLE_FULL = 0x2A,
   RSN_SELF_MATCH = 0x2B,
-  RSN_SELF_MATCH_DEPTH = 0x2C
+  RSN_SELF_MATCH_DEPTH = 0x2C,
+  RSN_MEMORY_ERROR = 0x2D
 };
 
 enum DcType {
@@ -105,8 +106,12 @@ enum Cause {
   CAUSE_DC_UNKNOWN_TOKEN = 0x0C,
   CAUSE_DC_FIELD_MISMATCH = 0x0D,
   CAUSE_DC_OVERFILL = 0x0E,
-  CAUSE_DC_ACK_DEADLINE = 0x0F
+  CAUSE_DC_ACK_DEADLINE = 0x0F,
+  CAUSE_MEMORY_ERROR = 0x10
 };
+
+// Causes that a lane presents in its decision cycle, one cycle ahead of the others
+inline bool lane_cause(int cause) { return cause >= CAUSE_DC_UNKNOWN_TOKEN && cause <= CAUSE_DC_ACK_DEADLINE; }
 
 // Register map, byte offsets
 namespace reg {
@@ -144,10 +149,18 @@ constexpr uint32_t RING_BASE = 0x1300;
 constexpr uint32_t RING_LOST = PL_REG_RING_LOST;
 constexpr uint32_t LANE_OPS = PL_REG_LANE_OPS(0);
 constexpr uint32_t LANE_PAIRED = PL_REG_LANE_PAIRED;
+constexpr uint32_t SCRUB_INTERVAL = 0x1400;
+constexpr uint32_t MEM_ERROR = 0x1404;
+constexpr uint32_t MEM_ERROR_CLEAR = 0x1408;
+constexpr uint32_t INJECT_INDEX = 0x140C;
+constexpr uint32_t INJECT_BITS = 0x1410;
+constexpr uint32_t MEM_COUNT = 0x1440;
+constexpr uint32_t MEM_COUNT_STRIDE = 0x20;
+constexpr uint32_t SCRUB_PASSES = 0x1480;
 constexpr uint32_t TENANT_BASE = 0x4000;
 constexpr uint32_t TENANT_STRIDE = 0x0800;
 constexpr uint32_t BLOCK_ID = 0x504C5054;
-constexpr uint32_t BLOCK_VERSION = PL_BLOCK_VERSION;
+constexpr uint32_t BLOCK_VERSION = 0x00010003;
 
 // STATUS fields
 constexpr uint32_t STATUS_INIT_DONE = PL_STATUS_INIT_DONE;
@@ -155,6 +168,14 @@ constexpr uint32_t STATUS_TRIPPED = PL_STATUS_TRIPPED;
 constexpr uint32_t STATUS_WALK_ACTIVE = PL_STATUS_WALK_ACTIVE;
 constexpr uint32_t STATUS_RING_OVERFLOW = PL_STATUS_RING_OVERFLOW;
 constexpr uint32_t STATUS_EPOCH_SET = PL_STATUS_EPOCH_SET;
+constexpr uint32_t STATUS_MEM_ERROR = 0x00000020;
+
+// TABLE_CMD fields
+constexpr uint32_t CMD_WRITE = 1u << 4;
+constexpr uint32_t CMD_REPAIR = 1u << 5;
+constexpr uint32_t CMD_GO = 1u << 8;
+constexpr uint32_t CMD_ERROR = 1u << 9;
+constexpr uint32_t CMD_MEM_ERROR = 1u << 10;
 }  // namespace reg
 
 enum Table { TABLE_SLOT = 0, TABLE_SYMBOL = 1, TABLE_ORDER = 2, TABLE_SMP = 3 };

@@ -745,6 +745,7 @@ bool Env::table_write(int port, int table, uint32_t index, const uint32_t data[8
       return false;
     }
   } while (cmd & (1u << 8));
+  last_table_cmd = cmd;
   bool error = cmd & (1u << 9);
   model->on_table_write(port, table, index, data, error, cycle);
   return !error;
@@ -768,6 +769,7 @@ bool Env::table_read(int port, int table, uint32_t index, uint32_t data[8], uint
       return false;
     }
   } while (cmd & (1u << 8));
+  last_table_cmd = cmd;
   for (int i = 0; i < 8; i++) data[i] = read(port, reg::TABLE_DATA + 4 * i);
   return !(cmd & (1u << 9));
 }

@@ -219,6 +219,8 @@ class Env {
   uint64_t reset_release_cycle = 0;
   uint64_t init_done_cycle = 0;
   uint64_t last_dropcopy_cycle = 0;
+  // TABLE_CMD as the last table command's final poll read it
+  uint32_t last_table_cmd = 0;
   bool in_reset = true;
   bool strict_reset = false;
   bool first_ready_seen = false;

@@ -37,6 +37,14 @@ constexpr uint64_t kUnwindOffer = 3;
 constexpr uint64_t kUnwindWait = 16;
 constexpr uint64_t kLaneDecision = 6;
 
+// A free-list word's RAM address is the block's own, so a MEMORY_ERROR record of the free list is matched without
+// its index
+bool ring_detail_matches(uint32_t got, const Trip& want) {
+  if (want.kind == 1 && want.cause == CAUSE_MEMORY_ERROR && ((want.detail >> 17) & 3) == MEM_FREE)
+    return (got & ~0x1FFFu) == (want.detail & ~0x1FFFu);
+  return got == want.detail;
+}
+
 int beats_of(int type) {
   switch (type) {
     case MSG_NEW:
@@ -179,12 +187,23 @@ void Model::reset(uint64_t cycle) {
   for (auto& h : ladder_states) h.clear();
   smp_killed.clear();
   smp_doubts.clear();
+
+  // Memory protection registers, counters and planted words
+  mem.reset(cycle, opt.layout_sizes);
+  mem_alloc_cycle.clear();
+  mem_pending_trips = 0;
+  mem_init_done = 0;
 }
 
 void Model::release(uint64_t cycle) {
   release_cycle = cycle;
   processed_until = cycle;
   for (auto& wheel : wheels) wheel.release(cycle);
+
+  // Scrub cycle counters start when initialization is done, N + 3 cycles after release
+  uint64_t sweep = opt.layout_sizes ? 256 : kSlots / 2;
+  mem_init_done = cycle + sweep + 3;
+  mem.init_done(mem_init_done);
 }
 
 void Model::push_event(uint64_t cycle, int kind, Event e, int priority) {
@@ -420,6 +439,9 @@ void Model::check_pairing(const Event& first, const Event& second, uint64_t cycl
 Model::PairSnapshot Model::pair_save(const std::vector<Event>& group, uint64_t cycle) const {
   PairSnapshot snap;
   snap.cycle = cycle;
+  snap.mem = mem;
+  snap.mem_alloc_cycle = mem_alloc_cycle;
+  snap.mem_pending_trips = mem_pending_trips;
 
   // Collect the handles, slots and ladders the decisions can touch
   auto add_handle = [&](uint32_t h) {
@@ -536,6 +558,9 @@ Model::PairSnapshot Model::pair_save(const std::vector<Event>& group, uint64_t c
 }
 
 void Model::pair_restore(const PairSnapshot& snap) {
+  mem = snap.mem;
+  mem_alloc_cycle = snap.mem_alloc_cycle;
+  mem_pending_trips = snap.mem_pending_trips;
   for (size_t i = 0; i < snap.handles.size(); i++) orders[snap.handles[i]] = snap.orders[i];
   for (const auto& kv : snap.timers) timers[kv.first] = kv.second;
   for (const auto& kv : snap.unfinished) {
@@ -682,7 +707,9 @@ void Model::process(const Event& e) {
       break;
     case EV_CONFIG: apply_config(e.port, e.addr, e.data[0], e.cycle); break;
     case EV_TABLE:
-      if (e.port == TABLE_ORDER) apply_release(e.addr, e.data, e.id, e.cycle);
+      if (e.port & 0x10) apply_repair(e.port & 3, e.addr, e.data, e.id, e.cycle);
+      else if (e.port == TABLE_ORDER) apply_release(e.addr, e.data, e.id, e.cycle);
+      else if (e.port == TABLE_SLOT) apply_slot_write(e.addr, e.data, e.id, e.cycle);
       else apply_table(e.port, e.addr, e.data, e.cycle);
       break;
     case EV_PRICE: apply_price(e.beats, e.cycle); break;
@@ -1012,6 +1039,8 @@ bool Model::cause_cleared(int scope, uint64_t cycle) const {
   if (scope < kScopeAccountBase) sources = {scope};
   else if (scope >= kScopeSessionBase && scope < kScopeGlobal) sources = {19 + scope - kScopeSessionBase};
   else if (scope == kScopeGlobal) sources = {16, 17, 18, 23};
+  uint32_t record = 0;
+  if (scope == kScopeGlobal && mem.record_at(cycle, &record)) return false;
   for (int i : sources) {
     bool expired = wd_trip_time[i] && wd_trip_time[i] <= cycle;
     bool cleared = wd_clear_time[i] > wd_trip_time[i] && wd_clear_time[i] <= cycle;
@@ -1194,6 +1223,21 @@ bool Model::expected_write_resp(int port, uint32_t addr, uint32_t data, int* res
     return false;
   }
   if (addr >= reg::TENANT_BASE && addr < reg::TENANT_BASE + 8 * reg::TENANT_STRIDE) { *resp = 2; return true; }
+
+  // Memory protection registers, and the holes between them, which are outside the map
+  if (addr == reg::SCRUB_INTERVAL || addr == reg::INJECT_INDEX || addr == reg::INJECT_BITS) return rw();
+  if (addr == reg::MEM_ERROR_CLEAR) { *resp = desk ? 0 : 2; return true; }
+  if (addr == reg::MEM_ERROR) { *resp = 2; return true; }
+  if (addr >= reg::MEM_COUNT && addr < reg::SCRUB_PASSES) {
+    if ((addr & 0x1F) < 0x18) return rw();
+    *resp = 2;
+    return true;
+  }
+  if (addr == reg::SCRUB_PASSES || addr == reg::SCRUB_PASSES + 4) { *resp = 2; return true; }
+  if ((addr > reg::INJECT_BITS && addr < reg::MEM_COUNT) || addr == reg::SCRUB_PASSES + 8) {
+    *resp = 2;
+    return true;
+  }
   return false;
 }
 
@@ -1380,6 +1424,8 @@ void Model::apply_config(int port, uint32_t addr, uint32_t data, uint64_t cycle)
     }
   } else if (addr == reg::RESET_KEY) {
     apply_key(port, data >> 24, data & 0xFFFFFF, cycle);
+  } else if (addr >= reg::SCRUB_INTERVAL && addr < reg::SCRUB_PASSES + 8 && port == DESK) {
+    mem_config(addr, data, cycle);
   }
 }
 
@@ -1433,7 +1479,7 @@ void Model::apply_key(int port, int scope, uint32_t key_nonce, uint64_t cycle) {
 void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, int slack, bool placed) {
   // A trip in the same cycle as a completed reset wins
   // Lane causes reach the kill controller one cycle ahead of the others
-  bool lane = cause >= CAUSE_DC_UNKNOWN_TOKEN;
+  bool lane = lane_cause(cause);
   uint64_t register_cycle = cycle + (lane ? 1 : 2);
   last_trip_cycle = cycle;
   last_trip_register = register_cycle;
@@ -1489,12 +1535,13 @@ void Model::ring_expect(int scope, int cause, int kind, uint32_t detail, uint64_
 
   // Order trips by the cycle the kill controller registers them, then desk, safety, watchdogs, echo, lane 0 and
   // lane 1. The handle in the detail of a lane cause gives its lane
-  int rank = 30 + lane_of(detail);
+  int rank = 31 + lane_of(detail);
   if (cause == CAUSE_MANUAL_DESK) rank = 0;
   else if (cause == CAUSE_MANUAL_SAFETY) rank = 1;
   else if (cause >= CAUSE_WDOG_PORT && cause <= CAUSE_WDOG_REFPRICE) rank = 2 + int(detail);
   else if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) rank = 26 + scope - kScopeSessionBase;
-  uint64_t register_cycle = cycle + (rank >= 30 ? 1 : 2);
+  else if (cause == CAUSE_MEMORY_ERROR) rank = 30;
+  uint64_t register_cycle = cycle + (rank >= 31 ? 1 : 2);
   t.order = register_cycle * 64 + rank;
   size_t at = expected_ring.size();
   while (at > 0 && expected_ring[at - 1].kind == 1 && expected_ring[at - 1].order > t.order) at--;
@@ -1720,6 +1767,11 @@ int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* un
     if (current) entry = &o;
   }
 
+  // An uncorrectable entry leaves a cancel the scopes of an unknown token
+  bool entry_bad = false;
+  bool memory_error = mem_message_rejects(s, cycle, &entry_bad);
+  if (entry_bad) entry = nullptr;
+
   // KILLED
   std::vector<int> msg_scopes{scope_of_port(s.port), scope_of_session(m.session), kScopeGlobal};
   if (order) msg_scopes.push_back(scope_of_account(m.account));
@@ -1731,6 +1783,7 @@ int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* un
 
   int mode = session_mode[m.session];
   if (mode == MODE_INHIBITED || (order && mode == MODE_CANCEL_ONLY)) return RSN_SESSION_MODE;
+  if (memory_error) return RSN_MEMORY_ERROR;
 
   if (order) {
     const SlotState& slot = slots[m.slot];
@@ -1815,9 +1868,14 @@ int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* un
   if (m.type == MSG_NEW) {
     int lane = lane_of(m.slot);
     if (port_held[s.port][lane] + still_held(s.port, lane, cycle) >= int(pc.quota)) return RSN_QUOTA;
-    if (allocated_lane[lane] + still_held(-1, lane, cycle) >= kLaneHandles) return RSN_TABLE_FULL;
+    if (allocated_lane[lane] + still_held(-1, lane, cycle) + int(mem.lost[lane]) >= kLaneHandles)
+      return RSN_TABLE_FULL;
   }
-  return smp_predict(s, cycle).exact;
+
+  // The free-list word is known only once every other check has passed
+  int smp_reason = smp_predict(s, cycle).exact;
+  if (smp_reason != RSN_NONE || m.type != MSG_NEW) return smp_reason;
+  return mem_free_pop(lane_of(m.slot), cycle) == MEM_UNCORRECTABLE ? RSN_MEMORY_ERROR : RSN_NONE;
 }
 
 // Indices a lane's counter skipped need as many new orders of that lane killed on egress
@@ -1924,6 +1982,11 @@ void Model::decide(Sent& s, uint64_t cycle) {
     ok = true;
   if (!ok && upx && (expected == RSN_NO_PRICE || expected == RSN_COLLAR || observed == RSN_NO_PRICE ||
                      observed == RSN_COLLAR))
+    ok = true;
+
+  // With several free handles and a double error among their words, the model cannot tell the word popped
+  if (!ok && m.type == MSG_NEW && (expected == RSN_NONE || expected == RSN_MEMORY_ERROR) &&
+      (observed == RSN_NONE || observed == RSN_MEMORY_ERROR) && mem_free_pop(lane_of(m.slot), cycle) < 0)
     ok = true;
 
   // Self-match outcomes that a message killed on egress after an unseen lane pass can explain
@@ -2045,6 +2108,8 @@ void Model::decide(Sent& s, uint64_t cycle) {
                   (unsigned long long)o.cancel_start);
     }
   }
+
+  mem_decision(s, cycle, observed);
 
   // Check the response token
   if (s.rsp.kind == RSP_REJECT) {
@@ -2289,6 +2354,7 @@ void Model::free_if_done(Order& o, uint32_t h, uint64_t cycle) {
   while (!recent_frees.empty() && recent_frees.front().cycle + kFreeDelay <= cycle) recent_frees.pop_front();
   recent_frees.push_back(RecentFree{cycle, o.port, lane_of(h)});
   handles_freed++;
+  mem_free_write(o, h, cycle);
   report.debug("[%8llu] model: handle %u freed", (unsigned long long)cycle, h);
 }
 
@@ -2315,7 +2381,21 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   bool current = epoch_written && token_epoch(r.token) == epoch && o.allocated && o.state != ORDER_FREE &&
                  o.generation == token_generation(r.token);
   uint32_t detail = h | (uint32_t(r.type) << 16);
+
+  // An uncorrectable entry discards the record. A corrected one is written back unless it is free
+  int lane = lane_of(h);
+  uint32_t local = lane_index(h);
+  bool entry_free = !o.allocated || o.state == ORDER_FREE;
+  int entry_word = mem_entry_needed(r.token, lane, cycle) ? mem_meet(MEM_ENTRY, lane, local, cycle, true, entry_free)
+                                                          : int(MEM_CLEAN);
+  if (entry_word == MEM_UNCORRECTABLE) return;
+  bool slot_type = r.type == DC_FILL || r.type == DC_EXCH_REJECT || r.type == DC_CANCELLED || r.type == DC_REPLACED ||
+                   r.type == DC_REPLACE_REJECT;
+  auto write_back = [&] {
+    if (entry_word == MEM_CORRECTED && !entry_free) mem.write(MEM_ENTRY, lane, local, cycle, true);
+  };
   if (!current) {
+    write_back();
     apply_trip(kScopeGlobal, CAUSE_DC_UNKNOWN_TOKEN, cycle, detail);
     return;
   }
@@ -2347,10 +2427,14 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     case DC_REPLACE_REJECT: ok &= pending_replace; break;
   }
   if (!ok || over) {
+    write_back();
+    if (slot_type) mem_meet(MEM_SLOT, lane, lane_index(o.slot), cycle, false, false);
     apply_trip(scope_of_account(o.account), ok ? CAUSE_DC_OVERFILL : CAUSE_DC_FIELD_MISMATCH, cycle, detail);
     return;
   }
   dropcopy_applied++;
+  int slot_number = o.slot;
+  SlotState slot_before = slots[slot_number];
   bool price_tracked = o.price_tracked, new_price_tracked = o.new_price_tracked;
   uint32_t old_price = o.price, old_new_price = o.new_price;
   switch (r.type) {
@@ -2394,6 +2478,16 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     o.price_tracked = o.new_price_tracked = false;
   smp_apply(o, h, price_tracked, new_price_tracked, old_price, old_new_price, cycle);
   set_held(o);
+
+  // A record that changes the slot reads it, and leaves an uncorrectable slot word as it is
+  const SlotState& slot_after = slots[slot_number];
+  bool slot_changed = slot_after.position != slot_before.position || slot_after.open_buy != slot_before.open_buy ||
+                      slot_after.open_sell != slot_before.open_sell;
+  int slot_word = MEM_CLEAN;
+  if (slot_changed || slot_type) slot_word = mem_meet(MEM_SLOT, lane, lane_index(slot_number), cycle, slot_changed, false);
+  if (slot_word == MEM_UNCORRECTABLE) slots[slot_number] = slot_before;
+  else if (slot_changed || slot_word == MEM_CORRECTED) mem.write(MEM_SLOT, lane, lane_index(slot_number), cycle, true);
+  mem.write(MEM_ENTRY, lane, local, cycle, true);
   free_if_done(o, h, cycle);
   close_timers(h, cycle);
 }
@@ -2402,13 +2496,29 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
 void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle) {
   Order& o = orders[handle];
   uint32_t gen = data[7] & 0x3FF;
+
+  // The command reads the entry first
+  int lane = lane_of(handle);
+  uint32_t local = lane_index(handle);
+  bool entry_free = !o.allocated || o.state == ORDER_FREE;
+  int entry_word = local < fresh[lane] ? mem_meet(MEM_ENTRY, lane, local, cycle, true, entry_free) : int(MEM_CLEAN);
+  if (entry_word == MEM_UNCORRECTABLE) {
+    if (!error)
+      report.fail(cycle, "release of handle %u, whose entry is uncorrectable, ended without its error bit (What an "
+                  "uncorrectable word does)", handle);
+    return;
+  }
   bool request_open = o.request != REQ_NONE && !o.request_expired;
   bool cancel_open = o.cancel_pending && !o.cancel_expired;
   bool ok = o.allocated && o.state == ORDER_FINISHED && !request_open && !cancel_open && gen == o.generation;
   if (ok == error)
     report.fail(cycle, "release of handle %u ended with error %d, model expects %d (Releasing a handle)", handle,
                 error, !ok);
-  if (!ok) return;
+  if (!ok) {
+    if (entry_word == MEM_CORRECTED && !entry_free) mem.write(MEM_ENTRY, lane, local, cycle, true);
+    return;
+  }
+  mem.write(MEM_ENTRY, lane, local, cycle, true);
   o.request = REQ_NONE;
   o.cancel_pending = false;
   smp_apply(o, handle, o.price_tracked, o.new_price_tracked, o.price, o.new_price, cycle);
@@ -2425,6 +2535,10 @@ void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
                 "without a cancel (Mass-cancel walk)", session, (unsigned long long)token);
     return;
   }
+  if (mem_flips(MEM_ENTRY, lane_of(token_handle(token)), lane_index(token_handle(token))) == 2)
+    report.fail(cycle, "gate cancel for handle %u, whose entry holds a double error, so the walk must discard its read "
+                "(What an uncorrectable word does)", token_handle(token));
+  mem.write(MEM_ENTRY, lane_of(token_handle(token)), lane_index(token_handle(token)), cycle, true);
   bool in_scope = walked[scope_of_port(o.port)] || walked[scope_of_account(o.account)] ||
                   walked[scope_of_session(o.session)] || walked[kScopeGlobal];
   if (!in_scope)
@@ -2602,6 +2716,12 @@ void Model::check_windows(uint64_t upto) {
       uint64_t pass = account_last_pass[t.account];
       if (pass > 3 && pass - 3 > low) low = pass - 3;
       infer_report(index, low, std::min(end - 1, to), "its window ended");
+      continue;
+    }
+    if (mem_report_discarded(t, t.due, end - 1)) {
+      t.window_end = end;
+      t.reported = end - 1;
+      finish_timer(index, end);
       continue;
     }
     report.fail(end, "ack deadline: %s of handle %u started in cycle %llu, due in cycle %llu, has no missed-deadline "
@@ -2843,6 +2963,14 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
   }
   Timer& t = timers[found];
   Order& o = orders[handle];
+  {
+    bool entry_free = !o.allocated || o.state == ORDER_FREE;
+    int word = mem_meet(MEM_ENTRY, lane_of(handle), lane_index(handle), cycle, true, entry_free);
+    if (word == MEM_UNCORRECTABLE)
+      report.fail(cycle, "missed-deadline trip of handle %u, whose entry holds a double error, so the report must be "
+                  "discarded (What an uncorrectable word does)", handle);
+    if (word == MEM_CORRECTED && !entry_free) mem.write(MEM_ENTRY, lane_of(handle), lane_index(handle), cycle, true);
+  }
   if (t.inferred) {
     if (cycle >= t.infer_low && cycle <= t.infer_high) return;
 
@@ -2929,7 +3057,7 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
 void Model::on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle) {
   bool want_error = table == 3 || port == SAFETY || (table == TABLE_SLOT && index >= kSlots) ||
                     (table == TABLE_SYMBOL && index >= kSymbols) || (table == TABLE_ORDER && index >= kHandles);
-  if (table == TABLE_ORDER && !want_error) {
+  if ((table == TABLE_ORDER || table == TABLE_SLOT) && !want_error) {
     Event e;
     e.port = table;
     e.addr = index;
@@ -2967,6 +3095,17 @@ void Model::apply_table(int table, uint32_t index, const uint32_t* data, uint64_
 
 void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle,
                              const Order* before) {
+  // An uncorrectable word returns its raw data with the error bit
+  bool forwarded = false;
+  bool in_range = (table == TABLE_SLOT && index < kSlots) || (table == TABLE_ORDER && index < kHandles);
+  if (in_range && mem_table_result(table, index, cycle, &forwarded) == MEM_UNCORRECTABLE) {
+    if (!error)
+      report.fail(cycle, "table %d read of entry %u, which holds a double error, ended without its error bit (What "
+                  "an uncorrectable word does)", table, index);
+    else
+      check_raw_read(table, index, data, forwarded, cycle);
+    return;
+  }
   if (error) {
     report.fail(cycle, "table %d read of entry %u ended with an error", table, index);
     return;
@@ -3262,12 +3401,12 @@ void Model::check_ring(const std::vector<TripRecord>& records, uint32_t count, u
 
   auto matches = [&](const TripRecord& got, const Trip& want, uint64_t* want_tod) {
     // Lane causes are presented in the decision cycle, one cycle ahead of the others
-    bool lane_cause = want.kind == 1 && want.cause >= CAUSE_DC_UNKNOWN_TOKEN;
-    *want_tod = want.cycle + (lane_cause ? kRingDelay - 1 : kRingDelay) + tod_offset;
+    bool early = want.kind == 1 && lane_cause(want.cause);
+    *want_tod = want.cycle + (early ? kRingDelay - 1 : kRingDelay) + tod_offset;
     bool tod_ok = want.kind == 1 ? (got.tod + want.slack >= *want_tod && got.tod <= *want_tod + want.slack)
                                  : (got.tod >= want.cycle + tod_offset && got.tod <= want.cycle + 8 + tod_offset);
     return got.scope == want.scope && got.cause == want.cause && got.kind == want.kind &&
-           got.detail == want.detail && tod_ok;
+           ring_detail_matches(got.detail, want) && tod_ok;
   };
 
   // Records read back are the last ones written, and with nothing lost they are the model's last ones
@@ -3343,8 +3482,8 @@ void Model::check_ring_loose(const std::vector<TripRecord>& records, uint32_t co
                 (unsigned long long)generated, (unsigned long long)low, (unsigned long long)(low + ambiguous_open));
   if (records.empty()) return;
   auto want_tod = [&](const Trip& t) {
-    bool lane_cause = t.kind == 1 && t.cause >= CAUSE_DC_UNKNOWN_TOKEN;
-    return t.cycle + (lane_cause ? kRingDelay - 1 : kRingDelay) + tod_offset;
+    bool early = t.kind == 1 && lane_cause(t.cause);
+    return t.cycle + (early ? kRingDelay - 1 : kRingDelay) + tod_offset;
   };
   auto is_deadline = [](int kind, int cause) { return kind == 1 && cause == CAUSE_DC_ACK_DEADLINE; };
   uint64_t first_tod = records.front().tod, last_tod = records.back().tod;
@@ -3372,7 +3511,7 @@ void Model::check_ring_loose(const std::vector<TripRecord>& records, uint32_t co
           bool tod_ok = want.kind == 1 ? (got.tod + want.slack >= tod && got.tod <= tod + want.slack)
                                        : (got.tod >= want.cycle + tod_offset && got.tod <= want.cycle + 8 + tod_offset);
           if (want.kind == got.kind && want.scope == got.scope && want.cause == got.cause &&
-              want.detail == got.detail && tod_ok) {
+              ring_detail_matches(got.detail, want) && tod_ok) {
             used[k] = matched[i] = true;
             next_other = k + 1;
           }
@@ -3389,7 +3528,7 @@ void Model::check_ring_loose(const std::vector<TripRecord>& records, uint32_t co
       for (size_t k = 0; k < expected_ring.size() && !matched[i]; k++) {
         const Trip& want = expected_ring[k];
         if (used[k] || !is_deadline(want.kind, want.cause) || want.scope != got.scope ||
-            (pass == 0 && want.detail != got.detail) || (pass == 2 && !want.placed))
+            (pass == 0 && !ring_detail_matches(got.detail, want)) || (pass == 2 && !want.placed))
           continue;
         uint64_t tod = want_tod(want);
         if (got.tod + want.slack >= tod && got.tod <= tod + want.slack) used[k] = matched[i] = true;

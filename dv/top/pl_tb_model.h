@@ -8,6 +8,7 @@
 #include <tuple>
 
 #include "pl_tb.h"
+#include "pl_tb_mem.h"
 #include "pl_tb_wheel.h"
 
 namespace pl {
@@ -222,6 +223,25 @@ class Model {
   void on_ring_record(const TripRecord& record, uint64_t cycle);
   void on_ring_gap(uint32_t lost, uint64_t cycle, uint64_t through = 0);
   void check_nonce(uint32_t read, uint64_t cycle);
+
+  // Memory protection. mem holds the planted flips, the injection register, the counters, MEM_ERROR and the
+  // scrubbers. check_mem_read() checks a read of a memory protection register once the model has settled.
+  // mem_table_result() gives what the model expects of a table read of a slot or an order entry, counts it and
+  // writes back a corrected word. mem_place_trip() takes the MEMORY_ERROR record of an operation the ports do
+  // not show (an unwind, a walk or scrub read, a discarded report) from the event ring.
+  MemShadow mem;
+  uint64_t mem_init_done = 0;
+  void check_mem_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);
+  int mem_table_result(int table, uint32_t index, uint64_t cycle, bool* forwarded);
+  void on_table_repair(int port, int table, uint32_t index, const uint32_t data[8], bool error, bool mem_error,
+                       uint64_t cycle);
+  void mem_place_trip(const TripRecord& record, uint64_t cycle);
+  void mem_landed_unseen(uint64_t cycle);
+  void mem_count_range(int lane, int table, bool uncorrectable, uint64_t cycle, uint64_t* low, uint64_t* high) const;
+  int mem_flips(int table, int lane, uint32_t index, bool* doubtful = nullptr);
+  bool mem_free_listed(int lane, uint32_t handle) const;
+  uint32_t mem_unplaced() const { return mem_pending_trips; }
+  uint64_t mem_scrub_meets_possible = 0;
 
   uint64_t wheel_late_inputs() const { return wheels[0].late_inputs + wheels[1].late_inputs; }
   uint64_t wheel_reports_exact() const { return wheels[0].reports_exact + wheels[1].reports_exact; }
@@ -730,6 +750,9 @@ class Model {
     std::vector<SmpDoubt> smp_doubts;
     std::vector<int> smp_killed;
     uint64_t counters[12] = {};
+    MemShadow mem;
+    std::map<uint32_t, uint64_t> mem_alloc_cycle;
+    uint32_t mem_pending_trips = 0;
     int errors = 0;
     std::map<const char*, int> kinds;
   };
@@ -737,6 +760,24 @@ class Model {
   void pair_restore(const PairSnapshot& snap);
   std::vector<std::pair<std::string, uint64_t>> pair_digest(const std::vector<Event>& group,
                                                             const PairSnapshot& snap) const;
+
+  // Memory protection hooks
+  uint32_t mem_pending_trips = 0;
+  std::map<uint32_t, uint64_t> mem_alloc_cycle;
+  bool mem_entry_needed(uint64_t token, int lane, uint64_t cycle) const;
+  int mem_peek(int table, int lane, uint32_t index, uint64_t cycle) const;
+  int mem_meet(int table, int lane, uint32_t index, uint64_t cycle, bool sure, bool free_entry);
+  void mem_raise(int table, int lane, uint32_t index, uint32_t syndrome, bool syndrome_known, uint64_t cycle);
+  void mem_scrub_catch_up(int table, int lane, uint32_t index, MemWord& w, uint64_t cycle, bool free_entry);
+  void mem_decision(const Sent& s, uint64_t cycle, int observed);
+  bool mem_message_rejects(const Sent& s, uint64_t cycle, bool* entry_bad) const;
+  int mem_free_pop(int lane, uint64_t cycle) const;
+  void mem_config(uint32_t addr, uint32_t data, uint64_t cycle);
+  bool mem_report_discarded(const Timer& t, uint64_t low, uint64_t high);
+  void mem_free_write(Order& o, uint32_t handle, uint64_t cycle);
+  void apply_slot_write(uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
+  void apply_repair(int table, uint32_t index, const uint32_t* data, int flags, uint64_t cycle);
+  bool check_raw_read(int table, uint32_t index, const uint32_t* data, bool forwarded, uint64_t cycle);
 
   void decide(Sent& s, uint64_t cycle);
   int predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* uncertain_rate, bool* uncertain_price);

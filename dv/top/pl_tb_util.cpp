@@ -177,6 +177,7 @@ const char* reason_name(int reason) {
     case RSN_TABLE_FULL: return "TABLE_FULL";
     case RSN_SELF_MATCH: return "SELF_MATCH";
     case RSN_SELF_MATCH_DEPTH: return "SELF_MATCH_DEPTH";
+    case RSN_MEMORY_ERROR: return "MEMORY_ERROR";
     default: return "?";
   }
 }
@@ -185,8 +186,8 @@ const char* cause_name(int cause) {
   static const char* names[] = {"NONE", "MANUAL_DESK", "MANUAL_SAFETY", "WDOG_PORT", "WDOG_DESK",
                                 "WDOG_SAFETY", "WDOG_DROPCOPY", "WDOG_ECHO", "WDOG_REFPRICE",
                                 "ECHO_MISMATCH", "ECHO_MISSING", "ECHO_EXTRA", "DC_UNKNOWN_TOKEN",
-                                "DC_FIELD_MISMATCH", "DC_OVERFILL", "DC_ACK_DEADLINE"};
-  return (cause >= 0 && cause < 16) ? names[cause] : "?";
+                                "DC_FIELD_MISMATCH", "DC_OVERFILL", "DC_ACK_DEADLINE", "MEMORY_ERROR"};
+  return (cause >= 0 && cause < 17) ? names[cause] : "?";
 }
 
 const char* type_name(int type) {
