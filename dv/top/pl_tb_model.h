@@ -237,6 +237,7 @@ class Model {
                        uint64_t cycle);
   void mem_place_trip(const TripRecord& record, uint64_t cycle);
   void mem_landed_unseen(uint64_t cycle);
+  void mem_catch_up_all(uint64_t cycle);
   void mem_count_range(int lane, int table, bool uncorrectable, uint64_t cycle, uint64_t* low, uint64_t* high) const;
   int mem_flips(int table, int lane, uint32_t index, bool* doubtful = nullptr);
   bool mem_free_listed(int lane, uint32_t handle) const;

@@ -338,7 +338,13 @@ void Model::mem_landed_unseen(uint64_t cycle) {
   uint64_t armed = mem.armed_cycle;
   mem.armed_cycle = 0;
   mem.write(table, lane, index, std::max<uint64_t>(cycle, 2), false);
-  if (MemWord* w = mem.find(table, lane, index)) w->written = armed + 2;
+  MemWord* w = mem.find(table, lane, index);
+  if (!w || table == MEM_FREE) return;
+  w->written = armed + 2;
+
+  // The unseen write was a lane pass of a message killed on egress, whose unwind may have read the word since
+  mem.counters[lane][table][w->flips == 2].add(armed + 2, false);
+  if (w->flips == 2 && !mem.held()) mem_pending_trips++;
 }
 
 void Model::mem_count_range(int lane, int table, bool uncorrectable, uint64_t cycle, uint64_t* low,
@@ -354,6 +360,48 @@ int Model::mem_flips(int table, int lane, uint32_t index, bool* doubtful) {
 
 bool Model::mem_free_listed(int lane, uint32_t handle) const {
   return lane_of(handle) == lane && !mem.lost_handles.count(handle);
+}
+
+// Every planted word catches up with the scrub and walk reads up to a cycle, before a counter read
+void Model::mem_catch_up_all(uint64_t cycle) {
+  std::vector<uint32_t> keys;
+  for (const auto& kv : mem.words) keys.push_back(kv.first);
+  for (uint32_t key : keys) {
+    int table = key >> 24, lane = (key >> 16) & 1;
+    uint32_t index = key & 0xFFFF;
+    if (table == MEM_FREE) continue;
+    MemWord* w = mem.find(table, lane, index);
+    if (!w) continue;
+    uint32_t h = 2 * index + uint32_t(lane);
+    bool free_entry = table == MEM_ENTRY && (!orders[h].allocated || orders[h].state == ORDER_FREE);
+    mem_scrub_catch_up(table, lane, index, *w, cycle, free_entry);
+  }
+}
+
+// A MEMORY_ERROR record of a read the ports do not show, taken from the event ring while the model has not yet
+// passed its cause cycle
+void Model::mem_place_trip(const TripRecord& record, uint64_t cycle) {
+  uint64_t cause = record.tod - tod_offset - 2;
+  if (!mem_pending_trips) {
+    report.fail(cycle, "MEMORY_ERROR record with detail 0x%08x, but the model knows of no unseen read that may have "
+                "met a double error (What an uncorrectable word does)", record.detail);
+    return;
+  }
+  mem_pending_trips--;
+  MemShadow::Record r;
+  r.cycle = cause;
+  int table = (record.detail >> 17) & 3, lane = (record.detail >> 16) & 1;
+  r.value = 1u << 31 | uint32_t(table) << 28 | uint32_t(lane) << 24 | (record.detail & 0x1FFF);
+  r.syndrome_known = false;
+  r.index_known = table != MEM_FREE;
+  mem.records.push_back(r);
+  Event e;
+  e.port = kScopeGlobal;
+  e.addr = CAUSE_MEMORY_ERROR;
+  e.data[0] = record.detail;
+  push_event(cause, EV_TRIP, e, 40);
+  report.info("[%8llu] model: MEMORY_ERROR of an unseen read placed in cycle %llu", (unsigned long long)cycle,
+              (unsigned long long)cause);
 }
 
 }  // namespace pl

@@ -37,6 +37,7 @@ bool syndrome_plausible(uint32_t syndrome, int table) {
 void Model::check_mem_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle) {
   addr &= 0xFFFC;
   const char* who = port == DESK ? "desk" : "safety";
+  mem_catch_up_all(cycle);
   bool hole = (addr > reg::INJECT_BITS && addr < reg::MEM_COUNT) ||
               (addr >= reg::MEM_COUNT && addr < reg::SCRUB_PASSES && (addr & 0x1F) >= 0x18) ||
               (addr >= reg::SCRUB_PASSES + 8 && addr < 0x1500);

@@ -1186,6 +1186,7 @@ std::vector<ScenarioEntry> all_scenarios() {
   smp_scenarios(list);
   throughput_scenarios(list);
   lane_scenarios(list);
+  ecc_scenarios(list);
   return list;
 }
 

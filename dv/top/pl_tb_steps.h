@@ -90,5 +90,6 @@ void kill_scenarios(std::vector<ScenarioEntry>& list);
 void smp_scenarios(std::vector<ScenarioEntry>& list);
 void throughput_scenarios(std::vector<ScenarioEntry>& list);
 void lane_scenarios(std::vector<ScenarioEntry>& list);
+void ecc_scenarios(std::vector<ScenarioEntry>& list);
 
 }  // namespace pl
