@@ -214,6 +214,7 @@ struct Options {
   bool wheel_off_on = false;
   int flood_slot = -1;
   uint32_t quota = 0;
+  bool scrub_pass = false;
 };
 
 // Error accounting shared by all checkers

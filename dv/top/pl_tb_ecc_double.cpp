@@ -65,7 +65,6 @@ void expect_recorded(Env& env, int table, int lane, uint32_t index, int syndrome
   uint32_t value = mem_error(env);
   uint32_t want = 1u << 31 | uint32_t(table) << 28 | uint32_t(lane) << 24 | (index & 0x1FFF);
   uint32_t mask = 0xFFFFFFFFu & ~(0x1FFu << 13);
-  if (table == MEM_FREE) mask &= ~0x1FFFu;
   if ((value & mask) != (want & mask))
     report.fail(env.cycle, "%s: MEM_ERROR reads 0x%08x, expected 0x%08x outside the syndrome", what, value, want);
   if (syndrome >= 0 && int((value >> 13) & 0x1FF) != syndrome)
@@ -77,8 +76,7 @@ void expect_recorded(Env& env, int table, int lane, uint32_t index, int syndrome
   if (trips.size() != trips_before + 1)
     report.fail(env.cycle, "%s: %zu MEMORY_ERROR records, expected %zu", what, trips.size(), trips_before + 1);
   else if (trips.back().scope != kScopeGlobal ||
-           (trips.back().detail & (table == MEM_FREE ? ~0x1FFFu : ~0u)) !=
-               (((index & 0x1FFF) | uint32_t(lane) << 16 | uint32_t(table) << 17) & (table == MEM_FREE ? ~0x1FFFu : ~0u)))
+           trips.back().detail != ((index & 0x1FFF) | uint32_t(lane) << 16 | uint32_t(table) << 17))
     report.fail(env.cycle, "%s: MEMORY_ERROR record names %s with detail 0x%08x", what,
                 scope_name(trips.back().scope).c_str(), trips.back().detail);
   else

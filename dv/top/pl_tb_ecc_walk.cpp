@@ -77,21 +77,17 @@ void scenario_ecc_walk(Env& env) {
                   e.cancel_pending ? "pending" : "clear", bad ? "none for the uncorrectable entry" : "a gate cancel");
   }
 
-  // The reset is refused with MEM_ERROR held, then repair, release, clear and reset
+  // The reset is refused with MEM_ERROR held. The desk repairs both words as they were, clears MEM_ERROR and
+  // resets global, then trips the order's account with cancel-on-kill so that a new walk cancels it
   two_key_reset(env, kScopeGlobal);
   expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "reset of global with MEM_ERROR held");
-  uint32_t data[8];
   env.model->settle(env.cycle);
   Order o = env.model->order_entry(h);
-  data[0] = o.price;
-  data[1] = o.qty;
-  data[2] = o.filled;
-  data[3] = o.new_price;
-  data[4] = o.new_qty;
-  data[5] = uint32_t(o.slot) | uint32_t(o.symbol) << 16;
-  data[6] = uint32_t(o.account) | uint32_t(o.port) << 8 | uint32_t(o.session) << 16 | uint32_t(o.side) << 20 |
-            uint32_t(ORDER_FINISHED) << 24;
-  data[7] = o.generation;
+  uint32_t data[8] = {o.price, o.qty, o.filled, o.new_price, o.new_qty,
+                      uint32_t(o.slot) | uint32_t(o.symbol) << 16,
+                      uint32_t(o.account) | uint32_t(o.port) << 8 | uint32_t(o.session) << 16 |
+                          uint32_t(o.side) << 20 | uint32_t(o.state) << 24 | uint32_t(o.request) << 26,
+                      o.generation};
   uint32_t cmd = repair_write(env, DESK, TABLE_ORDER, h, data);
   if (cmd & reg::CMD_ERROR) report.fail(env.cycle, "repair of entry %u refused: 0x%03x", h, cmd);
   const SlotState& sl = env.model->slot(bad_slot);
@@ -101,14 +97,29 @@ void scenario_ecc_walk(Env& env) {
   if (cmd & reg::CMD_ERROR) report.fail(env.cycle, "repair of slot %d refused: 0x%03x", bad_slot, cmd);
   expect_clean(env, TABLE_ORDER, h, "repaired entry");
   expect_clean(env, TABLE_SLOT, bad_slot, "repaired slot word");
-  if (!env.table_write(DESK, TABLE_ORDER, h, data))
-    report.fail(env.cycle, "release of the repaired entry %u refused", h);
   two_key_reset(env, kScopeGlobal);
   expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "reset of global after the repairs, before the clear");
   clear_mem_error(env);
   two_key_reset(env, kScopeGlobal);
   expect_scope(env, kScopeGlobal, SCOPE_CANCEL_ONLY, "reset of global after the clear");
   arm(env, kScopeGlobal);
+
+  int account = victim.intent.account;
+  env.write(DESK, reg::KILL_ACTION, 1u << (kScopeAccountBase + account));
+  env.write(DESK, reg::TRIP, uint32_t(scope_of_account(account)));
+  env.run(100);
+  wait_walk(env, 400000);
+  env.wait_quiet(8000);
+  env.model->settle(env.cycle);
+  if (!env.model->order_entry(h).cancel_pending)
+    report.fail(env.cycle, "the walk after the repair sent no gate cancel for handle %u", h);
+  dc_answer(env, ecc_record(DC_CANCELLED, victim, 0, 0, 1));
+  env.model->settle(env.cycle);
+  if (env.model->order_entry(h).state != ORDER_FREE)
+    report.fail(env.cycle, "handle %u not freed by the CANCELLED answer to its gate cancel", h);
+  two_key_reset(env, scope_of_account(account));
+  arm(env, scope_of_account(account));
+  env.write(DESK, reg::KILL_ACTION, 0);
   if (memory_records(env) != 1) report.fail(env.cycle, "MEMORY_ERROR records: %u, expected 1", memory_records(env));
   place(env, victim.port, victim.intent.slot, victim.intent.session, "order after the recovery");
   readback_slots(env, 64);

@@ -38,6 +38,7 @@ void usage() {
       "  --dropcopy=D        throughput: drop-copy stream full or idle\n"
       "  --sessions=S        throughput: random (each message) or port (port p on session p mod 4)\n"
       "  --layout-sizes      throughput: fit the tables of the layout build (64 slots, 32 handles a lane)\n"
+      "  --scrub-pass        throughput: time scrub passes of both lanes under the load and check their bound\n"
       "  --wheel-off-on      throughput: turn the wheel off and on, after its timers are linked, before measuring\n"
       "  --flood-slot=N      flood: the flooding port sends its orders on slot N only\n"
       "  --quota=N           flood: port quota written at bring-up\n"
@@ -85,6 +86,7 @@ int main(int argc, char** argv) {
     else if (option(a, "--dropcopy", &value)) opt.dropcopy = value;
     else if (option(a, "--sessions", &value)) opt.sessions = value;
     else if (!std::strcmp(a, "--layout-sizes")) opt.layout_sizes = true;
+    else if (!std::strcmp(a, "--scrub-pass")) opt.scrub_pass = true;
     else if (!std::strcmp(a, "--wheel-off-on")) opt.wheel_off_on = true;
     else if (option(a, "--flood-slot", &value)) opt.flood_slot = std::atoi(value.c_str());
     else if (option(a, "--quota", &value)) opt.quota = std::strtoul(value.c_str(), nullptr, 0);

@@ -2428,7 +2428,8 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   }
   if (!ok || over) {
     write_back();
-    if (slot_type) mem_meet(MEM_SLOT, lane, lane_index(o.slot), cycle, false, false);
+    if (slot_type && mem_meet(MEM_SLOT, lane, lane_index(o.slot), cycle, true, false) == MEM_CORRECTED)
+      mem.write(MEM_SLOT, lane, lane_index(o.slot), cycle, true);
     apply_trip(scope_of_account(o.account), ok ? CAUSE_DC_OVERFILL : CAUSE_DC_FIELD_MISMATCH, cycle, detail);
     return;
   }
@@ -2484,7 +2485,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
   bool slot_changed = slot_after.position != slot_before.position || slot_after.open_buy != slot_before.open_buy ||
                       slot_after.open_sell != slot_before.open_sell;
   int slot_word = MEM_CLEAN;
-  if (slot_changed || slot_type) slot_word = mem_meet(MEM_SLOT, lane, lane_index(slot_number), cycle, slot_changed, false);
+  if (slot_type) slot_word = mem_meet(MEM_SLOT, lane, lane_index(slot_number), cycle, true, false);
   if (slot_word == MEM_UNCORRECTABLE) slots[slot_number] = slot_before;
   else if (slot_changed || slot_word == MEM_CORRECTED) mem.write(MEM_SLOT, lane, lane_index(slot_number), cycle, true);
   mem.write(MEM_ENTRY, lane, local, cycle, true);

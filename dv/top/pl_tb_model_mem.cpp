@@ -75,8 +75,14 @@ void Model::mem_scrub_catch_up(int table, int lane, uint32_t index, MemWord& w, 
     return;
   }
   if (free_entry) return;
-  if (sure) mem.clean(table, lane, index);
-  else w.doubtful = true;
+
+  // An operation selected up to 4 cycles after the scrub read meets the word again before the write-back
+  if (sure) {
+    mem.counters[lane][table][0].add(from, false);
+    mem.clean(table, lane, index);
+  } else {
+    w.doubtful = true;
+  }
 }
 
 // An operation decided in cycle meets a word. With sure false it may not have read it.
@@ -220,10 +226,10 @@ void Model::mem_decision(const Sent& s, uint64_t cycle, int observed) {
     return;
   }
 
-  // Reads: an uncorrectable entry stops the slot read
-  int entry = reads_entry ? mem_meet(MEM_ENTRY, lane, lane_index(h), cycle, true, entry_free) : MEM_CLEAN;
-  int slot = reads_slot && entry != MEM_UNCORRECTABLE ? mem_meet(MEM_SLOT, lane, slot_index, cycle, true, false)
-                                                     : MEM_CLEAN;
+  // Reads, whatever the outcome. A replace reads its own slot even with a bad entry, and the slot word is the
+  // one recorded when both are uncorrectable
+  int slot = reads_slot ? mem_meet(MEM_SLOT, lane, slot_index, cycle, true, false) : int(MEM_CLEAN);
+  int entry = reads_entry ? mem_meet(MEM_ENTRY, lane, lane_index(h), cycle, true, entry_free) : int(MEM_CLEAN);
 
   if (observed == RSN_NONE) {
     if (m.type == MSG_NEW) {

@@ -139,6 +139,45 @@ void measure(Env& env, Load& load) {
   run_backlogged(env, kWindow, load);
 }
 
+// Times scrub passes of both lanes under the load, from SCRUB_PASSES polled on the safety port every 16 cycles.
+// A pass of P reads at the default interval must take at most P x 256 cycles plus 1 percent.
+void time_scrub_passes(Env& env, Load& load, uint32_t pass_reads) {
+  const uint64_t bound = uint64_t(pass_reads) * 256 * 101 / 100;
+  std::vector<uint64_t> steps[kLanes];
+  uint32_t last[kLanes] = {};
+  bool known = false;
+  uint64_t end = env.cycle + 4 * bound + 2000;
+  report.info("[%8llu] timing scrub passes of %u reads under the load, bound %llu cycles", (unsigned long long)env.cycle,
+              pass_reads, (unsigned long long)bound);
+  while (env.cycle < end && !env.hung && (steps[0].size() < 3 || steps[1].size() < 3)) {
+    auto lane0 = env.post_read(SAFETY, reg::SCRUB_PASSES);
+    auto lane1 = env.post_read(SAFETY, reg::SCRUB_PASSES + 4);
+    while (!(lane0->done && lane1->done) && !env.hung) run_backlogged(env, 1, load);
+    uint32_t now[kLanes] = {lane0->rdata, lane1->rdata};
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (known && now[lane] != last[lane]) steps[lane].push_back(env.cycle);
+      last[lane] = now[lane];
+    }
+    known = true;
+    run_backlogged(env, 16, load);
+  }
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (steps[lane].size() < 2) {
+      report.fail(env.cycle, "lane %d completed %zu scrub passes in %llu cycles under the load (Scrubbing)", lane,
+                  steps[lane].size(), (unsigned long long)(4 * bound + 2000));
+      continue;
+    }
+    for (size_t i = 1; i < steps[lane].size(); i++) {
+      uint64_t took = steps[lane][i] - steps[lane][i - 1];
+      report.info("lane %d scrub pass %zu: %llu cycles, bound %llu", lane, i, (unsigned long long)took,
+                  (unsigned long long)bound);
+      if (took > bound + 24)
+        report.fail(env.cycle, "lane %d scrub pass took %llu cycles, above %llu (Scrubbing)", lane,
+                    (unsigned long long)took, (unsigned long long)bound);
+    }
+  }
+}
+
 // Cycle in which the walk first reaches a timer's bucket after the timer's start. Tick k begins 256 k + 2 cycles
 // after reset release.
 uint64_t first_visit(const Env& env, const Timer& t) {
@@ -400,6 +439,7 @@ void scenario_throughput(Env& env) {
     load.sent = [&](int, int id) { layout.sent(id); };
     load.record = [&](DcRecord* r) { return layout.record(r); };
     measure(env, load);
+    if (env.opt.scrub_pass) time_scrub_passes(env, load, 32);
   } else if (orders) {
     if (env.opt.wheel_off_on) {
       if (!lead_answered(env, place_lead(env, counter, 16, 16))) return;

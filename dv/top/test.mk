@@ -182,11 +182,23 @@ TOP_TESTS := \
   lane-free-gap@--scenario=lane-free-gap~--seed=144~+verilator+seed+144 \
   lane-walk-report@--scenario=lane-walk-report~--seed=145~+verilator+seed+145 \
   lane-two-trips-scope@--scenario=lane-two-trips-scope~--seed=146~+verilator+seed+146 \
-  lane-unwind-block@--scenario=lane-unwind-block~--seed=147~+verilator+seed+147
+  lane-unwind-block@--scenario=lane-unwind-block~--seed=147~+verilator+seed+147 \
+  ecc-registers@--scenario=ecc-registers~--seed=201~+verilator+seed+201 \
+  ecc-saturate@--scenario=ecc-saturate~--seed=202~+verilator+seed+202 \
+  ecc-single@--scenario=ecc-single~--seed=203~+verilator+seed+203 \
+  ecc-double@--scenario=ecc-double~--seed=204~+verilator+seed+204 \
+  ecc-free-entry@--scenario=ecc-free-entry~--seed=205~+verilator+seed+205 \
+  ecc-walk@--scenario=ecc-walk~--seed=206~+verilator+seed+206 \
+  ecc-unwind@--scenario=ecc-unwind~--seed=207~+verilator+seed+207 \
+  ecc-scrub-off@--scenario=ecc-scrub-off~--seed=208~+verilator+seed+208 \
+  ecc-random-1@--scenario=ecc-random~--seed=211~--cycles=30000~+verilator+seed+211 \
+  ecc-random-2@--scenario=ecc-random~--seed=212~--cycles=30000~+verilator+seed+212 \
+  ecc-random-3@--scenario=ecc-random~--seed=213~--cycles=30000~--load=0.06~+verilator+seed+213~--no-backpressure
 
 # Tests on the harness at the layout sizes
 TOP_LAYOUT_TESTS := \
-  throughput-layout@--scenario=throughput~--mac=100g~--mix=cancels~--layout-sizes~--sessions=port~--seed=107~+verilator+seed+107
+  throughput-layout@--scenario=throughput~--mac=100g~--mix=cancels~--layout-sizes~--sessions=port~--seed=107~+verilator+seed+107 \
+  ecc-scrub-pass-layout@--scenario=throughput~--mac=100g~--mix=orders~--layout-sizes~--sessions=port~--scrub-pass~--seed=109~+verilator+seed+109
 
 TESTS += $(foreach t,$(TOP_TESTS) $(TOP_LAYOUT_TESTS),test-top-$(firstword $(subst @, ,$(t))))
 COVERAGE_SKIP += $(foreach t,$(TOP_LAYOUT_TESTS),test-top-$(firstword $(subst @, ,$(t))))
