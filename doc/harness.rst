@@ -346,6 +346,34 @@ lane-unwind-block    Four orders of lane 0 held on a session are killed by a
                      the first is planned from the marking measured before. A
                      round with no order planned inside is repeated, up to
                      three times. Handles, notionals and ladders are read back
+ecc-registers        Reset values, access types and unmapped holes of the
+                     memory protection registers, repairs that must be
+                     refused, and the values after a second reset
+ecc-saturate         MEM_COUNT written 0xFFFFFFFE, then three corrected and
+                     three uncorrectable slot words: both read 0xFFFFFFFF
+ecc-single           Single flips at the first, middle and last data bit and
+                     the first and last check bit of slot words, entries and
+                     free-list words, each read by one kind of operation,
+                     described below
+ecc-double           A double flip met by each kind of strategy message, a
+                     fill, a slot table write, a release, a table read and a
+                     new order that pops the free list, each followed by the
+                     repair and recovery
+ecc-free-entry       A single flip in a free entry at the head of the free
+                     list, read by a walk read and a scrub read, then a new
+                     order that takes the handle with a stale-token record
+                     decided in the next cycle
+ecc-walk             Double flips in a live entry and a slot word under a
+                     cancel-on-kill walk of global, then repairs, the
+                     refused and the accepted reset of global, and a new walk
+                     that cancels the repaired order
+ecc-unwind           A new order killed on egress and a CANCELLED record on a
+                     slot word with a double flip, then the entry, the port
+                     count, the notional and the ladder
+ecc-scrub-off        40,000 cycles at SCRUB_INTERVAL 0 with a flipped word,
+                     then scrubbing at interval 1 corrects it
+ecc-random           Random traffic with single flips planted in live slot
+                     words and entries of both lanes, described below
 ==================== ==========================================================
 
 Four of the tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset,
@@ -719,6 +747,43 @@ Only the first of these selects sees the new value. Both tests take the
 distance reached from the decision stamps and the ``bvalid`` cycle, try a
 case up to three times, and fail when a distance or offset is never reached.
 
+Memory protection runs
+----------------------
+
+The memory protection tests plant errors through INJECT_INDEX and INJECT_BITS
+alone, and each checks that the register has disarmed once the word's next
+write has come. Each case reads all twelve MEM_COUNT counters before and after
+the operation under test and fails unless exactly the counter named by the
+specification rose, by exactly the count it gives. A word is shown clean by
+two table reads that leave every counter as it was. Except where a case needs
+the scrubber, SCRUB_INTERVAL is written 0 at bring-up, and a scrub case then
+runs the scrubber at interval 1 until the counter moves.
+
+In ecc-single a slot word is planted by a slot table write, an entry by an
+ACK record and a free-list word by the push of an exchange reject. An unwind
+or a missed-deadline report must be the first reader of its word, so the flip
+lands on the write of the message's own lane pass instead, and the port or
+account is then tripped or left to expire. A walk read is made by a
+cancel-on-kill trip of the order's account. The free-list cases take the same
+handle back five times in lane 0, where it is the only free handle.
+
+A double flip is planted in two check bits where the case checks the syndrome,
+because the syndrome of two check bits is known without the matrix. The
+MEM_ERROR value, ``STATUS[5]`` and one new MEMORY_ERROR record naming the word
+are checked after every case. The free-list case expects RAM address 0, the
+first push of its lane since reset.
+
+The ecc-random tests plant one flip at a time, at a random codeword bit of a
+traded slot word or of a live order's entry, and wait up to 2,000 cycles for
+it to land, with scrubbing at its default interval. Once the traffic has
+drained, every planted word that is not a free entry must read back clean.
+
+The scrub pass is timed by ecc-scrub-pass-layout, which runs the layout
+throughput scenario with ``--scrub-pass``. After its measured window it keeps
+the traffic going and polls SCRUB_PASSES of both lanes on the safety port
+every 16 cycles. Each pass of 32 reads must take at most 32 x 256 cycles plus
+1 percent (8,273 cycles), with 24 cycles added for the polling.
+
 What the model checks
 =====================
 
@@ -1027,6 +1092,53 @@ message's own KILLED reject and accepts the outcome only if that reject is
 stamped in the cycle a scope of the message had just closed, because only then
 can it come from egress. The run prints how many outcomes were explained in
 this way.
+
+Memory protection
+-----------------
+
+The model keeps the flipped codeword bits of every word that an injection has
+planted, keyed by table, lane and local index (for the free list, by the
+handle pushed). Every other word is clean. An armed injection lands on the
+first write of the word it names whose decision is at least 2 cycles after
+the INJECT_BITS write's handshake. A write is every change an operation
+commits to the word and every write-back of a word it met corrected, as the
+specification's table of words read gives. A single flip is counted at each
+read and left clean by the write-back, except in a free entry. A double flip
+gives the outcome of its operation kind and is counted, and the first raises
+the MEMORY_ERROR trip on global and the MEM_ERROR record, with the syndrome
+known when both bits are check bits and otherwise checked to be non-zero and
+of even weight.
+
+MEM_COUNT is checked as a range. A count the model is sure of must show in a
+read 11 cycles after its decision, and any count up to the read may show.
+MEM_ERROR and ``STATUS[5]`` may show any value they held in the 16 cycles
+before the read. A table read of an uncorrectable word must end with the
+error and memory error bits, and its fields may differ from the model's in at
+most the flipped data bits, exactly that many when the model knows every
+field of the entry.
+
+The model cannot see some reads, and bounds them instead:
+
+* A scrub read falls due every SCRUB_INTERVAL cycles from initialization
+  done, which the model places 4,099 cycles after reset release at full size
+  and 259 at the layout sizes. The model takes each read to wait up to 64
+  cycles once offered, and with an interval of 65 or less, where reads can be
+  dropped, one read per interval plus 65 cycles. Reads inside these bounds
+  count as possible, and those surely inside them as sure.
+* The walk's reads are not followed, so while a walk runs the counter of an
+  entry with a flip has no upper bound.
+* A message killed on egress passed its lane and was unwound unseen. Its words
+  may have been read twice, and an injection armed for them may have landed.
+  The model learns of such a landing from an INJECT_BITS read that finds the
+  register disarmed, and then expects the unwind to have read the word.
+* A MEMORY_ERROR raised by an unwind or a discarded report is placed over the
+  cycles the unwind or the report can take. One raised by a scrub read or an
+  unseen unwind after an unseen landing is placed by the test from the event
+  ring.
+* Which free-list word a new order pops is known only when its lane holds one
+  free handle. With more, a MEMORY_ERROR or a pass are both accepted while any
+  of their words holds a double flip, and the free-list tests keep one free
+  handle.
 
 Event ring
 ----------

@@ -130,6 +130,39 @@ KILLED (egress)  test-top-kill-bound           cover_reject_killed_on_egress
 Drop at write    test-top-kill-global          cover_egress_drop_at_write
 ================ ============================= ========================================
 
+Memory protection
+=================
+
+The memory protection tests are described in the harness guide. Cover points
+of the memory protection units are listed with their modules above.
+
+================================================= ===============================
+Feature                                           Test
+================================================= ===============================
+Single flip in a slot word, read by a new order,  test-top-ecc-single
+replace, fill, unwind, table read and scrub read
+Single flip in an entry, read by a cancel,        test-top-ecc-single
+replace, fill, unwind, report, walk read, table
+read and scrub read
+Single flip in a free-list word, popped           test-top-ecc-single
+Corrected free entry not written back over a new  test-top-ecc-free-entry
+allocation
+MEMORY_ERROR reject of new orders, replaces and   test-top-ecc-double
+cancels, on a slot word, an entry and the free
+list
+Record discarded for its entry, applied beside    test-top-ecc-double
+its slot word
+Slot write and release refused, raw table read    test-top-ecc-double
+Walk over an uncorrectable entry, repair and      test-top-ecc-walk
+recovery of global
+Unwind and record on an uncorrectable slot word   test-top-ecc-unwind
+Counters at saturation, desk-written              test-top-ecc-saturate
+Register reset values, types and holes            test-top-ecc-registers
+Scrubbing off                                     test-top-ecc-scrub-off
+Scrub pass within its bound under full load       test-top-ecc-scrub-pass-layout
+Injection into live words under traffic           test-top-ecc-random-1 to 3
+================================================= ===============================
+
 Trip causes, scopes and actions
 ===============================
 
