@@ -176,15 +176,16 @@ void entry_cases(Env& env, int* round) {
       } else if (k == 2) {
         dc_answer(env, ecc_record(DC_FILL, order, 2, 2));
       } else if (k == 5) {
-        uint32_t action = 1u << (kScopeAccountBase + account);
-        env.write(DESK, reg::KILL_ACTION, action);
+        int scope = scope_of_account(account);
+        uint32_t action_addr = reg::KILL_ACTION + (scope >= 32 ? 4 : 0);
+        env.write(DESK, action_addr, 1u << (scope % 32));
         env.write(DESK, reg::TRIP, uint32_t(scope_of_account(account)));
         env.run(200);
         wait_walk(env, 200000);
         env.wait_quiet(8000);
         two_key_reset(env, scope_of_account(account));
         arm(env, scope_of_account(account));
-        env.write(DESK, reg::KILL_ACTION, 0);
+        env.write(DESK, action_addr, 0);
       } else if (k == 6) {
         uint32_t data[8];
         ecc_table_read(env, TABLE_ORDER, h, data);

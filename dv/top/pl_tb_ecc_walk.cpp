@@ -105,7 +105,10 @@ void scenario_ecc_walk(Env& env) {
   arm(env, kScopeGlobal);
 
   int account = victim.intent.account;
-  env.write(DESK, reg::KILL_ACTION, 1u << (kScopeAccountBase + account));
+  int scope = scope_of_account(account);
+  uint32_t action_addr = reg::KILL_ACTION + (scope >= 32 ? 4 : 0);
+  uint32_t kept = scope >= 32 ? 1u << (kScopeGlobal - 32) : 0;
+  env.write(DESK, action_addr, kept | 1u << (scope % 32));
   env.write(DESK, reg::TRIP, uint32_t(scope_of_account(account)));
   env.run(100);
   wait_walk(env, 400000);
@@ -119,7 +122,7 @@ void scenario_ecc_walk(Env& env) {
     report.fail(env.cycle, "handle %u not freed by the CANCELLED answer to its gate cancel", h);
   two_key_reset(env, scope_of_account(account));
   arm(env, scope_of_account(account));
-  env.write(DESK, reg::KILL_ACTION, 0);
+  env.write(DESK, action_addr, kept);
   if (memory_records(env) != 1) report.fail(env.cycle, "MEMORY_ERROR records: %u, expected 1", memory_records(env));
   place(env, victim.port, victim.intent.slot, victim.intent.session, "order after the recovery");
   readback_slots(env, 64);
