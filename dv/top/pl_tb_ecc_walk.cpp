@@ -171,9 +171,18 @@ void scenario_ecc_unwind(Env& env) {
   readback_order(env, token_handle(resting.rsp.token));
   readback_slots(env, 0);
   readback_ladder(env, slot_symbol(slot), 0);
+  // The slot word still holds the killed order's quantity, which the model never saw, so only the status is checked
   uint32_t data[8];
-  uint32_t cmd = ecc_table_read(env, TABLE_SLOT, slot, data);
-  if (!(cmd & reg::CMD_MEM_ERROR)) report.fail(env.cycle, "slot %d reads without the memory error bit", slot);
+  env.table_read(DESK, TABLE_SLOT, slot, data);
+  bool forwarded = false;
+  env.model->settle(env.cycle);
+  env.model->mem_table_result(TABLE_SLOT, slot, env.cycle, &forwarded);
+  uint32_t cmd = env.last_table_cmd;
+  if ((cmd & (reg::CMD_ERROR | reg::CMD_MEM_ERROR)) != (reg::CMD_ERROR | reg::CMD_MEM_ERROR))
+    report.fail(env.cycle, "slot %d read ended with TABLE_CMD 0x%03x, expected error and memory error", slot, cmd);
+  if (data[3] != 35)
+    report.fail(env.cycle, "slot %d raw open_buy %u, expected 35: the resting 10 and the killed order's 25, which "
+                "neither the unwind nor the CANCELLED record may remove from the bad word", slot, data[3]);
   clear_mem_error(env);
   two_key_reset(env, kScopeGlobal);
   arm(env, kScopeGlobal);

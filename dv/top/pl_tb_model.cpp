@@ -2539,6 +2539,7 @@ void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
   if (mem_flips(MEM_ENTRY, lane_of(token_handle(token)), lane_index(token_handle(token))) == 2)
     report.fail(cycle, "gate cancel for handle %u, whose entry holds a double error, so the walk must discard its read "
                 "(What an uncorrectable word does)", token_handle(token));
+  mem_meet(MEM_ENTRY, lane_of(token_handle(token)), lane_index(token_handle(token)), cycle, true, false);
   mem.write(MEM_ENTRY, lane_of(token_handle(token)), lane_index(token_handle(token)), cycle, true);
   bool in_scope = walked[scope_of_port(o.port)] || walked[scope_of_account(o.account)] ||
                   walked[scope_of_session(o.session)] || walked[kScopeGlobal];

@@ -401,11 +401,16 @@ void Model::mem_place_trip(const TripRecord& record, uint64_t cycle) {
   r.syndrome_known = false;
   r.index_known = table != MEM_FREE;
   mem.records.push_back(r);
-  Event e;
-  e.port = kScopeGlobal;
-  e.addr = CAUSE_MEMORY_ERROR;
-  e.data[0] = record.detail;
-  push_event(cause, EV_TRIP, e, 40);
+  // The test reads the ring only once the model has settled, so a cycle already passed takes the trip late
+  if (cause < processed_until) {
+    apply_trip(kScopeGlobal, CAUSE_MEMORY_ERROR, cause, record.detail);
+  } else {
+    Event e;
+    e.port = kScopeGlobal;
+    e.addr = CAUSE_MEMORY_ERROR;
+    e.data[0] = record.detail;
+    push_event(cause, EV_TRIP, e, 40);
+  }
   report.info("[%8llu] model: MEMORY_ERROR of an unseen read placed in cycle %llu", (unsigned long long)cycle,
               (unsigned long long)cause);
 }
