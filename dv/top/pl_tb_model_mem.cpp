@@ -311,8 +311,9 @@ void Model::mem_config(uint32_t addr, uint32_t data, uint64_t cycle) {
   if (addr == reg::SCRUB_INTERVAL) {
     mem.set_interval(data, cycle + 1);
   } else if (addr == reg::MEM_ERROR_CLEAR) {
+    // Keys are timed by their handshake too, and a key in the clear's cycle finds the cause cleared
     MemShadow::Record r;
-    r.cycle = cycle + 1;
+    r.cycle = cycle;
     mem.records.push_back(r);
   } else if (addr == reg::INJECT_INDEX) {
     mem.inject_index = data & 0x30011FFFu;
