@@ -32,3 +32,26 @@ bind pl_lane pl_lane_pair_cover u_pair_cover (
     .wheel_lane_report_valid(wheel_lane_report_valid),
     .lane_wheel_report_take (lane_wheel_report_take)
 );
+
+bind pl_lane_core pl_lane_mem_cover u_mem_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .valid_s7       (valid_q[7]),
+    .op_s7          (op_q[7]),
+    .mem_event_valid(lane_mem_event_valid),
+    .mem_event      (lane_mem_event),
+    .entry_fixed_s6 (mem_lane_entry_fixed_s6),
+    .entry_free_s6  (u_commit.result_s6_q.entry_before.state == ORDER_FREE),
+    .inject         (lane_inject),
+    .inject_done    (lane_inject_done)
+);
+
+bind pl_lane pl_lane_scrub_cover u_scrub_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .seq_lane_valid_s0(seq_lane_valid_s0),
+    .seq_lane_op_s0   (seq_lane_op_s0),
+    .scrub_take       (u_sequencer.pick[u_sequencer.CAND_SCRUB+:NUM_LANES]),
+    .scrub_urgent     (u_sequencer.scrub_urgent),
+    .scrub_pass       (lane_mem_scrub_pass)
+);
