@@ -15,6 +15,7 @@ rtl/lane/checkers/pl_ack_wheel_checker.sv
 rtl/lane/checkers/pl_ack_wheel_binds.sv
 rtl/lane/checkers/pl_lane_cover.sv
 rtl/lane/checkers/pl_lane_pair_cover.sv
+rtl/lane/checkers/pl_lane_mem_cover.sv
 rtl/lane/checkers/pl_lane_cover_binds.sv
 rtl/lane/checkers/pl_smp_checker.sv
 rtl/lane/checkers/pl_smp_binds.sv
