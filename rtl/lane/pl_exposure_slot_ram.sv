@@ -152,6 +152,9 @@ module pl_exposure_slot_ram
       .uncorrectable(ram_exp_read_uncorrectable)
   );
 
-  assign ram_exp_read_syndrome = SYNDROME_W'(read_syndrome);
+  always_comb begin
+    ram_exp_read_syndrome = '0;
+    ram_exp_read_syndrome[CHECK_W-1:0] = read_syndrome;
+  end
 
 endmodule
