@@ -1,3 +1,4 @@
+rtl/lane/checkers/pl_secded_model.sv
 rtl/lane/checkers/pl_lane_checker.sv
 rtl/lane/checkers/pl_lane_core_checker.sv
 rtl/lane/checkers/pl_lane_pair_checker.sv

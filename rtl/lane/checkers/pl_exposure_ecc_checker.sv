@@ -43,7 +43,7 @@ module pl_exposure_ecc_checker
   logic                         stored_uncorrectable;
 
   // Decode every word as it is written
-  pl_secded_dec #(
+  pl_secded_model #(
       .DATA_W(DATA_W)
   ) u_written (
       .data         (ram_write_word[DATA_W-1:0]),
@@ -83,7 +83,7 @@ module pl_exposure_ecc_checker
   assign stored_s6 = (ram_write_enable && ram_write_addr == addr_s6) ? ram_write_word :
       shadow_q[addr_s6];
 
-  pl_secded_dec #(
+  pl_secded_model #(
       .DATA_W(DATA_W)
   ) u_stored (
       .data         (stored_s6[DATA_W-1:0]),
@@ -105,7 +105,7 @@ module pl_exposure_ecc_checker
 
   // The syndrome is the stored word's, or 0 for a word taken from a write in flight
   assert property (@(posedge clk) disable iff (!rst_n) valid_s6_q && !repair_s6 |->
-      syndrome_s6 == '0 || syndrome_s6 == SYNDROME_W'(stored_syndrome))
+      syndrome_s6 == '0 || syndrome_s6[CHECK_W-1:0] == stored_syndrome)
   else $error("pl_exposure_ecc_checker: syndrome differs from the stored word");
 
   assert property (@(posedge clk) disable iff (!rst_n) !corrected_s6 && !uncorrectable_s6 |->

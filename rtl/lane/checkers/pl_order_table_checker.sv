@@ -114,7 +114,7 @@ module pl_order_table_checker
   logic [ENTRY_CODE_W-ENTRY_W-1:0] entry_syndrome;
   logic [  FREE_CODE_W-FREE_W-1:0] free_syndrome;
 
-  pl_secded_dec #(
+  pl_secded_model #(
       .DATA_W(ENTRY_W)
   ) u_entry_check (
       .data         (entry_code_s7[ENTRY_W-1:0]),
@@ -125,7 +125,7 @@ module pl_order_table_checker
       .uncorrectable()
   );
 
-  pl_secded_dec #(
+  pl_secded_model #(
       .DATA_W(FREE_W)
   ) u_free_check (
       .data         (free_code_s7[FREE_W-1:0]),

@@ -623,7 +623,7 @@ module pl_pair_sequencer_checker
 
     assert property (@(posedge clk) disable iff (!rst_n)
         took && scrub.last && pass_steady_q && cfg_seq_scrub_interval == pass_interval_q &&
-        32'(pass_interval_q) >= SCRUB_TIMED_INTERVAL |->
+        pass_interval_q >= SCRUB_TIMED_INTERVAL |->
         100 * pass_cycles_q <= 101 * 64'(SCRUB_READS) * 64'(pass_interval_q))
     else $error("pl_pair_sequencer_checker: scrub pass took longer than its bound");
   end
