@@ -3848,6 +3848,11 @@ init_done                       in    1                 Initialization done
 cfg_seq_smp_accounts            in    32                SMP_ACCOUNTS, sampled
                                                         into each message's
                                                         participation bit
+cfg_seq_scrub_interval          in    32                SCRUB_INTERVAL
+lane_seq_fresh_count            in    2 x 14            Never-used counter of
+                                                        each lane, which bounds
+                                                        the entries a scrub
+                                                        read names
 dc_seq_valid_s0,                in    1, pl_dc_rec_t    Drop-copy record due
 dc_seq_record_s0                                        this cycle. It goes
                                                         to the lane of its
@@ -3883,8 +3888,14 @@ seq_table_take, seq_walk_take,                          two bits of
 seq_wheel_take, lane_arb_pop                            ``lane_arb_pop``
 =============================== ===== ================= ======================
 
-The sequencer also has ``clk`` and ``rst_n``. It keeps the phase of the even
-cycles of `Selection`_ itself, in a flop that reads 0 in every even cycle.
+The sequencer also has ``clk`` and ``rst_n``, and the parameters SLOT_DEPTH
+and HANDLE_DEPTH, which set the length of a scrub pass. It keeps the phase of
+the even cycles of `Selection`_ itself, in a flop that reads 0 in every even
+cycle, and the two scrubbers of `Scrubbing`_. A scrub read leaves as an
+operation of source scrub, naming handle 2 *i* + *L* when it reads an entry,
+and carrying its slot's local index and a flag on the last read of a pass.
+``lane_seq_busy_valid`` leaves scrub reads out, because nothing waits for
+them.
 
 The unit testbench checks every selection against the rules of `Selection`_,
 `Operations on one handle`_ and `Pairing`_, and every source against its
@@ -3926,6 +3937,21 @@ lane_exp_fill_s3                in    32              Fill quantity, 0 unless
 lane_exp_long_limit_s3          in    32              WRITE: new long limit
 lane_exp_short_limit_s3         in    32              WRITE: new short limit
 lane_exp_position_s3            in    32              WRITE: new position
+lane_exp_repair_s3              in    1               WRITE: a repair, which
+                                                      writes the two fields
+                                                      below as well and reads
+                                                      nothing
+lane_exp_open_buy_s3,           in    32, 32          Repair: new held buy and
+lane_exp_open_sell_s3                                 sell quantities
+lane_exp_inject                 in    pl_inject_t     Injection register
+exp_lane_inject_done            out   1               The flipped word is
+                                                      written this cycle
+exp_lane_corrected_s6,          out   1, 1, 9         Cycle *t* + 3: the
+exp_lane_uncorrectable_s6,                            status of the slot word
+exp_lane_syndrome_s6                                  the request uses, and
+                                                      the syndrome of a read
+                                                      from the RAM (0 for a
+                                                      forwarded word)
 exp_lane_owner_ok_s6            out   1               Cycle *t* + 3: the
                                                       slot's account and
                                                       symbol equal the
@@ -3949,7 +3975,10 @@ The operations are:
   ``open_sell``.
 
 A commit of CHECK or APPLY adds ``dq`` to the side's open quantity and moves
-the position by the fill (up for a buy, down for a sell).
+the position by the fill (up for a buy, down for a sell). A request whose
+slot word is corrected writes it back in its commit cycle, whether or not it
+commits, and a request whose word is uncorrectable writes nothing, whatever
+its commit input says. The parameter LANE names the lane for injection.
 
 The driver presents at most one request per cycle, leaves the cycle after a
 WRITE empty, gives every request its commit exactly 4 cycles later (a WRITE
@@ -3963,7 +3992,10 @@ Shared unit
 
 The shared unit (``pl_lane_shared``) holds what both lanes change: the
 account open notionals, with the held-notional multipliers and the
-ACCOUNT_LIMIT check, and the port and account rate buckets. It has one port
+ACCOUNT_LIMIT check, and the port and account rate buckets. It holds no
+protected word. A record or unwind whose slot word is uncorrectable still
+commits here, so its shared changes apply while the exposure unit leaves the
+slot word. It has one port
 per lane, and element *L* of every per-lane signal carries lane *L*'s
 operation of that cycle. Cycle *t* is again the cycle of the S3 request.
 
