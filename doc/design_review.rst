@@ -28,7 +28,12 @@ model's lane-counter check after that. Rows EW-3 and EW-4 come from a review
 of the plan for bucket laps in the ack-deadline wheel, before its RTL was
 written, rows LAP-1 to LAP-7 from a review of its specification by concrete
 cases, and row LAP-8 from the wheel testbench's cycle model once the RTL was
-built. The last column names the test or run that covers each row.
+built. Rows EW-1, EW-2 and EW-5 come from a review of the plan for ECC with
+scrubbing on the order and position tables, before its RTL was written, and
+rows ER-1 to ER-19 from a review of its specification by concrete cases, all
+settled in the specification before the RTL was merged. Rows ER-2 and ER-11
+are limits that the specification now states, not changes. The last column
+names the test or run that covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -986,3 +991,174 @@ built. The last column names the test or run that covers each row.
        is removed at the head once both have gone, which delays the next
        start. The RTL is unchanged.
      - test-top-lane-counters
+   * - EW-1
+     - A walk read of free handle h was selected in lane 0 one cycle after a
+       new order, and h headed the free list with a single-bit error in its
+       entry. The read corrected the old free word, the new order took h and
+       wrote its live entry, and one cycle later the read's commit wrote the
+       old free word over it. The order's ack then named an unknown token and
+       tripped its scope, and its holds were never released.
+     - High
+     - Only entries read as not free are written back. A free entry is
+       rewritten whole by its next allocation, and a read of a handle being
+       allocated by one of the 4 operations ahead ignores its result.
+     - test-top-ecc-free-entry, test-lane-ecc
+   * - EW-2
+     - A double-bit error in a live entry could not be repaired: the order
+       table took only the release command and a slot write keeps the
+       read-only fields, so both read the bad word and changed nothing. Every
+       scrub pass and every cancel-on-kill walk pass met the word again and
+       tripped again, so the walk restarted for ever and only ``rst_n``
+       recovered the gate.
+     - High
+     - A repair write writes a whole slot word or entry from TABLE_DATA and
+       reads nothing. The MEMORY_ERROR cause stays set after the first error
+       and later errors only count until the desk clears MEM_ERROR. A
+       discarded walk read counts as walked. Injection flips the next write
+       of a word by any operation.
+     - test-top-ecc-walk, test-control-seed1
+   * - EW-5
+     - A killed new order's unwind met a slot word with a double-bit error
+       and was discarded whole, so the entry stayed live with its request
+       outstanding and no timer, holding its handle, port count, notional and
+       a self-match level until reset.
+     - Medium
+     - A record or unwind whose entry is good and whose slot word is not
+       applies every change outside the slot word and leaves the slot to the
+       desk's repair write.
+     - test-top-ecc-unwind, test-lane-ecc, test-exposure-directed
+   * - ER-1
+     - Arming an injection at bit 40 of a slot word, or reading MEM_ERROR's
+       syndrome, had no predicted outcome: the specification gave neither the
+       fields of the stored words nor the check matrix.
+     - High
+     - The specification gives the data-bit range of every field of the
+       three words and the rule that fixes every column of the matrix, and a
+       raw table read places each field at its table position.
+     - test-top-ecc-single, test-top-ecc-double, formal-secded
+   * - ER-2
+     - A new order killed on egress whose unwind was discarded for a bad
+       entry left its notional on the account. A repair and a release cannot
+       return it, because a release needs a finished entry and the account
+       notional is read only.
+     - High
+     - The specification states that a repair writes only the word, that an
+       entry must be written back as it was so that the order's own records
+       finish it, and that held values no record releases stay held until
+       reset, which errs towards rejecting orders. Not changed in the RTL.
+     - Stated limit
+   * - ER-3
+     - A repaired entry whose request timer was still linked could be
+       released, and the old timer then expired against the next order on
+       the handle. A report discarded for a bad entry left its request never
+       timed again.
+     - Medium
+     - The desk repairs an entry with its requests pending or expired as
+       before, and writes a request whose deadline has passed as expired.
+     - test-top-ecc-walk
+   * - ER-4
+     - A scrub read held its handle for 4 cycles, so a cancel, replace,
+       table command or report on that handle came later than a model could
+       predict, in every run.
+     - High
+     - No operation waits for a scrub read. An operation 1 to 4 cycles behind
+       one meets the same word and writes back the same correction after it.
+     - test-top-ecc-random-1 to -3, test-lane-scrub
+   * - ER-5
+     - With SCRUB_INTERVAL lowered below the running count, an equality
+       compare would have stopped scrubbing for 2^32 cycles.
+     - High
+     - The count is compared with at least the interval, so a lowered
+       interval takes effect at once. The counter keeps running across
+       interval writes.
+     - test-pair-sequencer-scrub
+   * - ER-6
+     - Which operation kinds read and write each protected word was given by
+       effect, so the write that takes an armed injection was not
+       predictable.
+     - Medium
+     - A table gives the words read by every operation kind, and a word is
+       written exactly when its operation commits a change to it or met it
+       corrected.
+     - test-top-ecc-single
+   * - ER-7
+     - The free list's order and push cycle were unspecified, so the order
+       that meets a bad free-list word could not be predicted.
+     - Medium
+     - The free list is first in, first out, each handle stored in the cycle
+       after its freeing decision at the address of its push count.
+     - test-top-ecc-double, test-lane-ecc
+   * - ER-8
+     - The kill bound text gave c + 4 for lane causes, whose first blocked
+       cycle is c + 3, and did not say how MEMORY_ERROR is timed.
+     - Medium
+     - Lane causes are drop-copy anomalies and missed deadlines. MEMORY_ERROR
+       is timed as the causes outside the lanes, blocked from c + 4.
+     - test-control-kill-seed1, test-top-ecc-double
+   * - ER-9
+     - A MEM_ERROR clear beside a new error, a reset key in the clear's
+       cycle and an arming write beside a flip had no stated outcome.
+     - Medium
+     - The clear applies first and the new word is recorded, the key may
+       complete the reset, and the arming write is lost.
+     - test-control-seed1, test-control-seed2
+   * - ER-10
+     - A scrub read or replace meeting two uncorrectable words had no rule
+       for the word recorded.
+     - Medium
+     - Both count and the slot word is recorded.
+     - test-lane-ecc
+   * - ER-11
+     - Free entries and free-list words are never cleaned, so a single-bit
+       error in one stays until its handle is allocated.
+     - Medium
+     - Kept, because a free entry is written back only at its allocation
+       (EW-1). The specification now says so.
+     - Stated limit
+   * - ER-12
+     - A walk read of a bad live entry counted as walked, so the walk
+       completed while that order was still live at the exchange.
+     - High
+     - The specification gives the recovery: find the bad words by table
+       reads, repair them, trip a scope of the order with cancel-on-kill so
+       that a new walk cancels it, then clear MEM_ERROR and reset global.
+     - test-top-ecc-walk
+   * - ER-13
+     - The unit interfaces of the pair sequencer, exposure unit and shared
+       unit did not show scrub reads, repairs or error status.
+     - Medium
+     - The unit interface tables name the new signals.
+     - test-pair-sequencer-scrub, test-exposure-directed
+   * - ER-14
+     - Entry forwarding between two drop-copy records 4 cycles apart was not
+       listed, so a model would expect a non-zero syndrome there.
+     - Low
+     - Listed.
+     - test-lane-ecc
+   * - ER-15
+     - A burst of reports and walk reads, or records every 4 cycles on the
+       scrub's handle, can hold an urgent scrub read.
+     - Low
+     - The pass bound is stated for strategy and drop-copy load, and the
+       exceptions are named.
+     - test-top-ecc-scrub-pass-layout
+   * - ER-16 and ER-17
+     - Wording left from before scrubbing in the pairing bullets, table
+       access and statistics, and a register header without the new codes.
+     - Low
+     - Rewritten, and the header updated.
+     - test-top-ecc-registers
+   * - ER-18
+     - A repair could change whether an entry is free, and the source of an
+       allocation's generation was not given.
+     - Low
+     - An allocation takes its generation from the free-list word, and the
+       desk must keep an entry free or not as before.
+     - test-top-ecc-walk
+   * - ER-19
+     - The entry decoder lies on the path from the entry RAM to the ladder
+       read address, so the stage could need a register.
+     - Low
+     - Measured first: the decoder fits its stage (``make synth-unit
+       UNIT=pl_lane_core`` and ``make synth``), so no stage was added.
+     - make synth
