@@ -30,14 +30,13 @@ module pl_exposure_slot_ram
     output logic                            ram_exp_write_uncorrectable
 );
 
-  if (CHECK_W > SYNDROME_W) begin : g_check_width
-    $error("pl_exposure_slot_ram: %0d check bits do not fit the syndrome", CHECK_W);
+  if (CHECK_W != SYNDROME_W) begin : g_check_width
+    $error("pl_exposure_slot_ram: %0d check bits, but a syndrome of %0d", CHECK_W, SYNDROME_W);
   end
 
   logic [     CODE_W-1:0]                 read_word;
   logic [     CODE_W-1:0]                 write_word;
   logic [    CHECK_W-1:0]                 write_check;
-  logic [    CHECK_W-1:0]                 read_syndrome;
   logic [     CODE_W-1:0]                 flip_mask;
 
   // ---------------------------------------------------------------------------
@@ -48,7 +47,6 @@ module pl_exposure_slot_ram
   logic                                   inject_apply;
   logic                                   inject_repeat;
   logic                                   inject_hit_q;
-  logic                                   inject_spent_q;
   logic [            1:0]                 inject_enable_q;
   logic [            1:0][CODE_POS_W-1:0] inject_position_q;
   logic                                   inject_corrected_q;
@@ -60,17 +58,15 @@ module pl_exposure_slot_ram
 
   // Match the operation that writes in the next cycle. One arming flips one write,
   // so the register value that took the flips matches nothing more in the write
-  // cycle, nor in the cycles after it until the register is seen disarmed. A value
-  // written over it before the write is a new arming and can match in the write
-  // cycle, as it can in the other lane.
+  // cycle, the last before the register reads 0. A value written over it is a new
+  // arming and can match in that cycle, as it can in the other lane.
   assign inject_apply = inject_hit_q && exp_ram_write_enable;
   assign inject_repeat = inject_apply && exp_ram_inject.index == inject_index_q &&
       exp_ram_inject.enable == inject_request_q &&
       exp_ram_inject.position == inject_position_q;
   assign inject_match = exp_ram_next_valid && exp_ram_inject.armed &&
       exp_ram_inject.table_id == MEM_SLOT && exp_ram_inject.lane == 1'(LANE) &&
-      exp_ram_inject.index == MEM_INDEX_W'(exp_ram_next_addr) && !inject_spent_q &&
-      !inject_repeat;
+      exp_ram_inject.index == MEM_INDEX_W'(exp_ram_next_addr) && !inject_repeat;
 
   // Drop positions past the codeword and cancel equal ones
   for (genvar k = 0; k < 2; k++) begin : g_flip
@@ -81,11 +77,9 @@ module pl_exposure_slot_ram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_hit_q   <= 1'b0;
-      inject_spent_q <= 1'b0;
+      inject_hit_q <= 1'b0;
     end else begin
-      inject_hit_q   <= inject_match;
-      inject_spent_q <= exp_ram_inject.armed && (inject_spent_q || inject_apply);
+      inject_hit_q <= inject_match;
     end
   end
 
@@ -147,14 +141,9 @@ module pl_exposure_slot_ram
       .data         (read_word[DATA_W-1:0]),
       .check        (read_word[CODE_W-1:DATA_W]),
       .data_out     (ram_exp_read_data),
-      .syndrome     (read_syndrome),
+      .syndrome     (ram_exp_read_syndrome),
       .corrected    (ram_exp_read_corrected),
       .uncorrectable(ram_exp_read_uncorrectable)
   );
-
-  always_comb begin
-    ram_exp_read_syndrome = '0;
-    ram_exp_read_syndrome[CHECK_W-1:0] = read_syndrome;
-  end
 
 endmodule
