@@ -55,8 +55,9 @@ void Model::check_mem_read(int port, uint32_t addr, uint32_t data, int resp, uin
   // Record values in force over the read's window
   std::vector<MemShadow::Record> recent;
   for (size_t i = 0; i < mem.records.size(); i++) {
-    uint64_t until = i + 1 < mem.records.size() ? mem.records[i + 1].cycle : UINT64_MAX;
-    if (mem.records[i].cycle <= cycle && until + kMemReadSlack >= cycle) recent.push_back(mem.records[i]);
+    bool last = i + 1 == mem.records.size();
+    bool current = last || mem.records[i + 1].cycle + kMemReadSlack >= cycle;
+    if (mem.records[i].cycle <= cycle && current) recent.push_back(mem.records[i]);
   }
 
   if (addr == reg::STATUS) {
