@@ -83,6 +83,7 @@ namespace {
 uint32_t table_command(Env& env, int port, uint32_t cmd) {
   auto go = env.post_write(port, reg::TABLE_CMD, cmd);
   env.run_until([&] { return go->done; }, 2000, "table command");
+  env.last_table_decision = go->accept_cycle + Model::kGoToDecision;
   uint32_t status = 0;
   uint64_t start = env.cycle;
   do {
@@ -108,7 +109,7 @@ uint32_t ecc_table_read(Env& env, int table, uint32_t index, uint32_t data[8]) {
   env.table_read(DESK, table, index, data);
   uint32_t cmd = env.last_table_cmd;
   env.model->settle(env.cycle);
-  env.model->check_table_read(table, index, data, cmd & reg::CMD_ERROR, env.cycle, &before);
+  env.model->check_table_read(table, index, data, cmd & reg::CMD_ERROR, env.cycle, &before, env.last_table_decision);
   if (bool(cmd & reg::CMD_MEM_ERROR) != bad)
     report.fail(env.cycle, "table %d read of entry %u: memory error bit %d, expected %d (Table access)", table, index,
                 bool(cmd & reg::CMD_MEM_ERROR), bad);
@@ -132,6 +133,7 @@ uint32_t repair_write(Env& env, int port, int table, uint32_t index, const uint3
   for (int i = 0; i < 8; i++) env.write(port, reg::TABLE_DATA + 4 * i, data[i]);
   env.write(port, reg::TABLE_INDEX, index);
   uint32_t cmd = table_command(env, port, uint32_t(table) | reg::CMD_WRITE | reg::CMD_REPAIR | reg::CMD_GO);
+  env.model->table_decided = env.last_table_decision;
   env.model->on_table_repair(port, table, index, data, cmd & reg::CMD_ERROR, cmd & reg::CMD_MEM_ERROR, env.cycle);
   env.model->settle(env.cycle);
   report.info("[%8llu] repair write of table %d entry %u from the %s port: TABLE_CMD 0x%03x",

@@ -176,7 +176,7 @@ void scenario_ecc_unwind(Env& env) {
   env.table_read(DESK, TABLE_SLOT, slot, data);
   bool forwarded = false;
   env.model->settle(env.cycle);
-  env.model->mem_table_result(TABLE_SLOT, slot, env.cycle, &forwarded);
+  env.model->mem_table_result(TABLE_SLOT, slot, env.last_table_decision, &forwarded);
   uint32_t cmd = env.last_table_cmd;
   if ((cmd & (reg::CMD_ERROR | reg::CMD_MEM_ERROR)) != (reg::CMD_ERROR | reg::CMD_MEM_ERROR))
     report.fail(env.cycle, "slot %d read ended with TABLE_CMD 0x%03x, expected error and memory error", slot, cmd);

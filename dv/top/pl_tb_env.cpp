@@ -735,7 +735,10 @@ uint32_t Env::read(int port, uint32_t addr, int* resp) {
 bool Env::table_write(int port, int table, uint32_t index, const uint32_t data[8]) {
   for (int i = 0; i < 8; i++) write(port, reg::TABLE_DATA + 4 * i, data[i]);
   write(port, reg::TABLE_INDEX, index);
-  write(port, reg::TABLE_CMD, uint32_t(table) | (1u << 4) | (1u << 8));
+  auto go = post_write(port, reg::TABLE_CMD, uint32_t(table) | (1u << 4) | (1u << 8));
+  run_until([&] { return go->done; }, 2000, "table command");
+  last_table_decision = go->accept_cycle + Model::kGoToDecision;
+  model->table_decided = last_table_decision;
   uint32_t cmd = 0;
   uint64_t start = cycle;
   do {
@@ -757,6 +760,7 @@ bool Env::table_read(int port, int table, uint32_t index, uint32_t data[8], uint
   auto go = post_write(port, reg::TABLE_CMD, uint32_t(table) | (1u << 8));
   run_until([&] { return go->done; }, 2000, "table command");
   if (go_cycle) *go_cycle = go->accept_cycle;
+  last_table_decision = go->accept_cycle + Model::kGoToDecision;
   uint32_t cmd = 0;
   uint64_t start = cycle;
   do {

@@ -221,6 +221,8 @@ class Env {
   uint64_t last_dropcopy_cycle = 0;
   // TABLE_CMD as the last table command's final poll read it
   uint32_t last_table_cmd = 0;
+  // Decision cycle of the last table command, taken as selected in its first offered cycle
+  uint64_t last_table_decision = 0;
   bool in_reset = true;
   bool strict_reset = false;
   bool first_ready_seen = false;

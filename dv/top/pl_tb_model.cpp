@@ -706,12 +706,14 @@ void Model::process(const Event& e) {
       else apply_report(e.addr, e.port, e.cycle);
       break;
     case EV_CONFIG: apply_config(e.port, e.addr, e.data[0], e.cycle); break;
-    case EV_TABLE:
-      if (e.port & 0x10) apply_repair(e.port & 3, e.addr, e.data, e.id, e.cycle);
-      else if (e.port == TABLE_ORDER) apply_release(e.addr, e.data, e.id, e.cycle);
-      else if (e.port == TABLE_SLOT) apply_slot_write(e.addr, e.data, e.id, e.cycle);
+    case EV_TABLE: {
+      uint64_t decided = e.beats.empty() ? e.cycle : e.beats[0];
+      if (e.port & 0x10) apply_repair(e.port & 3, e.addr, e.data, e.id, e.cycle, decided);
+      else if (e.port == TABLE_ORDER) apply_release(e.addr, e.data, e.id, e.cycle, decided);
+      else if (e.port == TABLE_SLOT) apply_slot_write(e.addr, e.data, e.id, e.cycle, decided);
       else apply_table(e.port, e.addr, e.data, e.cycle);
       break;
+    }
     case EV_PRICE: apply_price(e.beats, e.cycle); break;
     case EV_DROPCOPY: dropcopy_unlinks(e.beats, e.cycle); break;
     case EV_DECISION: decide(sent[e.id], e.cycle); break;
@@ -2494,7 +2496,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
 }
 
 // Release command on the order table
-void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle) {
+void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle, uint64_t decided) {
   Order& o = orders[handle];
   uint32_t gen = data[7] & 0x3FF;
 
@@ -2502,7 +2504,7 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
   int lane = lane_of(handle);
   uint32_t local = lane_index(handle);
   bool entry_free = !o.allocated || o.state == ORDER_FREE;
-  int entry_word = local < fresh[lane] ? mem_meet(MEM_ENTRY, lane, local, cycle, true, entry_free) : int(MEM_CLEAN);
+  int entry_word = local < fresh[lane] ? mem_meet(MEM_ENTRY, lane, local, decided, true, entry_free) : int(MEM_CLEAN);
   if (entry_word == MEM_UNCORRECTABLE) {
     if (!error)
       report.fail(cycle, "release of handle %u, whose entry is uncorrectable, ended without its error bit (What an "
@@ -2516,10 +2518,10 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
     report.fail(cycle, "release of handle %u ended with error %d, model expects %d (Releasing a handle)", handle,
                 error, !ok);
   if (!ok) {
-    if (entry_word == MEM_CORRECTED && !entry_free) mem.write(MEM_ENTRY, lane, local, cycle, true);
+    if (entry_word == MEM_CORRECTED && !entry_free) mem.write(MEM_ENTRY, lane, local, decided, true);
     return;
   }
-  mem.write(MEM_ENTRY, lane, local, cycle, true);
+  mem.write(MEM_ENTRY, lane, local, decided, true);
   o.request = REQ_NONE;
   o.cancel_pending = false;
   smp_apply(o, handle, o.price_tracked, o.new_price_tracked, o.price, o.new_price, cycle);
@@ -3065,6 +3067,8 @@ void Model::on_table_write(int port, int table, uint32_t index, const uint32_t d
     e.addr = index;
     e.id = error;
     for (int i = 0; i < 8; i++) e.data[i] = data[i];
+    if (table_decided && table_decided <= cycle) e.beats = {table_decided};
+    table_decided = 0;
     push_event(cycle, EV_TABLE, e);
     return;
   }
@@ -3096,11 +3100,11 @@ void Model::apply_table(int table, uint32_t index, const uint32_t* data, uint64_
 }
 
 void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle,
-                             const Order* before) {
+                             const Order* before, uint64_t decided) {
   // An uncorrectable word returns its raw data with the error bit
   bool forwarded = false;
   bool in_range = (table == TABLE_SLOT && index < kSlots) || (table == TABLE_ORDER && index < kHandles);
-  if (in_range && mem_table_result(table, index, cycle, &forwarded) == MEM_UNCORRECTABLE) {
+  if (in_range && mem_table_result(table, index, decided ? decided : cycle, &forwarded) == MEM_UNCORRECTABLE) {
     if (!error)
       report.fail(cycle, "table %d read of entry %u, which holds a double error, ended without its error bit (What "
                   "an uncorrectable word does)", table, index);

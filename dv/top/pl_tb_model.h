@@ -219,6 +219,8 @@ class Model {
                     uint64_t bvalid_cycle = 0);
   void on_reg_read(int port, uint32_t addr, uint32_t data, int resp, uint64_t cycle);
   void on_table_write(int port, int table, uint32_t index, const uint32_t data[8], bool error, uint64_t cycle);
+  // Decision cycle of the table command reported next, for the words it meets; 0 takes its completion
+  uint64_t table_decided = 0;
   void on_inhibit(int session, bool level, uint64_t cycle);
   void on_ring_record(const TripRecord& record, uint64_t cycle);
   void on_ring_gap(uint32_t lost, uint64_t cycle, uint64_t through = 0);
@@ -264,7 +266,7 @@ class Model {
   // Checks called by scenarios once the model has settled. An order read may also take its expired bits from
   // the entry as it was before the command
   void check_table_read(int table, uint32_t index, const uint32_t* data, bool error, uint64_t cycle,
-                        const Order* before = nullptr);
+                        const Order* before = nullptr, uint64_t decided = 0);
   Order order_entry(uint32_t handle) const { return orders[handle]; }
   void check_account_notional(int account, uint64_t buy, uint64_t sell, uint64_t cycle);
   void check_ring(const std::vector<TripRecord>& records, uint32_t count, uint32_t lost, uint32_t status,
@@ -290,6 +292,8 @@ class Model {
   // new_price_tracked, and order table reads are checked against them.
   uint32_t smp_accounts_at(uint64_t cycle) const;
   static constexpr uint64_t kSelectToDecision = 6;
+  // A table command is offered 3 cycles after its go write is applied, the cycle after the handshake
+  static constexpr uint64_t kGoToDecision = 1 + 3 + kSelectToDecision;
   static uint64_t select_of(uint64_t decision) {
     return decision >= kSelectToDecision ? decision - kSelectToDecision : 0;
   }
@@ -589,7 +593,7 @@ class Model {
   void dropcopy_unlinks(const std::vector<uint64_t>& beats, uint64_t cycle);
   void check_windows(uint64_t upto);
   void stop_timers(uint64_t cycle);
-  void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle);
+  void apply_release(uint32_t handle, const uint32_t* data, bool error, uint64_t cycle, uint64_t decided);
   uint64_t last_trip_cycle = UINT64_MAX;
   uint64_t last_trip_register = UINT64_MAX;
   uint64_t last_reset_done = UINT64_MAX;
@@ -776,8 +780,8 @@ class Model {
   void mem_config(uint32_t addr, uint32_t data, uint64_t cycle);
   bool mem_report_discarded(const Timer& t, uint64_t low, uint64_t high);
   void mem_free_write(Order& o, uint32_t handle, uint64_t cycle);
-  void apply_slot_write(uint32_t index, const uint32_t* data, bool error, uint64_t cycle);
-  void apply_repair(int table, uint32_t index, const uint32_t* data, int flags, uint64_t cycle);
+  void apply_slot_write(uint32_t index, const uint32_t* data, bool error, uint64_t cycle, uint64_t decided);
+  void apply_repair(int table, uint32_t index, const uint32_t* data, int flags, uint64_t cycle, uint64_t decided);
   bool check_raw_read(int table, uint32_t index, const uint32_t* data, bool forwarded, uint64_t cycle);
 
   void decide(Sent& s, uint64_t cycle);

@@ -213,10 +213,13 @@ void Model::on_table_repair(int port, int table, uint32_t index, const uint32_t 
   e.addr = index;
   e.id = error;
   for (int i = 0; i < 8; i++) e.data[i] = data[i];
+  if (table_decided && table_decided <= cycle) e.beats = {table_decided};
+  table_decided = 0;
   push_event(cycle, EV_TABLE, e);
 }
 
-void Model::apply_repair(int table, uint32_t index, const uint32_t* data, int flags, uint64_t cycle) {
+void Model::apply_repair(int table, uint32_t index, const uint32_t* data, int flags, uint64_t cycle,
+                         uint64_t decided) {
   bool error = flags & 1;
   int lane = lane_of(index);
   uint32_t local = lane_index(index);
@@ -234,7 +237,7 @@ void Model::apply_repair(int table, uint32_t index, const uint32_t* data, int fl
     s.open_sell = data[4];
     s.account = data[5] & 0x1F;
     s.symbol = (data[5] >> 16) & 0xFFF;
-    mem.write(MEM_SLOT, lane, local, cycle, true);
+    mem.write(MEM_SLOT, lane, local, decided, true);
     return;
   }
 
@@ -261,21 +264,21 @@ void Model::apply_repair(int table, uint32_t index, const uint32_t* data, int fl
   o.generation = bits_of(data, 224, 10);
   o.token = make_token(epoch, o.generation, index);
   compute_held(o);
-  mem.write(MEM_ENTRY, lane, local, cycle, true);
+  mem.write(MEM_ENTRY, lane, local, decided, true);
 }
 
 // A slot table write reads the word for its read-only fields, so an uncorrectable word refuses it
-void Model::apply_slot_write(uint32_t index, const uint32_t* data, bool error, uint64_t cycle) {
+void Model::apply_slot_write(uint32_t index, const uint32_t* data, bool error, uint64_t cycle, uint64_t decided) {
   int lane = lane_of(index);
   uint32_t local = lane_index(index);
-  int result = mem_meet(MEM_SLOT, lane, local, cycle, true, false);
+  int result = mem_meet(MEM_SLOT, lane, local, decided, true, false);
   bool want_error = result == MEM_UNCORRECTABLE;
   if (error != want_error)
     report.fail(cycle, "slot table write of entry %u ended with error %d, model expects %d (Table access)", index, error,
                 want_error);
   if (want_error || error) return;
   apply_table(TABLE_SLOT, index, data, cycle);
-  mem.write(MEM_SLOT, lane, local, cycle, true);
+  mem.write(MEM_SLOT, lane, local, decided, true);
 }
 
 }  // namespace pl

@@ -344,7 +344,7 @@ void readback_slots(Env& env, int count) {
   for (int i = 0; i < count; i++) {
     uint32_t data[8];
     bool ok = env.table_read(DESK, TABLE_SLOT, i, data);
-    env.model->check_table_read(TABLE_SLOT, i, data, !ok, env.cycle);
+    env.model->check_table_read(TABLE_SLOT, i, data, !ok, env.cycle, nullptr, env.last_table_decision);
   }
   for (int a = 0; a < kAccounts; a++) {
     uint32_t base = reg::ACCOUNT_BASE + a * reg::ACCOUNT_STRIDE;
@@ -365,7 +365,7 @@ void readback_order(Env& env, uint32_t handle) {
   uint32_t data[8];
   bool ok = env.table_read(DESK, TABLE_ORDER, handle, data);
   env.model->settle(env.cycle);
-  env.model->check_table_read(TABLE_ORDER, handle, data, !ok, env.cycle, &before);
+  env.model->check_table_read(TABLE_ORDER, handle, data, !ok, env.cycle, &before, env.last_table_decision);
 }
 
 void readback_orders(Env& env, const std::vector<uint64_t>& tokens) {
