@@ -95,6 +95,9 @@ void slot_cases(Env& env, int* round) {
       place(env, port, slot, 0, what);
     } else if (k == 1 || k == 2) {
       const Sent& order = place(env, port, slot, 0, "order before the plant");
+
+      // Acknowledge the order first, because a replace behind a pending new order is ORDER_STATE
+      if (k == 1) dc_answer(env, ecc_record(DC_ACK, order, order.intent.qty, 0));
       plant_slot(env, slot, position);
       before = read_counts(env);
       if (k == 1) {
