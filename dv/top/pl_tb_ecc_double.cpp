@@ -257,6 +257,7 @@ void scenario_ecc_free_entry(Env& env) {
   env.wait_quiet(4000);
   uint64_t order_latency = env.model->sent[probe].decision_cycle - env.model->sent[probe].first_cycle;
   int reached = -1000;
+  int64_t shift = 0;
   for (int attempt = 0; attempt < 3 && reached != 1 && !env.hung; attempt++) {
     const Sent& old = place(env, port, slot, 0, "order whose handle is freed");
     uint32_t h = token_handle(old.rsp.token);
@@ -291,6 +292,17 @@ void scenario_ecc_free_entry(Env& env) {
     after = read_counts(env);
     expect_counts(env, before, after, lane, MEM_ENTRY, false, 1, "free entry still flipped after the scrub");
 
+    // A stale record alone reads the free entry, which is needed for its token check, and trips global
+    env.wait_quiet(4000);
+    before = read_counts(env);
+    dc_answer(env, ecc_record(DC_FILL, old, 1, 1));
+    env.run(64);
+    after = read_counts(env);
+    expect_counts(env, before, after, lane, MEM_ENTRY, false, 1, "stale record on the free entry");
+    expect_scope(env, kScopeGlobal, SCOPE_TRIPPED, "stale record on the free entry");
+    two_key_reset(env, kScopeGlobal);
+    arm(env, kScopeGlobal);
+
     // The new order takes the handle; the stale record is decided one cycle later
     env.wait_quiet(4000);
     env.run(64);
@@ -299,7 +311,7 @@ void scenario_ecc_free_entry(Env& env) {
     env.strategies[port].ingress.queue.back().not_before = base - order_latency;
     StreamSource::Item item;
     item.beats = pack_dc(ecc_record(DC_FILL, old, 1, 1));
-    item.not_before = base + 1 - env.model->dc_latency - 3;
+    item.not_before = uint64_t(int64_t(base + 1 - env.model->dc_latency - 3) + shift);
     env.exchange.dropcopy.queue.push_back(item);
     env.run_until([&] { return env.model->sent[id].responded && env.exchange.dropcopy.depth() == 0; }, 4000,
                   "the order and the stale record");
@@ -309,13 +321,19 @@ void scenario_ecc_free_entry(Env& env) {
     reached = int(int64_t(record_decision) - int64_t(fresh.decision_cycle));
     report.info("[%8llu] stale record decided %d cycles after the new order, which took handle %u",
                 (unsigned long long)env.cycle, reached, token_handle(fresh.rsp.token));
-    if (token_handle(fresh.rsp.token) != h)
-      report.fail(env.cycle, "the new order took handle %u, but %u was the only free handle of lane %d",
+
+    // Move the record by the distance missed for the next attempt
+    shift += 1 - reached;
+
+    // A record decided ahead of the order trips global in time to kill it, which the model checks
+    bool taken = fresh.rsp.kind == RSP_ACK;
+    if (taken && token_handle(fresh.rsp.token) != h)
+      report.fail(env.cycle, "the new order took handle %u, but handle %u heads the free list of lane %d",
                   token_handle(fresh.rsp.token), h, lane);
-    expect_clean(env, TABLE_ORDER, h, "the new order's entry");
+    if (taken) expect_clean(env, TABLE_ORDER, h, "the new order's entry");
     two_key_reset(env, kScopeGlobal);
     arm(env, kScopeGlobal);
-    dc_answer(env, ecc_record(DC_EXCH_REJECT, fresh, fresh.intent.qty, 0));
+    if (taken) dc_answer(env, ecc_record(DC_EXCH_REJECT, fresh, fresh.intent.qty, 0));
   }
   if (reached != 1) report.fail(env.cycle, "the stale record was never decided one cycle after the new order");
   check_ring(env);
