@@ -117,6 +117,13 @@ package pl_lane_pkg;
     logic [HANDLE_W-1:0] handle;
   } pl_free_handle_t;
 
+  // Protected word as an operation met it, or as a forwarded copy stands
+  typedef struct packed {
+    logic                  corrected;
+    logic                  uncorrectable;
+    logic [SYNDROME_W-1:0] syndrome;
+  } pl_mem_status_t;
+
   // Lane operation sources
   typedef enum logic [2:0] {
     SRC_NONE     = 3'd0,
@@ -166,9 +173,9 @@ package pl_lane_pkg;
 
   // Scrub read: a slot word and, when entry is set, the entry of the operation's handle
   typedef struct packed {
-    logic                last;
-    logic                entry;
-    logic [SLOT_W-2:0]   slot_index;
+    logic              last;
+    logic              entry;
+    logic [SLOT_W-2:0] slot_index;
   } pl_scrub_t;
 
   typedef struct packed {

@@ -18,6 +18,10 @@ bind pl_kill pl_kill_checker u_kill_checker (
     .echo_kill_clear     (echo_kill_clear),
     .lane_kill_trip_valid(lane_kill_trip_valid),
     .lane_kill_trip      (lane_kill_trip),
+    .mem_kill_trip_valid (mem_kill_trip_valid),
+    .mem_kill_trip       (mem_kill_trip),
+    .mem_kill_held       (mem_kill_held),
+    .cause_clear_s1      (cause_clear_s1),
     .wdog_kill_expire    (wdog_kill_expire),
     .action_q            (action_q),
     .kill_action         (cfg.kill_action),
@@ -136,4 +140,22 @@ bind pl_kill_walk pl_kill_walk_checker u_walk_checker (
     .kill_action         (kill_action),
     .trip_hit            (trip_hit),
     .finish              (finish)
+);
+
+bind pl_mem_status pl_mem_status_checker u_mem_status_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .write_apply         (write_apply),
+    .write_decode        (write_decode),
+    .write_data          (write_data),
+    .lane_reg_inject_done(lane_reg_inject_done),
+    .lane_mem_event_valid(lane_mem_event_valid),
+    .lane_mem_event      (lane_mem_event),
+    .lane_mem_scrub_pass (lane_mem_scrub_pass),
+    .mem_kill_trip_valid (mem_kill_trip_valid),
+    .mem_kill_trip       (mem_kill_trip),
+    .mem_kill_held       (mem_kill_held),
+    .reg_lane_inject     (reg_lane_inject),
+    .mem_count           (mem_count),
+    .scrub_passes        (scrub_passes)
 );

@@ -22,6 +22,7 @@ bind pl_lane pl_lane_checker u_lane_checker (
     .arb_lane_gate_grant    (arb_lane_gate_grant),
     .core_walk_done         (core_walk_done),
     .seq_lane_valid_s0      (seq_lane_valid_s0),
+    .seq_lane_op_s0         (seq_lane_op_s0),
     .lane_stats_operation   (lane_stats_operation),
     .lane_stats_paired      (lane_stats_paired),
     .epoch                  (cfg.epoch)
@@ -126,7 +127,12 @@ bind pl_lane_core pl_lane_core_checker #(
     .entry_handle_s7         (entry_handle_s7),
     .entry_final_s7          (entry_final_s7),
     .lane_wheel_unlink_valid (lane_wheel_unlink_valid),
-    .lane_wheel_unlink_handle(lane_wheel_unlink_handle)
+    .lane_wheel_unlink_handle(lane_wheel_unlink_handle),
+    .entry_status_s6         (mem_lane_status_s6),
+    .repair_s7               (u_commit.repair_s7_q),
+    .entry_before_s7         (u_commit.before_s7_q),
+    .op_s7                   (op_q[7]),
+    .record_write_s6         (commit_record_write_s6)
 );
 
 bind pl_lane_core pl_lane_walk_checker u_walk_checker (
@@ -162,7 +168,13 @@ bind pl_order_table pl_order_table_checker #(
     .inflight_q                (inflight_q),
     .push_q                    (push_q),
     .held                      (held_q),
-    .lowering                  (lower_valid_q)
+    .lowering                  (lower_valid_q),
+    .lane_ord_drop_s6          (lane_ord_drop_s6),
+    .entry_write_s7            (lane_ord_write_s7),
+    .entry_code_s7             (u_entry_ram.write_code_s7),
+    .entry_flip_s7             (u_entry_ram.flip_s7),
+    .free_code_s7              ({push_check, push_data_q} ^ push_flip),
+    .free_flip_s7              (push_flip)
 );
 
 bind pl_exposure pl_exposure_checker u_exposure_checker (
@@ -173,5 +185,31 @@ bind pl_exposure pl_exposure_checker u_exposure_checker (
     .lane_exp_op_s3    (lane_exp_op_s3),
     .valid_s7_q        (valid_s7_q),
     .write_op_s7       (request_s7_q.op),
+    .uncorrectable_s7  (uncorrectable_s7_q),
     .lane_exp_commit_s7(lane_exp_commit_s7)
+);
+
+bind pl_exposure pl_exposure_ecc_checker #(
+    .DEPTH(LANE_SLOTS)
+) u_exposure_ecc_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done_q        (init_done_q),
+    .ram_write_enable   (ram_write_enable),
+    .ram_write_addr     (ram_write_addr),
+    .ram_write_word     (u_slot_ram.write_word),
+    .ram_write_data     (ram_write_data),
+    .inject_done        (exp_lane_inject_done),
+    .write_corrected    (ram_write_corrected),
+    .write_uncorrectable(ram_write_uncorrectable),
+    .valid_s6_q         (valid_s6_q),
+    .repair_s6          (request_s6_q.repair),
+    .addr_s6            (request_s6_q.slot[SLOT_ADDR_W:1]),
+    .slot_base_s6       (slot_base_s6),
+    .corrected_s6       (exp_lane_corrected_s6),
+    .uncorrectable_s6   (exp_lane_uncorrectable_s6),
+    .syndrome_s6        (exp_lane_syndrome_s6),
+    .valid_s7_q         (valid_s7_q),
+    .repair_s7          (request_s7_q.repair),
+    .uncorrectable_s7   (uncorrectable_s7_q)
 );
