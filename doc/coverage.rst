@@ -291,9 +291,9 @@ File                            Lines   Reason
                                         RTL they run at elaboration
 ``rtl/common/pl_secded_enc.sv`` 14-24   The row function sets a localparam,
                                         so it runs at elaboration only
-``rtl/common/pl_secded_dec.sv`` 19-37   The row and column functions set
-                                        localparams, so they run at
-                                        elaboration only
+``rtl/common/pl_secded_dec.sv`` 20-52   The row, column and unused-syndrome
+                                        functions set localparams, so they
+                                        run at elaboration only
 =============================== ======= =======================================
 
 Mutant runs

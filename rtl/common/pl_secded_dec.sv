@@ -14,6 +14,7 @@ module pl_secded_dec #(
 
   typedef logic [CHECK_W-1:0][DATA_W-1:0] rows_t;
   typedef logic [DATA_W-1:0][CHECK_W-1:0] columns_t;
+  typedef logic [2**CHECK_W-1:0] syndrome_set_t;
 
   // Gather the parity-check rows and columns from the column table
   function automatic rows_t data_rows();
@@ -36,11 +37,23 @@ module pl_secded_dec #(
     return columns;
   endfunction
 
+  // Mark the odd-weight syndromes above weight 1 that are no data column
+  function automatic syndrome_set_t odd_unused();
+    syndrome_set_t unused = '0;
+    for (int unsigned value = 0; value < 2 ** CHECK_W; value++) begin
+      unused[value] = $countones(value) % 2 == 1 && $countones(value) > 1;
+      for (int unsigned index = 0; index < DATA_W; index++) begin
+        if (CHECK_W'(pl_secded_pkg::column(DATA_W, index)) == CHECK_W'(value)) begin
+          unused[value] = 1'b0;
+        end
+      end
+    end
+    return unused;
+  endfunction
+
   localparam rows_t ROWS = data_rows();
   localparam columns_t COLUMNS = data_columns();
-
-  // A code that holds every odd-weight column needs no column compare for its flags
-  localparam bit EVERY_ODD_COLUMN = DATA_W + CHECK_W == 2 ** (CHECK_W - 1);
+  localparam syndrome_set_t ODD_UNUSED = odd_unused();
 
   logic [DATA_W-1:0] data_match;
   logic              column_match;
@@ -57,18 +70,10 @@ module pl_secded_dec #(
 
   assign data_out = data ^ data_match;
 
-  // Flag one flipped bit, or a non-zero syndrome that is no column
-  if (EVERY_ODD_COLUMN) begin : g_parity_flags
-    assign column_match = ^syndrome;
-  end else begin : g_column_flags
-    logic [CHECK_W-1:0] check_match;
-
-    for (genvar row = 0; row < CHECK_W; row++) begin : g_check
-      assign check_match[row] = syndrome == CHECK_W'(1) << row;
-    end
-
-    assign column_match = |data_match || |check_match;
-  end
+  // Flag one flipped bit, or a non-zero syndrome that is no column. Every column has odd
+  // weight, so the parity and the few odd values that the code leaves out (none at 247 bits)
+  // decide the flags without the wide OR of the column compares.
+  assign column_match = ^syndrome && !ODD_UNUSED[syndrome];
 
   assign corrected = column_match;
   assign uncorrectable = |syndrome && !column_match;
