@@ -5,9 +5,9 @@ module pl_secded_tb;
   localparam int unsigned WATCHDOG_STEPS = 2_000_000;
 
   logic start;
-  logic [2:0] done;
-  int passed[3];
-  int failed[3];
+  logic [3:0] done;
+  int passed[4];
+  int failed[4];
 
   pl_secded_bench #(
       .DATA_W(247),
@@ -37,6 +37,16 @@ module pl_secded_tb;
       .done  (done[2]),
       .passed(passed[2]),
       .failed(failed[2])
+  );
+
+  pl_secded_timing_bench #(
+      .DATA_W(216),
+      .SEED  (24)
+  ) u_timing (
+      .start (start),
+      .done  (done[3]),
+      .passed(passed[3]),
+      .failed(failed[3])
   );
 
   // Stop a hung run

@@ -11,7 +11,8 @@ COMMON_FIFO_TB := dv/common/pl_fifo_bench.sv dv/common/pl_fifo_tb.sv
 COMMON_SKID_TB := dv/common/pl_skid_tb.sv
 COMMON_RAM_TB := dv/common/pl_ram_tb.sv
 COMMON_RESET_TB := dv/common/pl_reset_sync_tb.sv
-COMMON_SECDED_TB := dv/common/pl_secded_bench.sv dv/common/pl_secded_tb.sv
+COMMON_SECDED_TB := dv/common/pl_secded_bench.sv dv/common/pl_secded_timing_bench.sv \
+  dv/common/pl_secded_tb.sv
 
 TESTS += test-common-fifo test-common-skid test-common-ram test-common-reset
 TESTS += test-common-crc
