@@ -249,6 +249,57 @@ the cap compare only selects between the two sums. No compare or mux therefore l
 ahead of the headroom adder. An earlier form, with the compare ahead of the adder,
 missed the clock by 8.3 ps in the lane.
 
+SECDED codec
+~~~~~~~~~~~~
+
+The encoder and decoder of the protected RAMs are combinational, so each is timed in a
+wrapper that registers its inputs and outputs (``pl_secded_enc_timing`` and
+``pl_secded_dec_timing``), at each data width. The wrapper's registers have enables, as
+a pipeline register of the lane has. The runs below were made on commit ``f766386``
+with a clean tree. The delay is the arrival of the worst path at the output register by
+the layout estimate, counted from the clock edge at the input register, so it includes
+the clock-to-output time of that register.
+
+=====================================================================  =======  ==========  =====  =====  =========  ========
+Make target                                                            Slack    Unrepaired  Depth  Cells  Registers  Delay
+=====================================================================  =======  ==========  =====  =====  =========  ========
+``make synth-unit UNIT=pl_secded_dec_timing SYN_PARAMS="DATA_W=247"``  18.5     341.7       13     2,411  516        1,779 ps
+``make synth-unit UNIT=pl_secded_dec_timing SYN_PARAMS="DATA_W=216"``  104.8    351.1       20     2,119  454        1,693 ps
+``make synth-unit UNIT=pl_secded_dec_timing SYN_PARAMS="DATA_W=23"``   721.1    915.2       11     293    62         1,076 ps
+``make synth-unit UNIT=pl_secded_enc_timing SYN_PARAMS="DATA_W=247"``  537.5    792.3       9      1,904  505        1,259 ps
+``make synth-unit UNIT=pl_secded_enc_timing SYN_PARAMS="DATA_W=216"``  637.7    871.7       8      1,666  443        1,159 ps
+``make synth-unit UNIT=pl_secded_enc_timing SYN_PARAMS="DATA_W=23"``   1,003.4  1,158.1     6      195    54         793 ps
+=====================================================================  =======  ==========  =====  =====  =========  ========
+
+The decoder's worst path runs from a data register through a syndrome tree and the
+flag logic into the ``uncorrectable`` register at 247 bits and the ``corrected``
+register at 216. Nothing else in the wrapper needs the time, so the synthesis tool
+builds the trees from full adders as three-input XORs, the smallest form, and stretches
+the path to the clock. The delay is therefore what the area build leaves and not the
+fastest the decoder can be. The unrepaired netlist of the 247-bit wrapper reaches the
+data register of bit 237 after 1,470 ps.
+
+The cells above include the wrapper's registers and their enable logic. The codec
+alone is measured by the same target with the module itself as the unit, which puts
+the unit port budgets of 375 ps at both ends and leaves the path 1,066 ps:
+
+==============================================================  =====  ==========  =====  =====  ============
+Make target                                                     Slack  Unrepaired  Depth  Cells  Port to port
+==============================================================  =====  ==========  =====  =====  ============
+``make synth-unit UNIT=pl_secded_dec SYN_PARAMS="DATA_W=247"``  9.6    121.1       11     1,125  1,013 ps
+``make synth-unit UNIT=pl_secded_dec SYN_PARAMS="DATA_W=216"``  8.4    113.3       12     1,055  1,014 ps
+``make synth-unit UNIT=pl_secded_dec SYN_PARAMS="DATA_W=23"``   85.6   149.2       14     113    939 ps
+``make synth-unit UNIT=pl_secded_enc SYN_PARAMS="DATA_W=247"``  51.4   223.6       8      386    971 ps
+``make synth-unit UNIT=pl_secded_enc SYN_PARAMS="DATA_W=216"``  124.0  291.6       5      353    892 ps
+``make synth-unit UNIT=pl_secded_enc SYN_PARAMS="DATA_W=23"``   415.1  519.6       6      32     602 ps
+==============================================================  =====  ==========  =====  =====  ============
+
+Here the decoder again fills its budget, so you should take about 1 ns as the figure
+for a decoder on a path of its own, not as its limit. Where a decoder joins a path
+that was already tight, such as the entry's slot and symbol fields that feed the next
+read address, it must be timed in that path. Each run writes its summary to
+``build/syn/<module>/``, so a run at another width replaces the last one.
+
 Layout
 ------
 
