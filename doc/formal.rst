@@ -99,10 +99,12 @@ covers
 ``wheel``          k-induction, bitwuzla        4        Unbounded  6 to 9 s
 ``wheel`` 8 timers k-induction, bitwuzla        4        Unbounded  69 to 75 s
 ``wheel`` covers   BMC, yices                   14       7 of 7     5 to 6 s
-``secded`` 247     BMC, bitwuzla                1        Complete   77 s and 5 s
-``secded`` 216     BMC, bitwuzla                1        Complete   95 s and 6 s
-``secded`` 23      BMC, bitwuzla                1        Complete   1 s and 1 s
-``secded`` covers  BMC, bitwuzla                1        8 of 8     4 s
+``secded`` 247     BMC, bitwuzla                1        Complete   77 to 78 s,
+                                                                    5 to 8 s
+``secded`` 216     BMC, bitwuzla                1        Complete   95 to 117 s,
+                                                                    6 to 7 s
+``secded`` 23      BMC, bitwuzla                1        Complete   1 s, 1 s
+``secded`` covers  BMC, bitwuzla                1        8 of 8     4 to 8 s
 ================== ============================ ======== ========== ==============
 
 Each simulation run takes about a second. The whole of ``make formal`` took
@@ -796,7 +798,8 @@ position, so ``pl_secded_formal`` takes two instances of it as assumptions: the
 single-flip syndrome is the clean one plus the first column, and the
 double-flip syndrome is the single-flip one plus the second column. Each width
 proves its step before its decode, and ``make formal-secded`` fails when either
-task fails. The decode tasks then take seconds.
+task fails. The decode tasks then take seconds, and the whole of ``make
+formal-secded`` took 3 to 4 minutes.
 
 Covers reach a single flip of the lowest and highest data bits and of the top
 check bit, double flips within the data, within the check bits and across both,
@@ -920,21 +923,24 @@ on the same property. The others were run task by task.
 ================================== ============================================
 Fault in the copy                  Result
 ================================== ============================================
-Data bit 5 never corrected         ``prove_247`` fails ``ast_word_data``
-Flags taken from the syndrome's    ``prove_216`` and ``prove_23`` fail
-parity at every width              ``ast_word_corrected`` and
-                                   ``ast_word_uncorrectable``
+Data bit 5 never corrected         ``prove_247`` and ``prove_23`` fail
+                                   ``ast_word_data``
+Flags from the syndrome's parity   ``prove_216`` and ``prove_23`` fail
+alone, without the odd values the  ``ast_word_corrected`` and
+code leaves out                    ``ast_word_uncorrectable``. ``prove_247``
+                                   passes, because at 247 bits the code leaves
+                                   no odd value out and the two forms are the
+                                   same
 Flags from any non-zero syndrome   ``prove_247`` fails ``ast_double_flags``
-at 247 bits
+The column of data bit 0 taken for ``prove_216`` and ``prove_23`` fail
+a value the code leaves out        ``ast_word_corrected`` and
+                                   ``ast_word_uncorrectable``
 Data bit 10 left out of the        ``step_23`` and ``step_247`` fail
 decoder's first syndrome tree      ``ast_syndrome_step``, and ``prove_23``
                                    fails the clean and single-flip properties
 Encoder's first check bit inverted ``prove_247`` and ``prove_23`` fail the
                                    clean, single-flip and double-flip
                                    properties
-A flipped check bit not flagged    ``prove_216`` and ``prove_23`` fail
-corrected at 216 and 23 bits       ``ast_word_corrected`` and
-                                   ``ast_word_uncorrectable``
 ================================== ============================================
 
 No fault was found in the RTL.
