@@ -197,6 +197,7 @@ module pl_exposure
   logic signed    [       DQ_W-1:0] dq_s3;
   logic signed    [       DQ_W-1:0] dq_s4_q;
   logic           [      QTY_W-1:0] fill_s4_q;
+  logic signed    [    DELTA_W-1:0] fill_negated_s4_q;
 
   // Address the lane's half of the table by the slot without its lane bit
   function automatic logic [SLOT_ADDR_W-1:0] local_index(logic [SLOT_W-1:0] slot);
@@ -235,8 +236,9 @@ module pl_exposure
 
   always_ff @(posedge clk) begin
     if (lane_exp_valid_s3) begin
-      dq_s4_q   <= dq_s3;
+      dq_s4_q <= dq_s3;
       fill_s4_q <= lane_exp_fill_s3;
+      fill_negated_s4_q <= -$signed(DELTA_W'({1'b0, lane_exp_fill_s3}));
     end
   end
 
@@ -250,7 +252,8 @@ module pl_exposure
   copy_status_t                 status_s5_q;
   pl_slot_delta_t               delta_s4;
   pl_slot_delta_t               delta_s5_q;
-  logic signed    [DELTA_W-1:0] fill_signed_s4;
+  logic signed    [DELTA_W-1:0] fill_wide_s4;
+  logic signed    [DELTA_W-1:0] room_taken_s4;
   logic signed    [DELTA_W-1:0] dq_wide_s4;
   logic signed    [ ROOM_W-1:0] long_base_s4;
   logic signed    [ ROOM_W-1:0] short_base_s4;
@@ -281,26 +284,28 @@ module pl_exposure
     end
   end
 
-  // Form the slot delta; table operations move nothing
+  // Form the slot delta; table operations move nothing. A fill gives its amount
+  // of room on the far side and takes it, with the rise in the held quantity, on
+  // the order's side. The fill is negated in S3 so that one adder is left here.
   assign is_write_s4 = request_s4_q.op == EXP_WRITE;
-  assign fill_signed_s4 = request_s4_q.side ? -$signed(
-      DELTA_W'({1'b0, fill_s4_q})
-  ) : $signed(
-      DELTA_W'({1'b0, fill_s4_q})
-  );
+  assign fill_wide_s4 = DELTA_W'({1'b0, fill_s4_q});
   assign dq_wide_s4 = DELTA_W'(dq_s4_q);
+  assign room_taken_s4 = fill_negated_s4_q - dq_wide_s4;
 
   always_comb begin
     delta_s4 = '0;
     if (request_s4_q.op == EXP_CHECK || request_s4_q.op == EXP_APPLY) begin
-      delta_s4.position = fill_signed_s4;
       if (request_s4_q.side == SIDE_SELL) begin
-        delta_s4.open_sell = dq_wide_s4;
+        delta_s4.position   = fill_negated_s4_q;
+        delta_s4.open_sell  = dq_wide_s4;
+        delta_s4.long_room  = fill_wide_s4;
+        delta_s4.short_room = room_taken_s4;
       end else begin
-        delta_s4.open_buy = dq_wide_s4;
+        delta_s4.position   = fill_wide_s4;
+        delta_s4.open_buy   = dq_wide_s4;
+        delta_s4.long_room  = room_taken_s4;
+        delta_s4.short_room = fill_wide_s4;
       end
-      delta_s4.long_room  = -(fill_signed_s4 + $signed(delta_s4.open_buy));
-      delta_s4.short_room = fill_signed_s4 - $signed(delta_s4.open_sell);
     end
   end
 
