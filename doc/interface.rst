@@ -2677,6 +2677,11 @@ handle in the list (see `Handles`_). What an operation reads is one of:
 * *corrected*: one bit was flipped and has been corrected;
 * *uncorrectable*: two bits were flipped, or the syndrome names no bit.
 
+The code corrects one flipped bit and detects two. Three or more flipped bits
+can give the syndrome of a single bit, and the word is then taken as corrected
+with that bit flipped, as with any SECDED code. The data of an uncorrectable
+word is its raw data bits.
+
 A corrected word is used exactly as a clean one, so a single-bit error changes
 no decision, response, stamp, egress message or cycle. An operation that met
 a corrected slot word, or a corrected entry whose state is not free, writes
