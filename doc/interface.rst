@@ -2935,7 +2935,9 @@ codeword width flips nothing, and two equal enabled positions cancel), and
 the register disarms in that cycle: [31] then reads 0. For the free list the
 index is ignored, and the word flipped is that of the next handle pushed onto
 the lane's free list. A slot word written by the initialization sweep is not a
-write for injection. Injection acts only on the stored word: the operation
+write for injection. Arm the register only while [31] reads 0: an arming written while an
+earlier one is still armed, within 2 cycles of that one's flip, can be lost
+although it flips a write. Injection acts only on the stored word: the operation
 that writes it and every operation that takes the word from it through the
 forwarding see the errors as every later reader does.
 
