@@ -299,6 +299,7 @@ bool Model::mem_report_discarded(const Timer& t, uint64_t low, uint64_t high) {
     mem.records.push_back(r);
     apply_trip(kScopeGlobal, CAUSE_MEMORY_ERROR, low + (high - low) / 2, mem_detail(MEM_ENTRY, lane, lane_index(h)),
                slack, true);
+    closed.back().latest = high;
   }
   report.info("[%8llu] model: missed-deadline report of handle %u discarded for its uncorrectable entry, decided "
               "between cycles %llu and %llu", (unsigned long long)high, h, (unsigned long long)low,
