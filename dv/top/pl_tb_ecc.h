@@ -42,6 +42,18 @@ Msg ecc_order(int slot, int side, uint32_t qty, int session = 0);
 DcRecord ecc_record(int type, const Sent& order, uint32_t qty, uint32_t cum, int solicited = 0);
 void dc_answer(Env& env, const DcRecord& r);
 
+// Double-error steps: the desk's copy of a word, the record of the first error, repair and recovery of global
+void slot_data(Env& env, int slot, uint32_t data[8]);
+void entry_data(Env& env, uint32_t handle, uint32_t data[8]);
+// MEM_ERROR, STATUS[5] and exactly one new MEMORY_ERROR record naming the word; syndrome < 0 leaves it open
+void expect_recorded(Env& env, int table, int lane, uint32_t index, int syndrome, size_t trips_before,
+                     const char* what);
+size_t trip_count(Env& env);
+void recover(Env& env, bool refused_first);
+void repair_slot(Env& env, int slot);
+void repair_entry(Env& env, uint32_t handle);
+
 void ecc_double_scenarios(std::vector<ScenarioEntry>& list);
+void ecc_unseen_scenarios(std::vector<ScenarioEntry>& list);
 
 }  // namespace pl

@@ -32,6 +32,8 @@ void plant_entry(Env& env, const Sent& order, int first, int second) {
   injection_landed(env, "entry planted by an ACK");
 }
 
+}  // namespace
+
 void slot_data(Env& env, int slot, uint32_t data[8]) {
   env.model->settle(env.cycle);
   const SlotState& s = env.model->slot(slot);
@@ -117,6 +119,8 @@ void repair_entry(Env& env, uint32_t handle) {
   if (cmd & (reg::CMD_ERROR | reg::CMD_MEM_ERROR))
     report.fail(env.cycle, "repair of entry %u refused: 0x%03x", handle, cmd);
 }
+
+namespace {
 
 // One double error per operation kind
 void scenario_ecc_double(Env& env) {
@@ -348,6 +352,7 @@ void ecc_double_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"ecc-double", scenario_ecc_double});
   list.push_back({"ecc-free-entry", scenario_ecc_free_entry});
   ecc_walk_scenarios(list);
+  ecc_unseen_scenarios(list);
 }
 
 }  // namespace pl

@@ -191,6 +191,8 @@ TOP_TESTS := \
   ecc-walk@--scenario=ecc-walk~--seed=206~+verilator+seed+206 \
   ecc-unwind@--scenario=ecc-unwind~--seed=207~+verilator+seed+207 \
   ecc-scrub-off@--scenario=ecc-scrub-off~--seed=208~+verilator+seed+208 \
+  ecc-quiet-writes@--scenario=ecc-quiet-writes~--seed=209~+verilator+seed+209 \
+  ecc-double-unseen@--scenario=ecc-double-unseen~--seed=210~+verilator+seed+210 \
   ecc-random-1@--scenario=ecc-random~--seed=211~--cycles=30000~+verilator+seed+211 \
   ecc-random-2@--scenario=ecc-random~--seed=212~--cycles=30000~+verilator+seed+212 \
   ecc-random-3@--scenario=ecc-random~--seed=213~--cycles=30000~--load=0.06~+verilator+seed+213~--no-backpressure
