@@ -360,9 +360,9 @@ ecc-double           A double flip met by each kind of strategy message, a
                      new order that pops the free list, each followed by the
                      repair and recovery
 ecc-free-entry       A single flip in a free entry at the head of the free
-                     list, read by a walk read and a scrub read, then a new
-                     order that takes the handle with a stale-token record
-                     decided in the next cycle
+                     list, read by a walk read, a scrub read and a stale-token
+                     record alone, then a new order that takes the handle
+                     with a stale-token record decided in the next cycle
 ecc-walk             Double flips in a live entry and a slot word under a
                      cancel-on-kill walk of global, then repairs, the
                      refused and the accepted reset of global, and a new walk
@@ -372,6 +372,12 @@ ecc-unwind           A new order killed on egress and a CANCELLED record on a
                      count, the notional and the ladder
 ecc-scrub-off        40,000 cycles at SCRUB_INTERVAL 0 with a flipped word,
                      then scrubbing at interval 1 corrects it
+ecc-quiet-writes     REPLACED and REPLACE_REJECT records that leave the held
+                     quantity as it was, each with a flip of its slot word
+                     armed, which must stay armed
+ecc-double-unseen    A double flip met by a missed-deadline report, a scrub
+                     read and the unwind of a cancel, each followed by the
+                     repair and recovery
 ecc-random           Random traffic with single flips planted in live slot
                      words and entries of both lanes, described below
 ==================== ==========================================================
@@ -767,11 +773,20 @@ account is then tripped or left to expire. A walk read is made by a
 cancel-on-kill trip of the order's account. The free-list cases take the same
 handle back five times in lane 0, where it is the only free handle.
 
+In ecc-free-entry the new order is timed from a latency probe and the record
+from its last beat. An attempt that misses the distance of one cycle moves the
+record by the distance missed, up to three attempts, and the case fails when
+the distance is never reached.
+
 A double flip is planted in two check bits where the case checks the syndrome,
 because the syndrome of two check bits is known without the matrix. The
 MEM_ERROR value, ``STATUS[5]`` and one new MEMORY_ERROR record naming the word
 are checked after every case. The free-list case expects RAM address 0, the
-first push of its lane since reset.
+first push of its lane since reset. In ecc-double-unseen the report meets an
+entry flipped by its cancel's own write with ACK_TIMEOUT at 3,000 cycles, and
+its account must stay armed. The scrub read meets a slot word at SCRUB_INTERVAL
+1 and the unwind meets an entry flipped by its cancel's lane pass. The trips of
+the scrub read and the unwind are placed from the event ring.
 
 The ecc-random tests plant one flip at a time, at a random codeword bit of a
 traded slot word or of a live order's entry, and wait up to 2,000 cycles for
@@ -1108,6 +1123,12 @@ gives the outcome of its operation kind and is counted, and the first raises
 the MEMORY_ERROR trip on global and the MEM_ERROR record, with the syndrome
 known when both bits are check bits and otherwise checked to be non-zero and
 of even weight.
+
+A table command is taken to be decided 10 cycles after the handshake of its go
+write, which is its first offered cycle on an idle gate plus the 6 cycles from
+select to decision. The words it meets, its write-backs and its MEMORY_ERROR
+trip take that cycle, while its other changes are applied when TABLE_CMD reads
+done.
 
 MEM_COUNT is checked as a range. A count the model is sure of must show in a
 read 11 cycles after its decision, and any count up to the read may show.

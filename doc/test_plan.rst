@@ -146,7 +146,7 @@ replace, fill, unwind, report, walk read, table
 read and scrub read
 Single flip in a free-list word, popped           test-top-ecc-single
 Corrected free entry not written back over a new  test-top-ecc-free-entry
-allocation
+allocation, and counted by a stale-token record
 MEMORY_ERROR reject of new orders, replaces and   test-top-ecc-double
 cancels, on a slot word, an entry and the free
 list
@@ -159,6 +159,10 @@ Unwind and record on an uncorrectable slot word   test-top-ecc-unwind
 Counters at saturation, desk-written              test-top-ecc-saturate
 Register reset values, types and holes            test-top-ecc-registers
 Scrubbing off                                     test-top-ecc-scrub-off
+Double error met by a missed-deadline report, a   test-top-ecc-double-unseen
+scrub read and the unwind of a cancel
+No write by a record that leaves the slot word    test-top-ecc-quiet-writes
+as it was
 Scrub pass within its bound under full load       test-top-ecc-scrub-pass-layout
 Injection into live words under traffic           test-top-ecc-random-1 to 3
 ================================================= ===============================
