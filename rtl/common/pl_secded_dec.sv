@@ -42,11 +42,9 @@ module pl_secded_dec #(
     syndrome_set_t unused = '0;
     for (int unsigned value = 0; value < 2 ** CHECK_W; value++) begin
       unused[value] = $countones(value) % 2 == 1 && $countones(value) > 1;
-      for (int unsigned index = 0; index < DATA_W; index++) begin
-        if (CHECK_W'(pl_secded_pkg::column(DATA_W, index)) == CHECK_W'(value)) begin
-          unused[value] = 1'b0;
-        end
-      end
+    end
+    for (int unsigned index = 0; index < DATA_W; index++) begin
+      unused[CHECK_W'(pl_secded_pkg::column(DATA_W, index))] = 1'b0;
     end
     return unused;
   endfunction
