@@ -569,8 +569,10 @@ module pl_exposure_tb;
       end
     end
 
-    // Write the word whole when it changes or was corrected, taking the injected flips
-    request.writes = (slot_changes && request.op != EXP_READ) || request.corrected;
+    // Write the word whole when it changes or was corrected, taking the injected flips.
+    // A check or apply that moves no quantity writes nothing.
+    request.writes = (slot_changes && (request.op == EXP_WRITE ||
+        (request.op != EXP_READ && (dq != 0 || request.fill != 0)))) || request.corrected;
     if (request.writes) begin
       slot.flips = '0;
       slot.last_write = presented + 4;
