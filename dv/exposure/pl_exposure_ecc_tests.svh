@@ -282,6 +282,22 @@ task automatic test_ecc_injection();
   queue_read(40);
   wait_drained();
 
+  $display("test ecc injection: commits that leave the word as it was do not take the flips");
+  queue_write(48, 4, 48, 1000, 1000, 0);
+  queue_new(210, 48, 4, 0, 48, 10, 10, 1'b1, 1);
+  queue_idle(6);
+  queue_arm(48, 17, -1);
+  queue_idle(8);
+  queue_op(KIND_REPLACE, 210, 10, 5, 1'b1, 1);
+  queue_idle(6);
+  queue_op(KIND_REPLACE_REJECT, 210, 0, 0, 1'b1, -1);
+  queue_idle(6);
+  queue_read(48);
+  queue_op(KIND_FILL, 210, 0, 3, 1'b1, -1);
+  queue_idle(6);
+  queue_read(48);
+  wait_drained();
+
   $display("test ecc injection: other tables, the other lane, equal positions, disarming");
   value = slot_injection(42, 12, 13);
   value.table_id = MEM_ENTRY;
@@ -356,7 +372,7 @@ task automatic test_ecc_injection();
         errors);
   end
   check_model_sums();
-  expect_ecc_counts(start, 17, 9, 12, 0);
+  expect_ecc_counts(start, 18, 10, 12, 0);
   finish_test("ecc_injection", errors_at_start);
 endtask
 

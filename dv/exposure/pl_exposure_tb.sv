@@ -569,8 +569,11 @@ module pl_exposure_tb;
       end
     end
 
-    // Write the word whole when it changes or was corrected, taking the injected flips
-    request.writes = (slot_changes && request.op != EXP_READ) || request.corrected;
+    // Write the word whole when a commit changes it or it was corrected, taking the
+    // injected flips. A commit that moves neither position nor held quantity leaves it.
+    request.writes = (slot_changes && (request.op == EXP_WRITE ||
+        ((request.op == EXP_CHECK || request.op == EXP_APPLY) && (dq != 0 || request.fill != 0)))) ||
+        request.corrected;
     if (request.writes) begin
       slot.flips = '0;
       slot.last_write = presented + 4;

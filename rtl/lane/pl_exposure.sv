@@ -262,6 +262,7 @@ module pl_exposure
   logic signed    [ ROOM_W-1:0] short_limit_base_s4;
   logic signed    [ ROOM_W-1:0] short_cap_base_s4;
   logic                         dq_positive_s5_q;
+  logic                         changes_s5_q;
   logic                         is_write_s4;
 
   // Take the newest copy of the slot: S7, then S8 (written in the read cycle), then
@@ -323,6 +324,7 @@ module pl_exposure
       status_s5_q      <= status_s4;
       delta_s5_q       <= delta_s4;
       dq_positive_s5_q <= !dq_s4_q[DQ_W-1] && dq_s4_q != '0;
+      changes_s5_q     <= is_write_s4 || dq_s4_q != '0 || fill_s4_q != '0;
       long_base_s5_q   <= is_write_s4 ? long_base_s4 : '0;
       short_base_s5_q  <= is_write_s4 ? short_base_s4 : '0;
     end
@@ -343,6 +345,7 @@ module pl_exposure
   copy_status_t   status_base_s6_q;
   logic           owner_ok_s6_q;
   logic           dq_positive_s6_q;
+  logic           changes_s6_q;
   logic           slot_hit_ahead_s6_q;
   logic           slot_pass_alone_s6_q;
   logic           slot_pass_behind_s6_q;
@@ -407,6 +410,7 @@ module pl_exposure
       owner_ok_s6_q         <= slot_s5.view.account == request_s5_q.account &&
           slot_s5.view.symbol == request_s5_q.symbol;
       dq_positive_s6_q <= dq_positive_s5_q;
+      changes_s6_q <= changes_s5_q;
       slot_hit_ahead_s6_q <= slot_hit_s6_for_s5 && !request_s5_q.repair;
       slot_pass_alone_s6_q <= room_left(slot_alone_s5, request_s5_q.side);
       slot_pass_behind_s6_q <= room_left(slot_behind_s5, request_s5_q.side);
@@ -425,6 +429,7 @@ module pl_exposure
   pl_slot_entry_t slot_base_s7_q;
   logic           corrected_s7_q;
   logic           uncorrectable_s7_q;
+  logic           changes_s7_q;
 
   // The operation ahead commits in S7 this cycle
   assign slot_after_ahead_s6 = slot_hit_ahead_s6_q && commit_s7;
@@ -449,6 +454,7 @@ module pl_exposure
       slot_base_s7_q      <= slot_base_s6;
       corrected_s7_q      <= status_s6.corrected;
       uncorrectable_s7_q  <= status_s6.uncorrectable;
+      changes_s7_q        <= changes_s6_q;
     end
   end
 
@@ -461,9 +467,11 @@ module pl_exposure
   assign commit_s7 = valid_s7_q && lane_exp_commit_s7 && request_s7_q.op != EXP_READ &&
       !uncorrectable_s7_q;
 
-  // Write a corrected word back whole, committed or not
+  // Write a commit only where it changes the word, and a corrected word back whole,
+  // committed or not. A clean word that a commit leaves as it was is not rewritten,
+  // so an armed injection waits for the next write that changes it.
   assign write_back_s7 = valid_s7_q && corrected_s7_q;
-  assign write_s7 = commit_s7 || write_back_s7;
+  assign write_s7 = commit_s7 && changes_s7_q || write_back_s7;
 
   assign slot_after_s7 = commit_s7 ? slot_candidate_s7_q : slot_base_s7_q;
   assign exp_lane_slot_s7 = slot_after_s7.view;
