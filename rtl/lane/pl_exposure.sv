@@ -351,7 +351,6 @@ module pl_exposure
   logic           owner_ok_s6_q;
   logic           dq_positive_s6_q;
   logic           changes_s6_q;
-  logic           changes_s7_q;
   logic           slot_hit_ahead_s6_q;
   logic           slot_pass_alone_s6_q;
   logic           slot_pass_behind_s6_q;
@@ -435,6 +434,7 @@ module pl_exposure
   pl_slot_entry_t slot_base_s7_q;
   logic           corrected_s7_q;
   logic           uncorrectable_s7_q;
+  logic           changes_s7_q;
 
   // The operation ahead commits in S7 this cycle
   assign slot_after_ahead_s6 = slot_hit_ahead_s6_q && commit_s7;
@@ -467,15 +467,16 @@ module pl_exposure
   // S7: commit and write-back
   // ---------------------------------------------------------------------------
 
-  // Reads never change the slot, so their commit is ignored, and neither does a
-  // check or apply that moves no quantity, which therefore writes nothing. A word
-  // met uncorrectable is never written, whatever the lane decided.
+  // Reads never change the slot, so their commit is ignored. A word met
+  // uncorrectable is never written, whatever the lane decided.
   assign commit_s7 = valid_s7_q && lane_exp_commit_s7 && request_s7_q.op != EXP_READ &&
-      changes_s7_q && !uncorrectable_s7_q;
+      !uncorrectable_s7_q;
 
-  // Write a corrected word back whole, committed or not
+  // Write a commit only where it changes the word, and a corrected word back whole,
+  // committed or not. A clean word that a commit leaves as it was is not rewritten,
+  // so an armed injection waits for the next write that changes it.
   assign write_back_s7 = valid_s7_q && corrected_s7_q;
-  assign write_s7 = commit_s7 || write_back_s7;
+  assign write_s7 = commit_s7 && changes_s7_q || write_back_s7;
 
   assign slot_after_s7 = commit_s7 ? slot_candidate_s7_q : slot_base_s7_q;
   assign exp_lane_slot_s7 = slot_after_s7.view;
