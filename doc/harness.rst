@@ -379,7 +379,8 @@ ecc-double-unseen    A double flip met by a missed-deadline report, a scrub
                      read and the unwind of a cancel, each followed by the
                      repair and recovery
 ecc-random           Random traffic with single flips planted in live slot
-                     words and entries of both lanes, described below
+                     words, entries and free-list words of both lanes,
+                     described below
 ==================== ==========================================================
 
 Four of the tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset,
@@ -789,9 +790,14 @@ its account must stay armed. The scrub read meets a slot word at SCRUB_INTERVAL
 the scrub read and the unwind are placed from the event ring.
 
 The ecc-random tests plant one flip at a time, at a random codeword bit of a
-traded slot word or of a live order's entry, and wait up to 2,000 cycles for
-it to land, with scrubbing at its default interval. Once the traffic has
-drained, every planted word that is not a free entry must read back clean.
+traded slot word, of a live order's entry or, every third time, of the next
+free-list word pushed in a random lane, and wait up to 2,000 cycles for it to
+land, with scrubbing at its default interval. The model takes each free-list
+flip as read when a new order is given that word's handle. Once the traffic has
+drained, every planted slot word and entry that is not a free entry must read
+back clean, and at least one free-list flip must have landed. A free-list flip
+whose handle was not taken again stays in the list, so only the counters check
+it.
 
 The scrub pass is timed by ecc-scrub-pass-layout, which runs the layout
 throughput scenario with ``--scrub-pass``. After its measured window it keeps

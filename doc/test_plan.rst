@@ -164,7 +164,8 @@ scrub read and the unwind of a cancel
 No write by a record that leaves the slot word    test-top-ecc-quiet-writes
 as it was
 Scrub pass within its bound under full load       test-top-ecc-scrub-pass-layout
-Injection into live words under traffic           test-top-ecc-random-1 to 3
+Injection into live words and free-list words     test-top-ecc-random-1 to 3
+under traffic
 ================================================= ===============================
 
 Trip causes, scopes and actions

@@ -244,17 +244,21 @@ void scenario_ecc_random(Env& env) {
   std::set<std::pair<int, uint32_t>> planted;
   uint64_t end = env.cycle + env.opt.cycles;
   uint64_t next = env.cycle + 500;
-  int plants = 0, landed = 0;
+  int plants = 0, landed = 0, free_landed = 0;
   while (env.cycle < end && !env.hung) {
     env.run(50);
     if (env.cycle < next) continue;
     next = env.cycle + 400 + env.rng() % 400;
 
-    // A word of a traded slot or of a live order, in either lane, at a random codeword bit
-    bool entry = env.rng() % 2;
-    int table = entry ? MEM_ENTRY : MEM_SLOT;
+    // A word of a traded slot, of a live order or the next free-list push, in either lane, at a random codeword
+    // bit. Every third plant is a free-list word.
+    bool free_word = plants % 3 == 2;
+    bool entry = !free_word && env.rng() % 2;
+    int table = free_word ? MEM_FREE : entry ? MEM_ENTRY : MEM_SLOT;
     uint32_t index = 0;
-    if (entry) {
+    if (free_word) {
+      index = uint32_t(env.rng() % 2);
+    } else if (entry) {
       env.model->settle(env.cycle > 4000 ? env.cycle - 4000 : 0);
       std::vector<uint64_t> tokens = env.model->live_tokens(int(env.rng() % kPorts));
       if (tokens.empty()) continue;
@@ -279,7 +283,8 @@ void scenario_ecc_random(Env& env) {
     }
     if (done) {
       landed++;
-      planted.insert({table, index});
+      if (free_word) free_landed++;
+      else planted.insert({table, index});
     } else {
       env.write(DESK, reg::INJECT_BITS, 0);
     }
@@ -288,8 +293,10 @@ void scenario_ecc_random(Env& env) {
   env.wait_quiet(40000);
   set_backpressure(env, false);
   env.run(200);
-  report.info("[%8llu] %d injections armed, %d landed", (unsigned long long)env.cycle, plants, landed);
+  report.info("[%8llu] %d injections armed, %d landed, %d of them in the free list", (unsigned long long)env.cycle,
+              plants, landed, free_landed);
   if (landed == 0) report.fail(env.cycle, "no injection landed under traffic");
+  if (free_landed == 0) report.fail(env.cycle, "no free-list injection landed under traffic");
 
   // Every planted word is clean once read: the model bounds the first read's count, the second must add none
   for (const auto& word : planted) {
