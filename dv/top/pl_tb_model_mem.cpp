@@ -216,6 +216,13 @@ void Model::mem_decision(const Sent& s, uint64_t cycle, int observed) {
     if (reads_entry) unseen(MEM_ENTRY, lane_index(h));
     if (m.type == MSG_NEW) {
       if (mem.armed() && mem.inject_table() == MEM_ENTRY && mem.inject_lane() == lane) mem.maybe_landed = true;
+
+      // The order may have taken any free handle of its lane, whose entry its allocation and unwind rewrote
+      for (auto& kv : mem.words) {
+        if ((kv.first >> 24) != MEM_ENTRY || int((kv.first >> 16) & 1) != lane) continue;
+        const Order& o = orders[2 * (kv.first & 0xFFFF) + uint32_t(lane)];
+        if (!o.allocated || o.state == ORDER_FREE) kv.second.doubtful = touched = true;
+      }
       for (const auto& kv : mem.words)
         if ((kv.first >> 24) == MEM_FREE && int((kv.first >> 16) & 1) == lane) touched = true;
       if (mem.armed() && mem.inject_table() == MEM_FREE && mem.inject_lane() == lane) mem.maybe_landed = true;
