@@ -775,9 +775,15 @@ cancel-on-kill trip of the order's account. The free-list cases take the same
 handle back five times in lane 0, where it is the only free handle.
 
 In ecc-free-entry the new order is timed from a latency probe and the record
-from its last beat. An attempt that misses the distance of one cycle moves the
-record by the distance missed, up to three attempts, and the case fails when
-the distance is never reached.
+from its last beat. The record's DC_UNKNOWN_TOKEN trip kills the order on
+egress, and its KILLED reject carries the stamp of its marking, 2 cycles after
+the record. The test then takes the order as decided the probe's latency after
+its first beat, but only when the handle reads free at the next generation,
+which shows that the order passed its lane and was unwound. No counter may
+move from before the order to after its unwind, because the record ignores the
+entry behind the allocation. An attempt that misses the distance of one cycle
+moves the record by the distance missed, up to three attempts, and the case
+fails when the distance is never reached.
 
 A double flip is planted in two check bits where the case checks the syndrome,
 because the syndrome of two check bits is known without the matrix. The

@@ -295,6 +295,7 @@ void scenario_ecc_free_entry(Env& env) {
     ecc_table_read(env, TABLE_ORDER, h, data);
     after = read_counts(env);
     expect_counts(env, before, after, lane, MEM_ENTRY, false, 1, "free entry still flipped after the scrub");
+    uint32_t generation = data[7] & 0x3FF;
 
     // A stale record alone reads the free entry, which is needed for its token check, and trips global
     env.wait_quiet(4000);
@@ -309,6 +310,7 @@ void scenario_ecc_free_entry(Env& env) {
 
     // The new order takes the handle; the stale record is decided one cycle later
     env.wait_quiet(4000);
+    MemCounts timed = read_counts(env);
     env.run(64);
     uint64_t base = env.cycle + 200;
     int id = env.send(port, ecc_order(slot, 0, 10, 0));
@@ -322,19 +324,36 @@ void scenario_ecc_free_entry(Env& env) {
     env.wait_quiet(4000);
     const Sent& fresh = env.model->sent[id];
     uint64_t record_decision = env.last_dropcopy_cycle + env.model->dc_latency;
-    reached = int(int64_t(record_decision) - int64_t(fresh.decision_cycle));
-    report.info("[%8llu] stale record decided %d cycles after the new order, which took handle %u",
-                (unsigned long long)env.cycle, reached, token_handle(fresh.rsp.token));
+    uint64_t decided = fresh.decision_cycle;
+
+    // The record's trip kills the order on egress, and a KILLED reject from egress carries the stamp of its
+    // marking, 2 cycles after the record. The order passed its lane when its unwind freed the handle with the
+    // next generation, and it was then decided the idle latency after its first beat.
+    bool taken = fresh.rsp.kind == RSP_ACK;
+    if (!taken && fresh.rsp.reason == RSN_KILLED) {
+      uint32_t now[8];
+      ecc_table_read(env, TABLE_ORDER, h, now);
+      bool passed = (now[7] & 0x3FF) == ((generation + 1) & 0x3FF);
+      bool marked = fresh.decision_cycle == record_decision + 2;
+      report.info("[%8llu] new order killed, stamped %llu, handle %u at generation %u after %u", (unsigned long long)env.cycle,
+                  (unsigned long long)fresh.decision_cycle, h, now[7] & 0x3FF, generation);
+      if (passed && marked) decided = fresh.first_cycle + order_latency;
+    }
+    reached = int(int64_t(record_decision) - int64_t(decided));
+    report.info("[%8llu] stale record decided %d cycles after the new order", (unsigned long long)env.cycle, reached);
 
     // Move the record by the distance missed for the next attempt
     shift += 1 - reached;
 
-    // A record decided ahead of the order trips global in time to kill it, which the model checks
-    bool taken = fresh.rsp.kind == RSP_ACK;
+    // The allocation, and the unwind after a kill, rewrite the entry whole over the flip
     if (taken && token_handle(fresh.rsp.token) != h)
       report.fail(env.cycle, "the new order took handle %u, but handle %u heads the free list of lane %d",
                   token_handle(fresh.rsp.token), h, lane);
-    if (taken) expect_clean(env, TABLE_ORDER, h, "the new order's entry");
+    if (reached >= 1 && reached <= 4) {
+      after = read_counts(env);
+      expect_no_counts(env, timed, after, "stale record behind the allocation");
+      expect_clean(env, TABLE_ORDER, h, "the new order's entry");
+    }
     two_key_reset(env, kScopeGlobal);
     arm(env, kScopeGlobal);
     if (taken) dc_answer(env, ecc_record(DC_EXCH_REJECT, fresh, fresh.intent.qty, 0));
