@@ -1163,7 +1163,9 @@ The model cannot see some reads, and bounds them instead:
 * A message killed on egress passed its lane and was unwound unseen. Its words
   may have been read twice, and an injection armed for them may have landed.
   The model learns of such a landing from an INJECT_BITS read that finds the
-  register disarmed, and then expects the unwind to have read the word.
+  register disarmed, and then expects the unwind to have read the word. A new
+  order killed on egress may have taken any free handle of its lane, so a flip
+  in a free entry of that lane may be gone and its later counts are not sure.
 * A MEMORY_ERROR raised by an unwind or a discarded report is placed over the
   cycles the unwind or the report can take. One raised by a scrub read or an
   unseen unwind after an unseen landing is placed by the test from the event
