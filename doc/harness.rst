@@ -379,7 +379,8 @@ ecc-double-unseen    A double flip met by a missed-deadline report, a scrub
                      read and the unwind of a cancel, each followed by the
                      repair and recovery
 ecc-random           Random traffic with single flips planted in live slot
-                     words and entries of both lanes, described below
+                     words, entries and free-list words of both lanes,
+                     described below
 ==================== ==========================================================
 
 Four of the tests named ``deadline-*`` in ``dv/top/test.mk`` run the reset,
@@ -774,9 +775,15 @@ cancel-on-kill trip of the order's account. The free-list cases take the same
 handle back five times in lane 0, where it is the only free handle.
 
 In ecc-free-entry the new order is timed from a latency probe and the record
-from its last beat. An attempt that misses the distance of one cycle moves the
-record by the distance missed, up to three attempts, and the case fails when
-the distance is never reached.
+from its last beat. The record's DC_UNKNOWN_TOKEN trip kills the order on
+egress, and its KILLED reject carries the stamp of its marking, 2 cycles after
+the record. The test then takes the order as decided the probe's latency after
+its first beat, but only when the handle reads free at the next generation,
+which shows that the order passed its lane and was unwound. No counter may
+move from before the order to after its unwind, because the record ignores the
+entry behind the allocation. An attempt that misses the distance of one cycle
+moves the record by the distance missed, up to three attempts, and the case
+fails when the distance is never reached.
 
 A double flip is planted in two check bits where the case checks the syndrome,
 because the syndrome of two check bits is known without the matrix. The
@@ -789,9 +796,14 @@ its account must stay armed. The scrub read meets a slot word at SCRUB_INTERVAL
 the scrub read and the unwind are placed from the event ring.
 
 The ecc-random tests plant one flip at a time, at a random codeword bit of a
-traded slot word or of a live order's entry, and wait up to 2,000 cycles for
-it to land, with scrubbing at its default interval. Once the traffic has
-drained, every planted word that is not a free entry must read back clean.
+traded slot word, of a live order's entry or, every third time, of the next
+free-list word pushed in a random lane, and wait up to 2,000 cycles for it to
+land, with scrubbing at its default interval. The model takes each free-list
+flip as read when a new order is given that word's handle. Once the traffic has
+drained, every planted slot word and entry that is not a free entry must read
+back clean, and at least one free-list flip must have landed. A free-list flip
+whose handle was not taken again stays in the list, so only the counters check
+it.
 
 The scrub pass is timed by ecc-scrub-pass-layout, which runs the layout
 throughput scenario with ``--scrub-pass``. After its measured window it keeps
@@ -1151,7 +1163,9 @@ The model cannot see some reads, and bounds them instead:
 * A message killed on egress passed its lane and was unwound unseen. Its words
   may have been read twice, and an injection armed for them may have landed.
   The model learns of such a landing from an INJECT_BITS read that finds the
-  register disarmed, and then expects the unwind to have read the word.
+  register disarmed, and then expects the unwind to have read the word. A new
+  order killed on egress may have taken any free handle of its lane, so a flip
+  in a free entry of that lane may be gone and its later counts are not sure.
 * A MEMORY_ERROR raised by an unwind or a discarded report is placed over the
   cycles the unwind or the report can take. One raised by a scrub read or an
   unseen unwind after an unseen landing is placed by the test from the event
