@@ -255,7 +255,19 @@ void Model::mem_decision(const Sent& s, uint64_t cycle, int observed) {
     } else {
       mem.write(MEM_ENTRY, lane, lane_index(h), cycle, true);
     }
-    if (reads_slot) mem.write(MEM_SLOT, lane, slot_index, cycle, true);
+    // A replace that leaves the held quantity as it was writes its slot word only to correct it
+    if (reads_slot) {
+      bool moves = true;
+      if (m.type == MSG_REPLACE) {
+        Order replaced = before;
+        replaced.request = REQ_REPLACE;
+        replaced.new_price = m.price;
+        replaced.new_qty = m.qty;
+        compute_held(replaced);
+        moves = replaced.held_qty != before.held_qty;
+      }
+      if (moves || slot == MEM_CORRECTED) mem.write(MEM_SLOT, lane, slot_index, cycle, true);
+    }
     return;
   }
 
