@@ -86,6 +86,12 @@ case $id in
     # in one run instead, in minutes.
     method=equiv
     ;;
+  M080)
+    # The same fault as M048 and M050, in the loop that delays the port count's release.
+    # The order table is read at a small handle depth, whose RAMs map to registers.
+    slang_options="-Wno-index-oob -G HANDLE_DEPTH=64 "
+    method=equiv
+    ;;
   M056 | M062)
     # Both faults are hidden by the engine around the changed line, so the proof runs at
     # the engine, flattened, at a small size whose RAMs map to registers. M056 reads the
