@@ -177,6 +177,43 @@ Make target                            Slack  Unrepaired  Cells    Registers  Wo
                                                                               data
 =====================================  =====  ==========  =======  =========  =================================
 
+Release 1.3 adds ECC with scrubbing to each lane's slot table, order entries and free
+list. The slot RAM word grows from 247 to 256 bits, the entry word from 216 to 225 and
+the free-list word from 23 to 29, which fit the same macros, so the full design still
+holds 2,208 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros. The runs below were
+made on commit ``2856e89`` with a clean tree, whose RTL is this tree's.
+
+======================================  =====  ==========  =======  =========  =================================
+Make target                             Slack  Unrepaired  Cells    Registers  Worst path by the estimate
+======================================  =====  ==========  =======  =========  =================================
+``make synth``                          13.8   -752.8      770,662  165,925    ``dq_s4_q[0]`` of lane 1's
+                                                                               exposure unit to its
+                                                                               ``delta_s5_q[32]``
+``make synth-unit UNIT=pl_lane_core``   27.6   -217.1      70,611   11,587     a read-bank register of the
+                                                                               entry RAM through the entry
+                                                                               decoder to the port
+                                                                               ``lane_smp_symbol_s1[2]``
+``make synth-unit UNIT=pl_exposure``    -6.0   -267.4      22,334   3,355      the port
+                                                                               ``lane_exp_held_qty_before_s3[0]``
+                                                                               to ``dq_s4_q[31]``
+======================================  =====  ==========  =======  =========  =================================
+
+The entry decoder lies between the entry RAM and the ladder read address in stage 1,
+the path that the architecture marked as the one to watch. In the lane core's run it
+carries the unit's output budget of 375 ps and still meets the clock, and in the full
+design, where the address goes to the ladder crossbar with no port budget, it is not
+among the worst paths, so no lane stage was added. The slot decoder sits ahead of the
+stage 4 forwarding mux with about 180 ps to spare before buffering. The exposure unit's
+stage 4 change of the fill was moved to stage 3 to make room for the status muxes.
+
+The exposure unit's own run misses the clock by 6.0 ps on the held-quantity subtract
+that forms ``dq`` from two input ports, a path that ECC did not change and that release
+1.2 met by 3.9 ps. It carries the unit's input budget of 375 ps. In the lane core and the
+full design both operands come from registers of the order match stage, and neither run
+has the path among its worst. The same unit met the clock by 3.6 ps in a run before the
+quiet-write fix, which added one compare in stage 4 off this path, so the last
+picoseconds move with the synthesis tool's choices.
+
 The full design's worst unrepaired path is still the ladder bank net described below.
 In the wheel's own run it is now the issue bucket address, which reaches the bucket head
 and bucket lap RAMs and their forwarding compares (20 loads, about 92 fF) through one
