@@ -133,8 +133,12 @@ Drop at write    test-top-kill-global          cover_egress_drop_at_write
 Memory protection
 =================
 
-The memory protection tests are described in the harness guide. Cover points
-of the memory protection units are listed with their modules above.
+The memory protection tests are described in the harness guide. The codec,
+the slot ECC, the lane's entry and free-list ECC, the scrubbers and the
+registers also have unit tests (``test-common-secded``, ``test-exposure-ecc``,
+``test-exposure-random-ecc``, ``test-lane-ecc``, ``test-lane-flips``,
+``test-lane-scrub``, ``test-pair-sequencer-scrub`` and its variants, and
+``test-control-seed1``), and ``formal-secded`` proves the code at every width.
 
 ================================================= ===============================
 Feature                                           Test
@@ -167,6 +171,27 @@ Scrub pass within its bound under full load       test-top-ecc-scrub-pass-layout
 Injection into live words and free-list words     test-top-ecc-random-1 to 3
 under traffic
 ================================================= ===============================
+
+The cover points of ``pl_lane_mem_cover`` count over both lanes, and those of
+``pl_lane_scrub_cover`` are written out per lane.
+
+=============================================== ==========================================
+Event                                           Cover point
+=============================================== ==========================================
+New order, replace, cancel, drop-copy record,   ``cover_<kind>_corrected`` for kind new,
+unwind, report, walk read, table command and    replace, cancel, record, unwind, report,
+scrub read meeting a corrected word             walk, table, scrub
+The same kinds meeting an uncorrectable word    ``cover_<kind>_uncorrectable``
+A new order popping a corrected or              ``cover_free_list_corrected``,
+uncorrectable free-list word                    ``cover_free_list_uncorrectable``
+A corrected free entry left without write-back  ``cover_free_entry_not_written_back``
+Injection into each table                       ``cover_inject_slot``, ``cover_inject_entry``,
+                                                ``cover_inject_free_list``
+An urgent scrub read taken in each lane         ``cover_scrub_urgent_lane0`` and ``_lane1``
+A scrub read beside an operation of the other   ``cover_scrub_paired_lane0`` and ``_lane1``,
+lane, and both lanes' scrub reads together      ``cover_scrub_both_lanes``
+A completed scrub pass in each lane             ``cover_scrub_pass_lane0`` and ``_lane1``
+=============================================== ==========================================
 
 Trip causes, scopes and actions
 ===============================
