@@ -156,45 +156,53 @@ Results
 =======
 
 The figures below were measured on a fresh clone of this tree, on a machine of 8
-cores, by ``.ci/run``, on commit ``56a1264`` of release 1.2.1, which differs from this
-tree only in documents. ``make test`` ran 214 tests and all passed, with none listed in
-``dv/known_failures.txt``. ``make coverage`` counted the runs of the 197 tests that run
-in Verilator with coverage counters, and found all 229 cover points hit.
+cores, by ``.ci/run``, on commit ``7965b42`` of release 1.3, which differs from this
+tree only in documents. ``make test`` ran 241 tests and all passed, with none listed in
+``dv/known_failures.txt``. ``make coverage`` counted the runs of the 220 tests that run
+in Verilator with coverage counters, and found all 260 cover points hit.
 
 ============= ================= ============ ================= ============
 Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
-common        98 of 98          100.0%       55 of 55          100.0%
+common        135 of 135        100.0%       71 of 71          100.0%
 ingress       300 of 300        100.0%       161 of 161        100.0%
-lane          1719 of 1732      99.2%        728 of 740        98.4%
+lane          1973 of 1986      99.3%        831 of 843        98.6%
 output        410 of 410        100.0%       171 of 171        100.0%
-control       726 of 726        100.0%       371 of 373        99.5%
+control       842 of 842        100.0%       418 of 420        99.5%
 top level     10 of 10          100.0%       none
-**Total**     **3263 of 3276**  **99.6%**    **1486 of 1500**  **99.1%**
+**Total**     **3670 of 3683**  **99.6%**    **1652 of 1666**  **99.2%**
 ============= ================= ============ ================= ============
 
 The top level is ``rtl/pl_top.sv``. The files that hold only declarations,
 continuous assignments or package functions have no points at all, among them
-``pl_pkg.sv``, ``pl_control_pkg.sv``, ``pl_lane_pkg.sv``, ``pl_arb_merger.sv`` and
-``pl_arb_sorter.sv``. The least covered file is the wheel's engine
-(``pl_ack_wheel_engine.sv``, 95.5% of lines and 91.4% of branches).
+``pl_pkg.sv``, ``pl_control_pkg.sv``, ``pl_lane_pkg.sv``, ``pl_secded_pkg.sv``,
+``pl_arb_merger.sv`` and ``pl_arb_sorter.sv``. The least covered file is the wheel's
+engine (``pl_ack_wheel_engine.sv``, 95.5% of lines and 91.4% of branches).
 
-The times below are from the same run, with nothing else running on the machine.
-``.ci/run`` took 26 minutes (1,536 s). The step times are taken from the times of the
-run's log files.
+The times below are from the same run. ``.ci/run`` took 30 minutes (1,774 s), while the
+layout, an equivalence proof and gate-level runs shared the machine, so the steps ran
+slower than on an idle machine. The step times are taken from the times of the run's
+log files.
 
 =================================== ==========================================
 Step of the run                     Time
 =================================== ==========================================
-Packages and lint                   about 3 minutes
-Model builds before the tests       8 minutes (500 s)
-Top-level harness, alone            97 s of those 8 minutes
-Harness at the layout sizes, alone  81 s of those 8 minutes
-Test runs, 8 at a time              7 minutes
+Packages and lint                   under 1 minute
+Model builds before the tests       10 minutes (601 s)
+Top-level harness, alone            154 s of those 10 minutes
+Harness at the layout sizes, alone  63 s of those 10 minutes
+Test runs, 8 at a time              12 minutes
 Coverage report and elab            under 1 minute
-Mutant step, 51 rows run            6 minutes (351 s)
-Formal proofs, side by side         2 minutes
+Mutant step, 63 rows run            4 minutes (233 s)
+Formal proofs, side by side         3 minutes
 =================================== ==========================================
+
+Each SECDED decoder and encoder gathers its parity-check rows from the generated
+column table when the simulator elaborates it. A first version marked the unused
+syndromes by comparing every syndrome value with every column, which took Verilator
+about 13 GB and 9 minutes for one 247-bit decoder and ran the machine out of memory
+when several models built at once. The set is now marked in one pass over the columns,
+and a decoder elaborates in under a second.
 
 Least covered files
 ===================

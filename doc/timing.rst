@@ -447,6 +447,27 @@ Setup worst slack, WC / BC (ps)             118.7 / 812.3
 Hold worst slack, WC / BC (ps)              33.6 / 12.3
 ==========================================  ===========================================
 
+Release 1.3 was laid out with ``make pnr NUM_CORES=4`` on commit ``2856e89``, whose RTL,
+constraints and layout settings are this tree's. The wider protected words fit the same
+macros, so the macro count is unchanged. The first run synthesized and placed the
+design in 11 minutes and was killed for memory at clock tree synthesis, with a peak of
+8.3 GB, while CI and an equivalence proof shared the machine. The same target, run again
+with the netlist marked as made (``make -o pnr-netlist pnr``), went on from the
+placement and finished in 16 minutes. It passes the check:
+
+==========================================  ===========================================
+Figure                                      Value
+==========================================  ===========================================
+Router DRC violations                       0
+Signal nets / unrouted nets                 849,899 / 0
+Cells in the synthesized netlist / macros   722,831 / 108 (40 ``fakeregfile_128x64``,
+                                            64 ``fakeregfile_64x64``, 4 ``fakeram7``)
+Registers                                   168,268
+Core area (um2)                             345,910
+Setup worst slack, WC / BC (ps)             127.4 / 807.6
+Hold worst slack, WC / BC (ps)              41.5 / 7.8
+==========================================  ===========================================
+
 Equivalence
 -----------
 
@@ -506,6 +527,8 @@ don't care.
 ==============================  =========  =========  ==========  ===========
 Netlist                         Cells      Registers  Proof time  Result
 ==============================  =========  =========  ==========  ===========
+Synthesized, ``2856e89``        722,831    168,268    750 s       Equivalent
+Routed, ``2856e89``                                   EQUIV_ROUTED
 Synthesized, ``6df553f``        704,519    165,154    627 s       Equivalent
 Routed, ``6df553f``                                   579 s       Equivalent
 Synthesized, ``b4af481``        700,584    164,944    1,019 s     Equivalent
@@ -560,6 +583,26 @@ out) with the platform's RVT cell models and the macro models of ``dv/macros``:
   the test fails if any tready, tvalid, session inhibit or AXI4-Lite ready or valid
   output is unknown on any of the 2,000 cycles after release, or if the ingress ports
   never become ready.
+
+Release 1.3 ran both targets on commit ``2856e89``, with its harness and the netlist
+that ``make pnr`` synthesized from it and laid out (722,831 cells and 168,268
+registers). ``make gls-top`` ran each scenario below as its ``GLS_SCENARIO``, and
+``ecc-single`` plants single-bit errors at the first, last and middle data and check
+bits of slot words, entries and free-list words through the injection register, reads
+each with a new order, replace, cancel, record, unwind, report, walk read, table read
+and the scrubbers, which run at their default interval, and checks every count. The
+netlist matched the model in every run, and ``make gls-reset`` again found every
+ingress port ready 260 cycles after release. The machine was shared with CI and the
+layout, so the runs were not timed.
+
+=================================================================================  ======
+``GLS_SCENARIO`` of ``make gls-top``, or the target                                Result
+=================================================================================  ======
+``make gls-reset``                                                                 Pass
+``--scenario=ecc-single --seed=203 +verilator+seed+203 +verilator+rand+reset+2``   Pass
+``--scenario=idle-latency +verilator+rand+reset+2``                                Pass
+``--scenario=one-port +verilator+rand+reset+2``                                    Pass
+=================================================================================  ======
 
 Release 1.2.1 ran both targets on commit ``6df553f``, with its harness and the netlist
 that ``make pnr`` synthesized from it and laid out (704,519 cells and 165,154 registers).
