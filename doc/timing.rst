@@ -528,7 +528,7 @@ don't care.
 Netlist                         Cells      Registers  Proof time  Result
 ==============================  =========  =========  ==========  ===========
 Synthesized, ``2856e89``        722,831    168,268    750 s       Equivalent
-Routed, ``2856e89``                                   EQUIV_ROUTED
+Routed, ``2856e89``                                   354 s       Equivalent
 Synthesized, ``6df553f``        704,519    165,154    627 s       Equivalent
 Routed, ``6df553f``                                   579 s       Equivalent
 Synthesized, ``b4af481``        700,584    164,944    1,019 s     Equivalent
