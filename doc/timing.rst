@@ -17,9 +17,8 @@ Both are in picoseconds and femtofarads, the units of the ASAP7 libraries.
 Setting                  Value         Reason
 =======================  ============  ====================================================
 Clock period             1876 ps       533 MHz
-Setup uncertainty        60 ps         25 ps of period jitter and 35 ps of skew before the
-                                       clock tree exists
-Hold uncertainty         15 ps         Skew only, because jitter is common to both edges
+Setup uncertainty        60 ps         25 ps of period jitter and 35 ps of skew
+Hold uncertainty         35 ps         Skew only, because jitter is common to both edges
 Clock transition         20 ps         Ideal clock before the clock tree
 Input delay, max / min   375 / 20 ps   About a fifth of the period for the neighbouring
                                        block's register and wire
@@ -27,6 +26,12 @@ Output delay, max / min  375 / -10 ps  The same budget out, and 10 ps of receive
 Input drive              BUFx2         Typical on-chip driver
 Output load              4 fF          A few gates and a short wire
 =======================  ============  ====================================================
+
+The uncertainty is the same before and after the clock tree is built. Before
+the tree it stands for the skew that the tree will add. After it the layout
+times the propagated clock, which carries the computed skew, and the same
+figures remain as margin for on-chip variation, which the single-corner
+libraries do not model.
 
 Every port but ``clk`` has both delays. A neighbouring block on the same clock tree
 launches and captures at the tree's insertion delay, not at the clock port. Once the
