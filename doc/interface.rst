@@ -1791,9 +1791,10 @@ timeout, unless an echo finishes in that cycle.
 After an echo trip in cycle *c* with timeout *T*, the comparator holds starts
 on the session and drains for late echoes: echoes whose last beat is accepted
 up to cycle *c* + *T* + 2 are dropped without comparison (they still feed the
-echo watchdog). It empties its FIFO at the end of cycle *c* + *T* + 2, lifts
-the hold, and its echo cause is clear from cycle *c* + *T* + 3, so the session
-can be reset. The comparator also holds starts while 62 or more entries are in
+echo watchdog). At the end of cycle *c* + *T* + 2 it empties its FIFO, except
+for an entry pushed in that cycle, which stays. It then lifts the hold, and its
+echo cause is clear from cycle *c* + *T* + 3, so the session can be reset.
+The comparator also holds starts while 62 or more entries are in
 flight, so that a message still finishing and one more start always fit.
 
 ``echo_tready`` is high whenever initialization is done.
@@ -2010,9 +2011,9 @@ that overtook such an unwind could cancel an order that is never sent.
 Hardware inhibit outputs
 ------------------------
 
-``session_inhibit[s]`` is high while the block is in reset or its
-initialization is not done. After that it is high while session scope *s* or
-the global scope is TRIPPED and, for that scope, one of these holds:
+``session_inhibit[s]`` is high while the block is in reset and until the cycle
+after its initialization is done. After that it is high while session scope
+*s* or the global scope is TRIPPED and, for that scope, one of these holds:
 
 * its kill action is inhibit only;
 * the walk is complete for session *s* and every gate cancel it wrote for
@@ -2051,17 +2052,28 @@ together:
    walked scopes of a running mass-cancel walk.
 
 The scope then becomes CANCEL_ONLY, the nonce changes, both keys are cleared
-and an event ring record is written. The desk then re-arms the scope with an
-ARM write, which moves it from CANCEL_ONLY to ARMED.
+and an event ring record is written. The scope state changes 3 cycles after
+the second key is accepted, as it does after a TRIP write. The desk then
+re-arms the scope with an ARM write, which moves it from CANCEL_ONLY to ARMED
+3 cycles after the write is accepted.
 
 The nonce is 24 bits, starts at 0 after reset and rises by 1 in every cycle
-with any trip or reset. Each port holds at most one key. A key is compared
-with the nonce at the start of its cycle. A key with the wrong nonce is
+with any trip or reset. Each port holds at most one key. A key reaches the
+kill controller in the cycle after its write is applied, and it is compared
+with the nonce at the start of that cycle. A key with the wrong nonce is
 discarded, a new key from the same port replaces the old one, and every held
-key is discarded when the nonce changes or its window expires. When the second
+key is discarded when the nonce changes or its window expires. The window
+expires in the first cycle that is more than ``reset_window`` cycles after the
+key reached the kill controller, by the value of RESET_WINDOW in force in that
+cycle. A write of RESET_WINDOW therefore applies to keys already held, and a
+later rise of the window does not bring back a discarded key. When the second
 key finds the scope not tripped, its cause not cleared or the scope walked,
-the reset is refused and both keys are cleared. A trip of any scope in the
-same cycle as the second key wins, and the reset is refused.
+the reset is refused and both keys are cleared.
+
+A trip of any scope that reaches the kill controller in the same cycle as the
+second key wins, and the reset is refused. A trip reaches it in cycle *c* + 2
+of the kill path (*c* + 1 for a lane cause), so a TRIP write accepted in the
+same cycle as the second key wins, and one accepted a cycle later does not.
 
 A walked scope is refused for as long as the walk runs because a reset would
 reopen the scope to cancels and, after the ARM, to new orders while gate
@@ -2851,11 +2863,13 @@ SCRUB_INTERVAL, a scrub read falls due and the count becomes 0, and otherwise
 the count rises by 1. Reads therefore fall due every SCRUB_INTERVAL cycles,
 every cycle at 1, and lowering the interval below the count makes one fall due
 at once. A due read is offered from the next cycle until it is selected. A
-read that falls due while the one before is still offered is not added, so at
-most one read per lane waits. With SCRUB_INTERVAL 0 no read falls due, and a
-read already offered is still selected. Small intervals cost throughput: at
-16 or less an urgent read takes about every seventeenth cycle of a fully
-loaded lane.
+read that falls due while the one before is still offered is not added, nor is
+one that falls due in the cycle in which the one before is selected. At most
+one read per lane therefore waits, and a lane takes at most one scrub read
+every 2 cycles, at SCRUB_INTERVAL 1 as at 2. With SCRUB_INTERVAL 0 no read
+falls due, and a read already offered is still selected. Small intervals cost
+throughput: at 16 or less an urgent read takes about every seventeenth cycle
+of a fully loaded lane.
 
 A scrub read is selected into its lane in the first cycle from its offer in
 which it is ready and its lane is still empty after the four steps of
@@ -2977,11 +2991,14 @@ stores its address in that port's ERROR_ADDR. Bits not named in a register
 read as 0 and are ignored on write.
 
 A write is applied in the cycle after the later of its address and data
-handshakes, and ``bvalid`` rises in the cycle after that. ``rvalid`` rises 3
+handshakes, and ``bvalid`` rises in the cycle after that. The register holds
+the new value from the cycle in which ``bvalid`` rises. ``rvalid`` rises 3
 cycles after the read address handshake, or 4 when the other port's read was
 issued in the same cycle, because one read is issued per cycle with the
-desk's first. When a write and a read on one port both get SLVERR in the same
-cycle, ERROR_ADDR keeps the write's address.
+desk's first. When a write and a read on one port both get SLVERR and their
+``bvalid`` and ``rvalid`` rise in the same cycle, ERROR_ADDR keeps the write's
+address. When they rise in different cycles, ERROR_ADDR holds the address of
+the later response.
 
 A configuration write takes effect by the cycle after its write response.
 A decision made after that uses the new value. Its order against
@@ -3310,7 +3327,8 @@ Bits      Field        Meaning
 [31:24]   kind         1 trip, 2 two-key reset, 3 re-arm
 [63:32]   detail       Depends on the cause, below
 [127:64]  time         ``tod`` in the cycle before the scope state changes,
-                       when the kill controller registers the cause
+                       when the kill controller registers the cause, the
+                       second key or the ARM
 ========= ============ =======================================================
 
 =================== ==========================================================
@@ -3337,10 +3355,12 @@ two-key reset, re-arm.
 Records are written one per cycle, so the ring can fall behind the scope
 states. The kill controller queues the records of up to 8 cycles that have
 events, counting the cycle whose records are being written. A cycle's records
-leave the queue when its last record is taken for writing. When a cycle with
-events finds 8 cycles queued and none leaves in that cycle, every record of
-that cycle is lost. The records lost are therefore always the newest, and the
-records written keep their order.
+enter the queue at the end of the cycle in which the kill controller registers
+them, and when no earlier records are queued the first is taken for writing in
+the next cycle. A cycle's records leave the queue when its last record is taken
+for writing. When a cycle with events finds 8 cycles queued and none leaves in
+that cycle, every record of that cycle is lost. The records lost are therefore
+always the newest, and the records written keep their order.
 
 Each lost record adds 1 to RING_LOST and sets ``STATUS[3]`` until reset.
 RING_COUNT counts only records written, and *n* above counts written records,
@@ -3358,18 +3378,27 @@ There are 24 heartbeat watchdogs, numbered as under `Watchdog registers`_.
 Each counts the cycles since its source's last heartbeat and expires once
 when the count reaches its timeout. A timeout of 0 turns the watchdog off.
 
-=================== ===========================================================
-Source              Heartbeat
-=================== ===========================================================
-Strategy port       A well-formed strategy heartbeat (other messages do not
-                    count)
-Desk, safety        A HEARTBEAT write from that control port
-Drop copy           Any record, well formed or not
-Echo of session *s* Any echo message. The count is held at 0 while the
-                    session's in-flight FIFO is empty
-Reference price     Any well-formed record (a discarded record does not
-                    count)
-=================== ===========================================================
+=================== ================================= =========================
+Source              Heartbeat                         Cycle *h*
+=================== ================================= =========================
+Strategy port       A well-formed strategy heartbeat  The cycle after the framer
+                    (other messages do not count)     decides it (see `Response
+                                                      credits`_)
+Desk, safety        A HEARTBEAT write from that       The cycle in which the
+                    control port                      write is applied
+Drop copy           Any record, well formed or not    The cycle after the
+                                                      record's last beat is
+                                                      accepted
+Echo of session *s* Any echo message. The count is    The cycle after the echo's
+                    held at 0 while the session's     last beat is accepted
+                    in-flight FIFO is empty, and a
+                    push into the empty FIFO in cycle
+                    *p* starts it as a heartbeat in
+                    *p* would
+Reference price     Any well-formed record (a         The second cycle after the
+                    discarded record does not count)  record's last beat is
+                                                      accepted
+=================== ================================= =========================
 
 A heartbeat in cycle *h* makes the count 0 in cycle *h* + 1, and the count
 then rises by one in every cycle in which the watchdog counts. The cause
@@ -3382,11 +3411,9 @@ expiring, a watchdog trips its scope (see `Trip causes`_) and does not count
 again until its next heartbeat, which also clears its cause. A watchdog that
 is off counts as cleared.
 
-A strategy heartbeat's cycle *h* is the cycle after the framer decides it
-(see `Response credits`_). A heartbeat whose beat does not wait behind a
-held beat is decided one cycle after the beat is accepted on
-``ingress_tdata``, so with a timeout *T* the port's watchdog expires *T* + 3
-cycles after that acceptance.
+A strategy heartbeat whose beat does not wait behind a held beat is decided
+one cycle after the beat is accepted on ``ingress_tdata``, so with a timeout
+*T* the port's watchdog expires *T* + 3 cycles after that acceptance.
 
 
 Error cases
@@ -3565,8 +3592,9 @@ Event ring: a register read and   The read takes the RAM first and the record
 a record write                    is written one cycle later
 Event ring: a cycle's records and The cycle's records are lost unless a queued
 a full queue                      cycle leaves in the same cycle
-ERROR_ADDR: a write and a read    The write's address is kept
-SLVERR
+ERROR_ADDR: a write and a read    The write's address is kept when
+SLVERR                            ``bvalid`` and ``rvalid`` rise in the same
+                                  cycle, else the later response's
 Ack-deadline wheel: a start and   An answer that arrives while its start is
 the start's answer                queued withdraws the start, and one that
                                   arrives as the start is linked unlinks it in
@@ -3613,15 +3641,15 @@ Cycle                      Event
 ========================== ===================================================
 2                          Internal reset released, and initialization
                            starts
-4                          The control ports accept transfers (their ready
+3                          The control ports accept transfers (their ready
                            signals are low until then). Registers read their
                            reset values
 N + 3                      Initialization done, where N is the largest of
                            SLOT_DEPTH/2, SYMBOL_DEPTH and HANDLE_DEPTH/4
                            (4,099 at full size). Every
                            input stream can take its first transfer, STATUS[0]
-                           reads 1, table commands run, and
-                           ``session_inhibit`` follows the kill state
+                           reads 1 and table commands run
+N + 4                      ``session_inhibit`` follows the kill state
 ========================== ===================================================
 
 During initialization each lane clears its half of the slot table, one
