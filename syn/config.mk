@@ -23,6 +23,9 @@ export MACRO_PLACE_HALO = 2 2
 # Keep M5 off the pin edge of the register-file macros (see the script)
 export PRE_GLOBAL_ROUTE_TCL = $(PL_ROOT)/syn/macro_pin_edge.tcl
 
+# Replace the skew estimate of the constraints with a margin once the tree is built
+export PRE_CTS_TCL = $(PL_ROOT)/syn/clock_tree_uncertainty.tcl
+
 # Slacks at each corner and unrouted nets for the layout check
 export POST_FINAL_REPORT_TCL = $(PL_ROOT)/syn/signoff_report.tcl
 

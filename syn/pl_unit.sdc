@@ -11,10 +11,9 @@ set output_delay_min -10
 # Clock
 create_clock -name clk -period 1876 [get_ports clk]
 
-# Allow 25 ps of period jitter and 35 ps of skew. Hold sees the skew only,
-# because jitter is common to launch and capture. Once the clock tree is built
-# its skew is computed, and the same figures stay as margin for the on-chip
-# variation that the corner libraries do not model.
+# Allow 25 ps of period jitter and 35 ps of skew until the clock tree is built.
+# Hold sees the skew only, because jitter is common to launch and capture. The
+# layout replaces both figures once the tree exists (syn/clock_tree_uncertainty.tcl).
 set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold 35 [get_clocks clk]
 set_clock_transition 20 [get_clocks clk]
