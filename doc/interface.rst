@@ -1781,12 +1781,14 @@ Arrives with the FIFO empty     Nothing popped              ECHO_EXTRA
 =============================== =========================== ================
 
 An entry's age counts from the cycle it was pushed. An ``echo_timeout`` of 0
-turns ageing off. A change of the timeout applies to ageing 3 cycles after
-the register changes, and the drain after a trip uses the value at the
-trip. The scope of an echo cause is the session, and the cause cycle is
-the cycle in which the echo's last beat is accepted, where the echo is also
-compared. For ageing it is the cycle in which the head's age reaches the
-timeout, unless an echo finishes in that cycle.
+turns ageing off. Ageing in cycle *c* uses the value the register holds in
+cycle *c* - 3, both to turn ageing on or off and as the timeout, so a write
+whose later handshake is in cycle *h* applies to ageing from cycle *h* + 5.
+The drain after a trip uses the value the register holds in the trip cycle.
+The scope of an echo cause is the session, and the cause cycle is the cycle
+in which the echo's last beat is accepted, where the echo is also compared.
+For ageing it is the first cycle in which the head's age is at least the
+timeout in use, unless an echo finishes in that cycle.
 
 After an echo trip in cycle *c* with timeout *T*, the comparator holds starts
 on the session and drains for late echoes: echoes whose last beat is accepted

@@ -31,6 +31,8 @@ module pl_echo
   logic [TIME_W-1:0] cycle_q;
   logic [TIME_W-1:0] age_offset_q;
   logic [TIME_W-1:0] age_limit_q;
+  logic              age_offset_enable_q;
+  logic              age_limit_enable_q;
 
   // Count cycles for the age stamps
   always_ff @(posedge clk or negedge rst_n) begin
@@ -43,14 +45,19 @@ module pl_echo
 
   // Register the push cycle of an entry that reaches the timeout in the next cycle.
   // The offset is registered first to keep each stage to one add, so a new timeout
-  // takes effect three cycles after it is written.
+  // takes effect three cycles after the register changes. The ageing enable goes
+  // through the same stages, because the limit is stale until they have filled.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_offset_q <= '0;
-      age_limit_q  <= '0;
+      age_offset_q        <= '0;
+      age_limit_q         <= '0;
+      age_offset_enable_q <= 1'b0;
+      age_limit_enable_q  <= 1'b0;
     end else begin
-      age_offset_q <= TIME_W'(2) - TIME_W'(cfg.echo_timeout);
-      age_limit_q  <= cycle_q + age_offset_q;
+      age_offset_q        <= TIME_W'(2) - TIME_W'(cfg.echo_timeout);
+      age_limit_q         <= cycle_q + age_offset_q;
+      age_offset_enable_q <= cfg.echo_timeout != '0;
+      age_limit_enable_q  <= age_offset_enable_q;
     end
   end
 
@@ -68,6 +75,7 @@ module pl_echo
         .echo_timeout (cfg.echo_timeout),
         .cycle        (cycle_q),
         .age_limit    (age_limit_q),
+        .age_enable   (age_limit_enable_q),
         .egress_tvalid(egress_tvalid[s]),
         .egress_tready(egress_tready[s]),
         .egress_tdata (egress_tdata[s]),

@@ -12,6 +12,7 @@ module pl_echo_session
     input  logic     [TIMEOUT_W-1:0] echo_timeout,
     input  logic     [   TIME_W-1:0] cycle,
     input  logic     [   TIME_W-1:0] age_limit,
+    input  logic                     age_enable,
     input  logic                     egress_tvalid,
     input  logic                     egress_tready,
     input  logic     [   BEAT_W-1:0] egress_tdata,
@@ -74,6 +75,7 @@ module pl_echo_session
   logic                    next_match;
   logic      [ TIME_W-1:0] age_diff_q;
   logic                    age_check_q;
+  logic                    age_enable_q;
   logic                    head_expired;
   logic                    pop_one;
   logic                    pop_two;
@@ -159,18 +161,21 @@ module pl_echo_session
   // Age the head against the limit, one cycle ahead of the cycle it is checked in.
   // The difference is used only when the head has not moved since, so a new head is
   // first checked in its second cycle at the head. An echo finishing in the cycle the
-  // age reaches the timeout is compared first.
+  // age reaches the timeout is compared first. The enable is registered with the
+  // difference, so that it changes in the same cycle as the limit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_diff_q  <= '0;
-      age_check_q <= 1'b0;
+      age_diff_q   <= '0;
+      age_check_q  <= 1'b0;
+      age_enable_q <= 1'b0;
     end else begin
-      age_diff_q  <= age_limit - stamp_store_q[read_index_q];
-      age_check_q <= stored_present && !pop_one && !pop_two && !flush;
+      age_diff_q   <= age_limit - stamp_store_q[read_index_q];
+      age_check_q  <= stored_present && !pop_one && !pop_two && !flush;
+      age_enable_q <= age_enable;
     end
   end
 
-  assign head_expired = age_check_q && !age_diff_q[TIME_W-1] && (echo_timeout != '0);
+  assign head_expired = age_check_q && !age_diff_q[TIME_W-1] && age_enable_q;
 
   // Decide the outcome. Echoes that finish while draining are dropped unchecked.
   always_comb begin
