@@ -300,7 +300,7 @@ module pl_echo_tb;
             trip  = 1;
             cause = CAUSE_ECHO_MISMATCH;
           end
-        end else if (timeout != 0 && stored > 0 && head_since[s] < cycle
+        end else if (timeout_history[cycle-3] != 0 && stored > 0 && head_since[s] < cycle
                      && cycle - model_q[s][0].pushed >= timeout_history[cycle-3]) begin
           pop_one = 1;
           trip = 1;
@@ -349,7 +349,7 @@ module pl_echo_tb;
     end
   endtask
 
-  initial begin
+  task automatic run_random();
     cfg = '0;
     cfg.echo_timeout = 300;
     init_done = 0;
@@ -420,6 +420,257 @@ module pl_echo_tb;
     if (near_full_cycles == 0) fail("in-flight FIFO never near full");
     if (errors == 0) $display("PASS pl_echo_tb");
     else $fatal(1, "FAIL pl_echo_tb: %0d errors", errors);
+  endtask
+
+  // Directed ageing cases around changes of the timeout
+  typedef struct {
+    int unsigned timeout_before;
+    int unsigned timeout_after;
+    int change_offset;
+    int echo_offset;
+  } ageing_case_t;
+
+  typedef struct {
+    int cause_cycle;
+    pl_trip_t trip;
+  } trip_seen_t;
+
+  localparam int AGEING_LEAD = 12;
+  localparam int AGEING_SPAN = 800;
+  localparam int NO_ECHO = -1;
+
+  ageing_case_t ageing_cases[$];
+  int ageing_session;
+  int ageing_pushed;
+  int ageing_change;
+  int unsigned ageing_value;
+  int ageing_echo;
+  longint unsigned ageing_beats[2];
+  trip_seen_t ageing_trips[$];
+  int ageing_matches[$];
+  int ageing_clear_fell;
+  int ageing_clear_rose;
+  int ageing_trip_total = 0;
+  int ageing_match_total = 0;
+
+  // Queue every case: a write of 350 10 to 30 cycles after the push, with a late echo and
+  // with none, then writes of 0 and of other values near the cycle the head ages out
+  task automatic queue_ageing_cases();
+    for (int delay = 10; delay <= 30; delay++) begin
+      ageing_cases.push_back('{0, 350, delay, (delay % 2 == 0) ? 349 : 200 + delay});
+      ageing_cases.push_back('{0, 350, delay, NO_ECHO});
+    end
+    ageing_cases.push_back('{0, 350, 20, 350});
+    ageing_cases.push_back('{0, 350, 400, NO_ECHO});
+    ageing_cases.push_back('{0, 350, 345, NO_ECHO});
+    for (int early = 0; early <= 5; early++) begin
+      ageing_cases.push_back('{350, 0, 350 - early, (early < 3) ? NO_ECHO : 700});
+    end
+    ageing_cases.push_back('{350, 0, 20, 700});
+    ageing_cases.push_back('{350, 100, 98, NO_ECHO});
+    ageing_cases.push_back('{350, 100, 150, NO_ECHO});
+    ageing_cases.push_back('{100, 350, 97, NO_ECHO});
+    ageing_cases.push_back('{100, 350, 98, NO_ECHO});
+    ageing_cases.push_back('{100, 350, 97, 300});
+  endtask
+
+  // Timeout in use for ageing in a cycle, by the rule that a change applies 3 cycles later
+  function automatic int unsigned ageing_timeout(int at);
+    return timeout_history.exists(at - 3) ? timeout_history[at-3] : 0;
+  endfunction
+
+  // Drive one cycle of the case and record what the session reports
+  task automatic ageing_cycle();
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    if (cycle == ageing_change) cfg.echo_timeout = ageing_value;
+    timeout_history[cycle] = cfg.echo_timeout;
+    for (int s = 0; s < 4; s++) begin
+      bit egress_beat;
+      bit echo_beat;
+      egress_beat = s == ageing_session && (cycle == ageing_pushed - 1 || cycle == ageing_pushed);
+      echo_beat = s == ageing_session && (cycle == ageing_echo - 1 || cycle == ageing_echo);
+      egress_tvalid[s] = egress_beat;
+      egress_tready[s] = 1'b1;
+      egress_tlast[s] = egress_beat && cycle == ageing_pushed;
+      egress_tdata[s] = egress_beat ? ageing_beats[cycle-ageing_pushed+1] : 64'h0;
+      echo_tvalid[s] = echo_beat;
+      echo_tlast[s] = echo_beat && cycle == ageing_echo;
+      echo_tdata[s] = echo_beat ? ageing_beats[cycle-ageing_echo+1] : 64'h0;
+    end
+    @(negedge clk);
+
+    // The trip request and the match pulse are registered, so they show a cycle late
+    for (int s = 0; s < 4; s++) begin
+      if (s != ageing_session) begin
+        if (echo_kill_trip_valid[s] || !echo_kill_clear[s])
+          fail($sformatf("session %0d tripped with no traffic", s));
+        continue;
+      end
+      if (echo_kill_trip_valid[s]) begin
+        trip_seen_t seen;
+        seen.cause_cycle = cycle - 1;
+        seen.trip = echo_kill_trip[s];
+        ageing_trips.push_back(seen);
+      end
+      if (echo_stats_match[s]) ageing_matches.push_back(cycle - 1);
+      if (!echo_kill_clear[s] && ageing_clear_fell < 0) ageing_clear_fell = cycle;
+      if (echo_kill_clear[s] && ageing_clear_fell >= 0 && ageing_clear_rose < 0)
+        ageing_clear_rose = cycle;
+    end
+  endtask
+
+  // Run one case from reset and check it against the specification's rule
+  task automatic run_ageing_case(int index, ageing_case_t item);
+    int expire;
+    int echo_done;
+    int unsigned drain_timeout;
+    int unsigned crc;
+    pl_trip_t expect_trip;
+    string echo_text;
+    string name;
+
+    // Reset with the starting timeout, so every case begins with an empty FIFO
+    rst_n = 1'b0;
+    cfg.echo_timeout = item.timeout_before;
+    egress_tvalid = '0;
+    echo_tvalid = '0;
+    repeat (2) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    timeout_history.delete();
+    ageing_trips.delete();
+    ageing_matches.delete();
+    ageing_clear_fell = -1;
+    ageing_clear_rose = -1;
+    ageing_session = index % 4;
+    ageing_pushed = cycle + AGEING_LEAD;
+    ageing_change = ageing_pushed + item.change_offset;
+    ageing_value = item.timeout_after;
+    ageing_echo = (item.echo_offset == NO_ECHO) ? -10 : ageing_pushed + item.echo_offset;
+    ageing_beats[0] = rand64();
+    ageing_beats[1] = rand64();
+    crc = crc_beat(crc_beat(0, ageing_beats[0]), ageing_beats[1]);
+    expect_trip.cause = CAUSE_ECHO_MISSING;
+    expect_trip.scope = 6'(48 + ageing_session);
+    expect_trip.detail = crc;
+    if (item.echo_offset == NO_ECHO) echo_text = "never";
+    else echo_text = $sformatf("at push + %0d", item.echo_offset);
+    name = $sformatf(
+        "case %0d (session %0d, %0d to %0d at push + %0d, echo %0s)",
+        index,
+        ageing_session,
+        item.timeout_before,
+        item.timeout_after,
+        item.change_offset,
+        echo_text
+    );
+    repeat (AGEING_SPAN + AGEING_LEAD) ageing_cycle();
+
+    // The head ages out in the first cycle its age reaches the timeout in use, unless its
+    // echo finishes first or in that cycle
+    expire = -1;
+    echo_done = -1;
+    for (int at = ageing_pushed + 1; at < ageing_pushed + AGEING_SPAN; at++) begin
+      int unsigned timeout = ageing_timeout(at);
+      if (at == ageing_echo) begin
+        echo_done = at;
+        break;
+      end
+      if (timeout != 0 && at - ageing_pushed >= timeout) begin
+        expire = at;
+        break;
+      end
+    end
+
+    if (expire >= 0) begin
+      drain_timeout = timeout_history[expire];
+      if (ageing_trips.size() != 1)
+        fail($sformatf("%s: %0d trips, expected one", name, ageing_trips.size()));
+      if (ageing_trips.size() != 0) begin
+        if (ageing_trips[0].cause_cycle != expire)
+          fail($sformatf(
+               "%s: trip caused in push + %0d, expected push + %0d",
+               name,
+               ageing_trips[0].cause_cycle - ageing_pushed,
+               expire - ageing_pushed
+               ));
+        if (ageing_trips[0].trip !== expect_trip)
+          fail($sformatf(
+               "%s: trip %h, expected ECHO_MISSING with the head's CRC %h",
+               name,
+               ageing_trips[0].trip,
+               crc
+               ));
+      end
+
+      // The drain uses the timeout held at the trip, and the cause clears after it
+      if (ageing_clear_fell != expire + 1 || ageing_clear_rose != expire + drain_timeout + 3)
+        fail($sformatf(
+             "%s: cause not clear from push + %0d to push + %0d, expected %0d to %0d",
+             name,
+             ageing_clear_fell - ageing_pushed,
+             ageing_clear_rose - ageing_pushed,
+             expire + 1 - ageing_pushed,
+             expire + drain_timeout + 3 - ageing_pushed
+             ));
+      ageing_trip_total++;
+    end else begin
+      if (ageing_trips.size() != 0)
+        fail($sformatf(
+             "%s: trip %h caused in push + %0d, expected none",
+             name,
+             ageing_trips[0].trip,
+             ageing_trips[0].cause_cycle - ageing_pushed
+             ));
+      if (echo_done < 0) fail($sformatf("%s: the case leaves its head in the FIFO", name));
+      else if (ageing_matches.size() != 1 || ageing_matches[0] != echo_done)
+        fail($sformatf(
+             "%s: echo at push + %0d did not match the head", name, echo_done - ageing_pushed));
+      ageing_match_total++;
+    end
+    if (echo_wdog_inflight[ageing_session]) fail($sformatf("%s: FIFO not empty at the end", name));
+  endtask
+
+  task automatic run_ageing();
+    int errors_before;
+    queue_ageing_cases();
+    cfg = '0;
+    init_done = 1'b1;
+    egress_tvalid = '0;
+    egress_tready = '0;
+    egress_tdata = '0;
+    egress_tlast = '0;
+    echo_tvalid = '0;
+    echo_tdata = '0;
+    echo_tlast = '0;
+    cycle = 0;
+    $display("pl_echo_tb: %0d ageing cases around timeout changes", ageing_cases.size());
+    foreach (ageing_cases[i]) begin
+      errors_before = errors;
+      run_ageing_case(i, ageing_cases[i]);
+      if (errors != errors_before || i % 10 == 0)
+        $display(
+            "  case %0d: %0d to %0d at push + %0d, %0s",
+            i,
+            ageing_cases[i].timeout_before,
+            ageing_cases[i].timeout_after,
+            ageing_cases[i].change_offset,
+            (errors == errors_before) ? "passed" : "FAILED"
+        );
+    end
+    $display("  %0d cases aged out, %0d matched their echo", ageing_trip_total, ageing_match_total);
+    if (errors == 0) $display("PASS pl_echo_tb ageing");
+    else $fatal(1, "FAIL pl_echo_tb ageing: %0d errors", errors);
+  endtask
+
+  // Select the run
+  initial begin
+    string test_name;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (test_name == "ageing") run_ageing();
+    else run_random();
     $finish;
   end
 

@@ -39,3 +39,19 @@ endef
 $(eval $(call output_test,egress,pl_egress_tb,1))
 $(eval $(call output_test,response,pl_response_tb,2))
 $(eval $(call output_test,echo,pl_echo_tb,3))
+
+# Run another test of a testbench built above. Arguments: name, build, top, seed, plusargs.
+define output_run
+TESTS += test-output-$(1) test-output-$(1)-4state
+.PHONY: test-output-$(1) test-output-$(1)-4state
+
+test-output-$(1): build-test-output-$(2)
+	$(OUTPUT_BUILD)/$(2)/Vtb +verilator+seed+$(4) $(5)
+
+test-output-$(1)-4state: $(OUTPUT_BUILD)/$(2)-4state/files.f
+	$$(call SIM4_RUN_CMD,$(OUTPUT_BUILD)/$(2)-4state/files.f,$(3),$(4)) $(5)
+endef
+
+# Ageing across changes of the echo timeout
+$(eval $(call output_run,echo-ageing,echo,pl_echo_tb,4,+test=ageing))
+TEST_BUILDS += $(OUTPUT_BUILD)/echo/Vtb $(OUTPUT_BUILD)/echo-4state/files.f
