@@ -205,6 +205,7 @@ module pl_arbiter_checker
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic [NUM_SESSIONS-1:0] port_granted;
     logic                    priority_at_grant;
+    logic [     DEPTH_W-1:0] cancel_depth_q;
 
     for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_grant
       assign port_granted[session] = grant_land[session].valid &&
@@ -252,9 +253,17 @@ module pl_arbiter_checker
         bucket_debit[port] |-> bucket_available[port])
     else $error("pl_arbiter_checker: port %0d debited an empty bucket", port);
 
-    assert property (@(posedge clk) disable iff (!rst_n) $stable(
-        cfg_cancel_depth[port]
-    ) |=> bucket_tokens[port] <= cfg_cancel_depth[port])
+    // Compare the count with the depth of the cycle that made it, because a desk write
+    // can change the depth in the cycle the count shows
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cancel_depth_q <= '0;
+      end else begin
+        cancel_depth_q <= cfg_cancel_depth[port];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) bucket_tokens[port] <= cancel_depth_q)
     else $error("pl_arbiter_checker: port %0d bucket above its depth", port);
   end
 
