@@ -408,6 +408,38 @@ task automatic test_priority_lead();
   finish_test("priority_lead", errors_at_start);
 endtask
 
+// Lowering the depth below the tokens a bucket holds caps the count from the next cycle
+task automatic test_cancel_depth();
+  localparam int unsigned PORT = 5;
+  localparam int unsigned FULL_DEPTH = 8;
+  localparam int unsigned LOW_DEPTH = 1;
+  int unsigned errors_at_start;
+  errors_at_start = errors;
+  $display("test cancel depth: depth %0d to %0d on a full bucket of port %0d", FULL_DEPTH,
+           LOW_DEPTH, PORT);
+  reset_all();
+  configure(1, 0, 0);
+  cfg.port_cancel_rate[PORT]  = RATE_W'(17'h1FFFF);
+  cfg.port_cancel_depth[PORT] = DEPTH_W'(FULL_DEPTH);
+  run_cycles(100);
+  expect_true(u_dut.bucket_tokens[PORT] == DEPTH_W'(FULL_DEPTH), $sformatf(
+              "bucket holds %0d tokens after 100 idle cycles, expected %0d",
+              u_dut.bucket_tokens[PORT], FULL_DEPTH));
+
+  // The count made under the old depth stands for one cycle, then the new depth caps it
+  cfg.port_cancel_depth[PORT] = DEPTH_W'(LOW_DEPTH);
+  expect_true(u_dut.bucket_tokens[PORT] == DEPTH_W'(FULL_DEPTH), $sformatf(
+              "bucket holds %0d tokens in the first cycle of depth %0d, expected %0d",
+              u_dut.bucket_tokens[PORT], LOW_DEPTH, FULL_DEPTH));
+  repeat (50) begin
+    @(negedge clk);
+    expect_true(u_dut.bucket_tokens[PORT] <= DEPTH_W'(LOW_DEPTH), $sformatf(
+                "bucket holds %0d tokens under depth %0d", u_dut.bucket_tokens[PORT], LOW_DEPTH));
+  end
+  $display("  bucket holds %0d tokens at depth %0d", u_dut.bucket_tokens[PORT], LOW_DEPTH);
+  finish_test("cancel_depth", errors_at_start);
+endtask
+
 // Tags wrap many times while some ports sleep, and sleepers neither jump ahead nor starve
 task automatic test_wrap_idle();
   int unsigned errors_at_start;
@@ -668,6 +700,7 @@ initial begin
   if (test_name == "directed" || test_name == "virtual_time") test_virtual_time();
   if (test_name == "directed" || test_name == "credits") test_credits();
   if (test_name == "directed" || test_name == "cancel_tokens") test_cancel_tokens();
+  if (test_name == "directed" || test_name == "cancel_depth") test_cancel_depth();
   if (test_name == "directed" || test_name == "wrap_idle") test_wrap_idle();
   if (test_name == "directed" || test_name == "priority_cancels") test_priority_cancels();
   if (test_name == "directed" || test_name == "priority_lead") test_priority_lead();

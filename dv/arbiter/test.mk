@@ -27,7 +27,8 @@ $(ARBITER_BUILD)/Vtb: $(ARBITER_SOURCES) $(ARBITER_TB) rtl/common/lint.vlt rtl/i
 build-test-arbiter-directed build-test-arbiter-splits: build-arbiter
 build-test-arbiter-random build-test-arbiter-fairness: build-arbiter
 
-# Latency, ties, stale copies, virtual time, credits, cancel tokens, tag wrap, priority cancels
+# Latency, ties, stale copies, virtual time, credits, cancel tokens and depth, tag wrap,
+# priority cancels
 test-arbiter-directed: build-test-arbiter-directed
 	$(ARBITER_BUILD)/Vtb +test=directed +seed=1
 
