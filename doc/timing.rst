@@ -17,8 +17,12 @@ Both are in picoseconds and femtofarads, the units of the ASAP7 libraries.
 Setting                  Value         Reason
 =======================  ============  ====================================================
 Clock period             1876 ps       533 MHz
-Setup uncertainty        60 ps         25 ps of period jitter and 35 ps of skew
-Hold uncertainty         35 ps         Skew only, because jitter is common to both edges
+Setup uncertainty        60 / 40 ps    Before the clock tree, 25 ps of period jitter and
+                                       35 ps of skew. After it, the jitter and 15 ps of
+                                       on-chip variation
+Hold uncertainty         35 / 15 ps    Before the clock tree, the skew alone, because
+                                       jitter is common to both edges. After it, the
+                                       on-chip variation alone
 Clock transition         20 ps         Ideal clock before the clock tree
 Input delay, max / min   375 / 20 ps   About a fifth of the period for the neighbouring
                                        block's register and wire
@@ -27,11 +31,14 @@ Input drive              BUFx2         Typical on-chip driver
 Output load              4 fF          A few gates and a short wire
 =======================  ============  ====================================================
 
-The uncertainty is the same before and after the clock tree is built. Before
-the tree it stands for the skew that the tree will add. After it the layout
-times the propagated clock, which carries the computed skew, and the same
-figures remain as margin for on-chip variation, which the single-corner
-libraries do not model.
+The constraint files hold the figures for the ideal clock, which synthesis and
+placement use, and in which 35 ps stands for the skew that the tree will add. Once the
+tree is built, the layout times the propagated clock, which carries the computed skew,
+so ``syn/clock_tree_uncertainty.tcl`` replaces the figures before clock tree synthesis
+and its repairs. Setup then keeps the 25 ps of jitter, and both checks keep 15 ps for
+on-chip variation, which the corner libraries do not model. That is about 3 percent of
+the tree's insertion delay at the slow corner, and it is counted once, not on top of
+the computed skew.
 
 Every port but ``clk`` has both delays. A neighbouring block on the same clock tree
 launches and captures at the tree's insertion delay, not at the clock port. Once the
