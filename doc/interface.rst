@@ -1776,8 +1776,8 @@ Matches the head                Head popped
 Matches the next entry only     Both popped                 ECHO_MISSING
 Matches neither                 Nothing popped              ECHO_MISMATCH
 Arrives with the FIFO empty     Nothing popped              ECHO_EXTRA
-(none) Head older than          None before the flush       ECHO_MISSING
-``echo_timeout`` cycles
+(none) Head's age reaches      None before the flush       ECHO_MISSING
+``echo_timeout``
 =============================== =========================== ================
 
 An entry's age counts from the cycle it was pushed. An ``echo_timeout`` of 0
