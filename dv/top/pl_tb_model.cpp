@@ -153,7 +153,7 @@ void Model::reset(uint64_t cycle) {
   loose_trips.clear();
   loose_cycles.clear();
   reset_window = 0;
-  echo_timeout = 0;
+  echo_timeouts.assign(1, {0, 0});
   ack_timeout = 0;
   walk_timeout = 0;
   walk_set.fill(false);
@@ -163,6 +163,8 @@ void Model::reset(uint64_t cycle) {
   for (int s = 0; s < kSessions; s++) {
     inflight[s].clear();
     echo_hold_until[s] = 0;
+    echo_flush_pending[s] = false;
+    echo_last_cycle[s] = 0;
   }
   epoch_written = false;
   epoch = 0;
@@ -1076,20 +1078,31 @@ void Model::tick(uint64_t now) {
     push_event(w.restart + w.timeout, EV_TRIP, e, 2 + i);
   }
 
+  // Age the heads, then empty the FIFOs whose drain ends in this cycle
   for (int s = 0; s < kSessions; s++) {
     age_echoes(s, now);
-    if (echo_flush_pending[s] && now > echo_hold_until[s] + 2) {
-      inflight[s].clear();
+    if (echo_flush_pending[s] && now >= echo_hold_until[s] + 2) {
+      while (!inflight[s].empty() && inflight[s].front().second < now) inflight[s].pop_front();
       echo_flush_pending[s] = false;
     }
   }
+  echo_aged_until = now;
 }
 
+uint32_t Model::echo_timeout_held(uint64_t cycle) const {
+  uint32_t value = 0;
+  for (const auto& v : echo_timeouts)
+    if (v.first <= cycle) value = v.second;
+  return value;
+}
+
+// Called once a cycle, after the pushes and the echo of that cycle. Ageing in cycle c uses the register as held
+// in cycle c - 3 and pauses in a cycle in which an echo finishes.
 void Model::age_echoes(int s, uint64_t now) {
-  if (echo_timeout == 0 || echo_flush_pending[s] || inflight[s].empty()) return;
-  uint64_t due = inflight[s].front().second + echo_timeout;
-  if (due > now) return;
-  echo_trip(s, CAUSE_ECHO_MISSING, due, inflight[s].front().first);
+  if (echo_flush_pending[s] || inflight[s].empty() || echo_last_cycle[s] == now || now < 3) return;
+  uint32_t timeout = echo_timeout_held(now - 3);
+  if (timeout == 0 || now - inflight[s].front().second < timeout) return;
+  echo_trip(s, CAUSE_ECHO_MISSING, now, inflight[s].front().first);
 }
 
 void Model::echo_trip(int s, int cause, uint64_t cycle, uint32_t detail) {
@@ -1100,7 +1113,7 @@ void Model::echo_trip(int s, int cause, uint64_t cycle, uint32_t detail) {
   push_event(cycle, EV_TRIP, e, 30 + s);
   stats.session[s][2]++;
   // The comparator waits one timeout, then empties its FIFO
-  echo_hold_until[s] = cycle + echo_timeout;
+  echo_hold_until[s] = cycle + echo_timeout_held(cycle);
   echo_flush_pending[s] = true;
 }
 
@@ -1108,12 +1121,8 @@ void Model::on_echo(int session, const std::vector<uint64_t>& beats, uint64_t cy
   echoes++;
   int s = session;
   watchdog_heartbeat(19 + s, cycle);
-  age_echoes(s, cycle - 1);
-  if (echo_flush_pending[s]) {
-    if (cycle <= echo_hold_until[s] + 2) return;
-    inflight[s].clear();
-    echo_flush_pending[s] = false;
-  }
+  echo_last_cycle[s] = cycle;
+  if (echo_flush_pending[s]) return;
   uint32_t crc = crc_of(beats);
   auto& fifo = inflight[s];
   if (fifo.empty()) {
@@ -1281,7 +1290,17 @@ void Model::on_reg_write(int port, uint32_t addr, uint32_t data, int resp, uint6
     epoch_written = true;
     epoch = data & 0xFFFFFF;
   }
-  if (addr == reg::ECHO_TIMEOUT && port == DESK) echo_timeout = data;
+  // Ageing takes a new timeout from 3 cycles after bvalid, which the model may already have passed
+  if (addr == reg::ECHO_TIMEOUT && port == DESK) {
+    uint64_t from = bvalid_cycle ? bvalid_cycle : cycle + 2;
+    bool in_flight = false;
+    for (int s = 0; s < kSessions; s++) in_flight |= !inflight[s].empty();
+    if (from + 3 <= echo_aged_until && in_flight && data != echo_timeout_held(echo_aged_until - 3))
+      report.fail(cycle, "model: ECHO_TIMEOUT write for ageing from cycle %llu arrived after the model aged cycle %llu",
+                  (unsigned long long)(from + 3), (unsigned long long)echo_aged_until);
+    while (echo_timeouts.size() > 1 && echo_timeouts.back().first >= from) echo_timeouts.pop_back();
+    echo_timeouts.push_back({from, data});
+  }
 
   // Decisions from the cycle bvalid rises see the new participation
   if (addr == reg::SMP_ACCOUNTS && port == DESK) {
@@ -1500,7 +1519,7 @@ void Model::apply_trip(int scope, int cause, uint64_t cycle, uint32_t detail, in
     nonce_step(register_cycle);
   }
   uint64_t clear = cycle;
-  if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) clear = cycle + echo_timeout + 3;
+  if (cause >= CAUSE_ECHO_MISMATCH && cause <= CAUSE_ECHO_EXTRA) clear = cycle + echo_timeout_held(cycle) + 3;
   if (clear > cause_clear_at[scope]) cause_clear_at[scope] = clear;
   Trip t;
   t.cycle = cycle;

@@ -549,7 +549,9 @@ class Model {
     uint64_t expires = 0;
   } keys[2];
   uint32_t reset_window = 0;
-  uint32_t echo_timeout = 0;
+  // ECHO_TIMEOUT values, each with the first cycle the register holds it
+  std::vector<std::pair<uint64_t, uint32_t>> echo_timeouts;
+  uint32_t echo_timeout_held(uint64_t cycle) const;
   uint32_t ack_timeout = 0;
   uint32_t walk_timeout = 0;
 
@@ -632,6 +634,8 @@ class Model {
   std::deque<std::pair<uint32_t, uint64_t>> inflight[kSessions];
   uint64_t echo_hold_until[kSessions] = {};
   bool echo_flush_pending[kSessions] = {};
+  uint64_t echo_last_cycle[kSessions] = {};
+  uint64_t echo_aged_until = 0;
 
   // Self-match state: SMP_ACCOUNTS by the first decision cycle that sees each value, one ladder per symbol and
   // side (price to count), the entries that track a price there, and the ladder's recent states for readbacks
