@@ -80,6 +80,9 @@ TOP_TESTS := \
   echo-duplicate@--scenario=echo~--fault=duplicate~--seed=33 \
   echo-extra@--scenario=echo~--fault=extra~--seed=34 \
   echo-aged@--scenario=echo~--fault=delayed~--seed=35 \
+  echo-timeout-enable@--scenario=echo-timeout~--fault=in-time~--seed=36 \
+  echo-timeout-lost@--scenario=echo-timeout~--fault=lost~--seed=37 \
+  echo-timeout-off@--scenario=echo-timeout~--fault=off~--seed=38 \
   kill-bound@--scenario=kill-bound~--seed=41 \
   kill-queued-account@--scenario=kill-queued~--scope=account:7~--seed=42 \
   kill-queued-port@--scenario=kill-queued~--scope=port:5~--seed=43 \
