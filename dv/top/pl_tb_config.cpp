@@ -1,5 +1,7 @@
 // Configuration writes with work in flight
 
+#include <algorithm>
+
 #include "pl_tb_scenarios.h"
 #include "pl_tb_steps.h"
 
@@ -10,6 +12,8 @@ namespace {
 // The event ring stamps a record with tod two cycles after its cause cycle
 constexpr uint64_t kRecordDelay = 2;
 constexpr uint32_t kEchoTimeout = 350;
+constexpr uint32_t kFullDepth = 8;
+constexpr uint32_t kLowDepth = 1;
 
 void run_to(Env& env, uint64_t cycle) {
   if (env.cycle < cycle) env.run(cycle - env.cycle);
@@ -172,10 +176,141 @@ void scenario_echo_timeout(Env& env) {
   env.model->check_inhibit(env.init_done_cycle, env.cycle);
 }
 
+// Fills a bucket at a rate of 0x1FFFF to its full depth over 100 idle cycles, then lowers the depth
+void fill_and_lower(Env& env, uint32_t rate_addr, uint32_t depth_addr, const char* what) {
+  env.write(DESK, rate_addr, 0x1FFFF);
+  env.write(DESK, depth_addr, kFullDepth);
+  env.run(100);
+  env.write(DESK, depth_addr, kLowDepth);
+  report.info("[%8llu] %s: rate 0x1FFFF, depth %u, 100 idle cycles, depth %u", (unsigned long long)env.cycle, what,
+              kFullDepth, kLowDepth);
+  env.run(20);
+}
+
+// A cancel bucket lowered from 8 tokens to a depth of 1, then cancels queued behind an order of the same port that
+// waits for a held session. Only a cancel with a token is offered ahead of that order, so the cancels that leave on
+// the free session while the other is held count the bucket's tokens.
+void scenario_cancel_depth_lower(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  quiet_exchange(env);
+  const int port = 5;
+  const int filler = 6;
+  const int held = 0;
+  const int free_session = 1;
+  const int cancels = 3;
+  uint32_t base = reg::PORT_BASE + port * reg::PORT_STRIDE;
+
+  // Place the orders that the cancels will name
+  std::vector<uint64_t> tokens;
+  for (int n = 0; n < cancels; n++) {
+    const Sent& placed = transact(env, port, new_order(port, 0, 1, free_session));
+    expect_reason(env, placed, RSN_NONE, "order to cancel later");
+    tokens.push_back(placed.rsp.token);
+  }
+  env.wait_quiet(4000);
+  fill_and_lower(env, base + 0x0C, base + 0x10, "cancel bucket");
+
+  // Stop the refill, so the bucket keeps the tokens the new depth leaves it
+  env.write(DESK, base + 0x0C, 0);
+  uint32_t bucket = std::min(kFullDepth, kLowDepth);
+  env.run(20);
+
+  // Take every credit of the held session with another port's orders
+  env.sessions[held].egress.hold = true;
+  std::vector<int> fillers;
+  for (int n = 0; n < 8; n++) fillers.push_back(env.send(filler, new_order(filler + 16 * (n % 4), 0, 1, held)));
+  env.run(200);
+
+  // Queue the port's order for the held session, then its cancels for the free one
+  int blocked = env.send(port, new_order(port, 0, 1, held));
+  std::vector<int> cancel_ids;
+  for (uint64_t token : tokens) cancel_ids.push_back(env.send(port, cancel_of(token, free_session)));
+  env.run(400);
+  uint32_t early = 0;
+  for (int id : cancel_ids) early += env.model->sent[id].egressed;
+  if (env.model->sent[blocked].egressed)
+    report.fail(env.cycle, "order for the held session %d left before its release", held);
+  if (early != bucket)
+    report.fail(env.cycle, "%u cancels left session %d ahead of the port's waiting order, the bucket held %u tokens "
+                "(Request words)", early, free_session, bucket);
+  else
+    report.info("[%8llu] %u cancel left session %d ahead of the port's waiting order, as the bucket's %u token "
+                "allows", (unsigned long long)env.cycle, early, free_session, bucket);
+
+  // Release the session and check that everything leaves
+  env.sessions[held].egress.hold = false;
+  env.wait_quiet(8000);
+  expect_reason(env, env.model->sent[blocked], RSN_NONE, "order behind the held session");
+  for (int id : fillers) expect_reason(env, env.model->sent[id], RSN_NONE, "order of another port");
+  for (int id : cancel_ids) {
+    const Sent& c = env.model->sent[id];
+    expect_reason(env, c, RSN_NONE, "cancel behind the waiting order");
+    if (!c.egressed) report.fail(env.cycle, "cancel seq %u never left session %d", c.intent.seq, free_session);
+  }
+
+  // Cancels flow at the low depth with the refill back on
+  env.write(DESK, base + 0x0C, 0x1FFFF);
+  env.strategies[port].traffic.cancel_frac = 0.5;
+  for (int p = 0; p < 8; p++) start_traffic(env, p, 0.08);
+  env.run(6000);
+  stop_traffic(env);
+  env.wait_quiet(20000);
+  env.model->check_kill_bound(env.cycle);
+  env.run(100);
+  readback_slots(env, 64);
+  check_ring(env);
+  check_stats(env);
+}
+
+// Port and account rate buckets lowered from 8 tokens to a depth of 1, then bursts checked against the model
+void scenario_rate_depth_lower(Env& env) {
+  env.reset(8);
+  Setup s;
+  if (!bring_up(env, s)) return;
+  quiet_exchange(env);
+  const int port = 4;
+  const int account_port = 9;
+  uint32_t base = reg::PORT_BASE + port * reg::PORT_STRIDE;
+  uint32_t account = reg::ACCOUNT_BASE + slot_account(account_port) * reg::ACCOUNT_STRIDE;
+  fill_and_lower(env, base + 0x04, base + 0x08, "port rate bucket");
+  fill_and_lower(env, account + 0x1C, account + 0x20, "account rate bucket");
+
+  // Slow the refills to one token per 2,000 cycles, so a burst shows the tokens held
+  env.write(DESK, base + 0x04, 65536 / 2000);
+  env.write(DESK, account + 0x1C, 65536 / 2000);
+  env.run(20);
+  for (int pass = 0; pass < 2; pass++) {
+    int which = pass == 0 ? port : account_port;
+    int reason = pass == 0 ? RSN_PORT_RATE : RSN_ACCOUNT_RATE;
+    int ids[3];
+    for (int n = 0; n < 3; n++) ids[n] = env.send(which, new_order(which, 0, 1));
+    env.wait_quiet(4000);
+    expect_reason(env, env.model->sent[ids[0]], RSN_NONE, "first of a burst at depth 1");
+    expect_reason(env, env.model->sent[ids[1]], reason, "second of a burst at depth 1");
+    expect_reason(env, env.model->sent[ids[2]], reason, "third of a burst at depth 1");
+  }
+
+  // Orders flow at the low depths with the fast refill back on
+  env.write(DESK, base + 0x04, 0x1FFFF);
+  env.write(DESK, account + 0x1C, 0x1FFFF);
+  for (int p = 0; p < 12; p++) start_traffic(env, p, 0.08);
+  env.run(6000);
+  stop_traffic(env);
+  env.wait_quiet(20000);
+  env.run(100);
+  readback_slots(env, 64);
+  check_ring(env);
+  check_stats(env);
+}
+
 }  // namespace
 
 void config_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"echo-timeout", scenario_echo_timeout});
+  list.push_back({"cancel-depth-lower", scenario_cancel_depth_lower});
+  list.push_back({"rate-depth-lower", scenario_rate_depth_lower});
 }
 
 }  // namespace pl

@@ -75,6 +75,8 @@ TOP_TESTS := \
   table-full-walk@--scenario=table-full~--expect-walk \
   price-gap@--scenario=price-gap \
   rate-edge@--scenario=rate-edge \
+  rate-depth-lower@--scenario=rate-depth-lower~--seed=39~+verilator+seed+39 \
+  cancel-depth-lower@--scenario=cancel-depth-lower~--seed=40~+verilator+seed+40 \
   echo-lost@--scenario=echo~--fault=lost~--seed=31 \
   echo-corrupt@--scenario=echo~--fault=corrupt~--seed=32 \
   echo-duplicate@--scenario=echo~--fault=duplicate~--seed=33 \
