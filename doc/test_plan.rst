@@ -401,6 +401,16 @@ A tripped scope tripped again                   test-top-kill-bound           pl
 A cancel-only scope tripped                     test-top-same-cycle           pl_control_cover.cover_trip_cancel_only_scope
 Missed-deadline report found answered           test-lane-deadline-discard    pl_lane_cover.cover_deadline_report_discarded
 Answered report meets its handle taken again    test-lane-deadline-reuse      pl_lane_cover.cover_deadline_report_reused
+Echo ageing turned on with a head 20 cycles     test-top-echo-timeout-enable  pl_output_cover.cover_echo_match
+old, and its echo in time
+Echo ageing turned on with a head 20 cycles     test-top-echo-timeout-lost    pl_output_cover.cover_echo_missing_by_age
+old, and its echo lost
+Echo ageing turned off 4 and 5 cycles before    test-top-echo-timeout-off     pl_output_cover.cover_echo_missing_by_age
+the head's timeout, and on with the head past
+it
+Cancel bucket depth lowered below its tokens    test-top-cancel-depth-lower   pl_ingress_cover.cover_cancel_bucket_empty
+Port and account rate depths lowered below      test-top-rate-depth-lower     pl_top_cover.cover_reject_port_rate
+their tokens
 =============================================== ============================= ==========================================
 
 The slot forwarding distance counts operations of one lane between an
@@ -717,8 +727,9 @@ of a head kept out by an unwind, and hits the port, account and bank points 3,
 and account points, and test-top-lane-unwind-new hits the account point once.
 ``make coverage`` gives the count of every point over the whole suite.
 
-The self-match rows that name a top-level test name the directed test that
-drives each case, and the test checks the outcome itself. They have not yet
+The self-match rows that name a top-level test, and the corner-case rows of
+echo ageing and lowered bucket depths, name the directed test that drives
+each case, and the test checks the outcome itself. They have not yet
 been read from coverage data, so a cover point in them may still be hit first
 by another test.
 
