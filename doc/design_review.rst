@@ -32,8 +32,13 @@ built. Rows EW-1, EW-2 and EW-5 come from a review of the plan for ECC with
 scrubbing on the order and position tables, before its RTL was written, and
 rows ER-1 to ER-19 from a review of its specification by concrete cases, all
 settled in the specification before the RTL was merged. Rows ER-2 and ER-11
-are limits that the specification now states, not changes. The last column
-names the test or run that covers each row.
+are limits that the specification now states, not changes. Rows RP-1 to
+RP-5 are faults found in release 1.3 after its layout. Rows CR-1 to CR-7 come
+from a review by concrete cases of the specification of the cancel count that
+mends RP-2, and rows CR-8 to CR-13 from a second review of its revision. Rows
+CR-2 and CR-5 and part of CR-8 are limits that the specification states, not
+changes, and CR-5 is still open. The last column names the test or run that
+covers each row.
 
 .. list-table::
    :header-rows: 1
@@ -196,8 +201,8 @@ names the test or run that covers each row.
        cleared the request, the handle was freed after a full fill, and the
        cancel's too-late reject caused a false unknown-token trip.
      - High
-     - A cancel has its own pending bit and wheel timer, apart from a new
-       order or replace. A handle is freed only when neither is outstanding.
+     - A cancel has its own count and wheel timer, apart from a new order or
+       replace. A handle is freed only when neither is outstanding.
      - Separate cancel tracking: test-top-lifecycle, test-lane-random.
        Separate wheel timers: test-wheel-small, test-wheel-full,
        test-top-ack-deadline
@@ -1162,3 +1167,113 @@ names the test or run that covers each row.
      - Measured first: the decoder fits its stage (``make synth-unit
        UNIT=pl_lane_core`` and ``make synth``), so no stage was added.
      - make synth
+   * - RP-1
+     - Echo ageing turned on with a message in flight tripped the session at
+       once. The age limit reached the compare 3 cycles after a write of
+       ECHO_TIMEOUT, but the enable came straight from the register, so
+       while the timeout was 0 every head looked expired.
+     - High
+     - The enable takes the same 3-cycle delay as the limit.
+     - test-output-echo-ageing, test-top-echo-timeout-enable, -lost and -off
+   * - RP-2
+     - A second cancel over an expired one, from the walk or the strategy,
+       shared the one cancel bit. The first answer freed the handle, and the
+       answer to the second tripped global with an unknown token, or the
+       account with a field mismatch.
+     - High
+     - The entry counts outstanding cancels and marks a gate cancel. Only
+       the answer that ends the count stops the timer and frees the handle.
+     - test-lane-cancels, test-top-cancel-over-walk, -over-resent,
+       -two-rejects and the other test-top-cancel tests
+   * - RP-3
+     - The arbiter checker compared a cancel bucket's count with the depth of
+       the following cycle, so lowering PORT_CANCEL_DEPTH below the tokens
+       held fired it although the bucket followed the register rule.
+     - Medium
+     - The checker compares the count with the depth that made it.
+     - test-arbiter-directed, test-top-cancel-depth-lower,
+       test-top-rate-depth-lower
+   * - RP-4
+     - The hold uncertainty was 15 ps against a stated skew of 35 ps.
+     - Medium
+     - 35 ps of hold before the clock tree, and 15 ps of on-chip variation
+       after it, with the reasons in the timing document.
+     - make pnr
+   * - RP-5
+     - The egress drop queue of 32 had no full signal or credit, and its 33rd
+       drop overwrote the oldest, losing a KILLED reject and unwind and
+       repeating another's. A lint waiver for the whole output area hid its
+       open count pin.
+     - High
+     - A message written while its scope is closed is written dead into the
+       FIFO place its credit reserved, so no queue is needed. The waiver
+       names each pin and its reason.
+     - test-output-egress-storm, make lint
+   * - CR-1
+     - With one cancel allowed over an expired one, two lost cancels left a
+       live order that neither the walk nor the strategy could cancel.
+     - High
+     - Up to 3 cancels, and the strategy takes the third place only after a
+       gate cancel, so the walk always keeps one.
+     - test-top-cancel-lost-twice, test-top-cancel-gate-lost
+   * - CR-2
+     - A lost gate cancel keeps cancel_gate set, so later walks skip the
+       order.
+     - Medium
+     - Stated, with the way out of a strategy cancel under cancel-only.
+     - test-top-cancel-gate-lost
+   * - CR-3
+     - The wheel text said every answer unlinks its timer or withdraws its
+       start, which would stop the newest cancel's timer on the answer to an
+       older one.
+     - Medium
+     - Only an answer that clears a request or ends the cancel count
+       unlinks, and a cancel report is discarded only at a count of 0.
+     - test-lane-cancels, test-top-cancel-answer-order
+   * - CR-4
+     - The text promised no trip whenever each answer beats its own
+       deadline, which two outstanding cancels cannot meet.
+     - Low
+     - The condition is now the newest cancel's deadline, and the second
+       report is stated.
+     - test-top-cancel-answer-order
+   * - CR-5
+     - A walk completes past an order whose cancel has not yet expired. If
+       that cancel is then lost and its account is inhibit-only, no gate
+       cancel is sent. This was so before the cancel count.
+     - Medium
+     - Open. Proposed: count such an order as left, so the session is not
+       complete until its cancel is answered or expires.
+     - None
+   * - CR-6 and CR-13
+     - Text and the register header still spoke of one cancel bit.
+     - Low
+     - Reworded, the header gives the new fields, and [220] reads 0.
+     - test-top-cancel-release, test-top-registers
+   * - CR-7 and CR-12
+     - A repair could write entries that no operation leaves, and a new
+       order did not say it clears the cancel fields.
+     - Low
+     - The refused encodings are listed, and a new order clears every
+       field but the generation.
+     - test-lane-cancels, test-top-cancel-repair-refused,
+       test-top-cancel-new-order-clear
+   * - CR-8
+     - With 3 cancels outstanding and all expired, the way out that the walk
+       text named is refused.
+     - Medium
+     - The text states that the gate then sends no further cancel.
+     - test-top-cancel-gate-lost
+   * - CR-9
+     - An unwind could find the count at 0 after an early answer, and a
+       2-bit count would wrap.
+     - Low
+     - Such an unwind changes nothing.
+     - test-top-cancel-unwind-zero
+   * - CR-10 and CR-11
+     - The meaning of cancel_expired and the wheel's rows did not fit an
+       answer that leaves cancels outstanding.
+     - Low
+     - Defined by the operations that set and clear it, and the rows
+       reworded.
+     - test-top-cancel-answer-order
