@@ -311,7 +311,7 @@ Ack                 The lane decision cycle    The order's token
 Lane reject         The lane decision cycle    Cancel or replace: the token
                                                sent. New order: 0
 KILLED from egress  The cycle the message was  As for a lane reject
-                    dropped or marked dead
+                    written or marked dead
 Framer reject       The framer's decision      Type 2 or 3 whose token beat
                     cycle, in which it takes   arrived (beat 3 or beat 1):
                     the message's last beat    that beat's ``[47:0]``.
@@ -465,12 +465,13 @@ gate cancel, and it is returned when one of these happens:
 
 * the message's last beat leaves the egress FIFO;
 * a dead entry is removed from the egress FIFO;
-* a lane rejects the message;
-* the egress mux drops the message as it is written into the FIFO.
+* a lane rejects the message.
 
 Free credits plus messages held always equal 8. A message is held from its
-grant until its credit returns, and a dead entry is held until it leaves the
-FIFO, so the egress FIFO can never overflow.
+grant until its credit returns. Every message a lane writes is held, whether
+its scope is open or closed at the write, and a dead entry is held until it
+leaves the FIFO, so every write finds a free entry and the egress FIFO can
+never overflow. Egress returns at most one credit per session in a cycle.
 
 Request words
 -------------
@@ -723,7 +724,7 @@ The sources of operations, highest priority first, are:
 1. drop-copy records, which never wait;
 2. missed-deadline reports, one candidate from each lane's wheel;
 3. table commands from the control ports that have waited 8 cycles;
-4. unwinds of messages dropped by a kill, from the head of the one unwind
+4. unwinds of messages killed on egress, from the head of the one unwind
    queue;
 5. other table commands, when no unwind is ready;
 6. reads of the mass-cancel walk;
@@ -796,9 +797,9 @@ Missed-deadline report   The cycle after the write stage of its step, or the
 Unwind                   The second cycle after it enters the unwind queue
                          (see `Killed messages`_), or the cycle after the
                          unwind ahead of it is selected, whichever is later.
-                         It enters in the cycle after its drop or marking at
-                         the earliest, so it is offered no earlier than the
-                         third cycle after
+                         It enters in the cycle after its message is written
+                         or marked dead at the earliest, so it is offered no
+                         earlier than the third cycle after
 Table command            The third cycle after its go write is applied (the
                          second after ``bvalid`` rises), or the second cycle
                          after the command ahead of it is selected, whichever
@@ -1646,69 +1647,91 @@ Killed messages
 A message in the egress path belongs to the same scopes as in its lane. A
 scope is *closed* to a message when the scope is tripped, or when it is
 cancel-only and the message is a new order or a replace. Gate cancels are
-never closed.
+never closed. A *dead* entry is a queued message that will not be sent. An
+entry becomes dead in one of two ways:
 
-* When a lane writes a message whose scope is closed, the message is
-  dropped at the write. Its session credit returns at once.
+* When a lane writes a message whose scope is closed in the write cycle, the
+  message is written into its session's egress FIFO like any other, into the
+  entry that its grant's credit reserved, and is dead from that cycle.
 * When a scope becomes closed, every message of the scope that is queued and
-  has not started is marked dead in the same cycle. A dead entry keeps its
-  session credit until it is removed from the FIFO without being sent.
+  has not started is marked dead in the same cycle.
 
-Each dropped or dead message gets one KILLED reject, stamped with the cycle
-of its drop or marking, and one unwind. Neither leaves in that cycle. From the
-cycle after, the egress mux passes the reject into the KILLED queue of the
-message's session and the unwind into the unwind queue, by the rules below,
-and the KILLED queue offers the reject to the response mux (see `Response
-order`_). With nothing else waiting, the reject of a message dropped or marked
-in cycle *K* enters the KILLED queue in *K* + 1 and is written into the
-response FIFO in *K* + 2, so its first beat is out in *K* + 4. Its unwind
-enters the unwind queue in *K* + 1 and is offered to the lanes from *K* + 3.
+Both kinds are handled alike from then on. A dead entry keeps its session
+credit until it is removed from the FIFO without being sent. It gets one
+KILLED reject, stamped with the cycle in which it was written or marked dead,
+and one unwind. Neither leaves in that cycle. From the cycle after, the egress
+mux passes the reject into the KILLED queue of the message's session and the
+unwind into the unwind queue, by the rules below, and the KILLED queue offers
+the reject to the response mux (see `Response order`_). With nothing else
+waiting, the reject of a message written or marked dead in cycle *K* enters
+the KILLED queue in *K* + 1 and is written into the response FIFO in *K* + 2,
+so its first beat is out in *K* + 4. Its unwind enters the unwind queue in
+*K* + 1 and is offered to the lanes from *K* + 3.
 
 One unwind queue feeds both lanes, and each unwind goes to the lane of its
 message's handle (see `Routing`_). The unwind undoes the message's commit as
 listed under `Order lifecycle`_. Tokens taken from the rate buckets are not
 given back.
 
-Dropped messages wait in one drop queue of 32 entries for all four sessions,
-in the order of their drops, lane 0's ahead of lane 1's in one cycle. Only
-the head is served. A drop becomes the head in the cycle after its drop, or
-in the cycle after the drop ahead of it leaves, whichever is later. It leaves
-in the cycle in which the later of its reject and its unwind is passed on, and
-both can be passed on in the same cycle. A drop whose reject waits for room
-in its KILLED queue therefore holds back the rejects and unwinds of every
-later drop, in all sessions.
-
 A dead entry stays in its egress FIFO while its reject and unwind are passed
 on, which can happen in any order and anywhere in the FIFO. It reaches the
-head in the cycle in which the last beat of the message ahead of it is first
+head in the cycle after its write when the FIFO holds nothing ahead of it, in
+the cycle in which the last beat of the message ahead of it is first
 presented, or in the cycle after the entry ahead of it is removed. It is
 removed in the first cycle in which it is at the head and both its reject and
-its unwind were passed on in earlier cycles. The entry behind it is at the
-head from the next cycle.
+its unwind were passed on in earlier cycles, and its credit returns then. The
+entry behind it is at the head from the next cycle. A dead entry written into
+an empty FIFO in cycle *K* is therefore removed, and its credit returned, in
+*K* + 2 at the earliest.
 
 Each session has a KILLED queue of 2 rejects. In each cycle that begins with
-fewer than 2 rejects in it, the queue takes one reject, the first of:
-
-1. the reject of the head drop, when that drop is of this session and its
-   reject has not yet been passed on;
-2. the reject of this session's dead entry nearest the head of the FIFO whose
-   reject has not yet been passed on.
+fewer than 2 rejects in it, the queue takes the reject of this session's dead
+entry nearest the head of the FIFO whose reject has not yet been passed on.
 
 The unwind queue holds 3 unwinds, one at its input in the egress mux and two
 at its output in front of the lanes. In each cycle that begins with fewer
-than 3 unwinds in it, the egress mux puts one unwind into it, the first of:
-
-1. the unwind of the head drop, when it has not yet been passed on;
-2. the unwind of a dead entry, from the sessions in round-robin order. The
-   order starts at the session after the one whose dead entry was served last
-   (session 1 after reset), and within a session the entry nearest the head
-   of the FIFO goes first.
+than 3 unwinds in it, the egress mux puts into it the unwind of one dead
+entry, from the sessions in round-robin order. The order starts at the
+session after the one whose dead entry was served last (session 1 after
+reset), and within a session the entry nearest the head of the FIFO goes
+first.
 
 A reject or unwind that leaves a full queue in a cycle makes room from the
-next cycle. Every reject and unwind therefore goes out within a bounded time,
-which the response mux (see `Response order`_) and the selection (see
-`Selection`_) set. Marking and the blocking of starts do not wait for them,
-so the kill bound is not affected.
+next cycle. Marking and the blocking of starts do not wait for rejects or
+unwinds, so the kill bound is not affected.
+
+Starts held by dead entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A start waits while a dead entry is at the head of its FIFO. Take a message
+*X* with *n* dead entries ahead of it and no unsent live one, where *n* is at
+most 7 because the FIFO holds 8. Let *K* be the latest cycle in which one of
+those entries was written or marked dead, or in which the session offered a
+response, or egress an unwind, that was not taken. When from *K* + 1 on
+nothing else holds *X* (see `Egress FIFOs`_) and ``egress_tready`` is high,
+the first beat of *X* is presented by cycle *K* + 4\ *n* + 3, which is
+*K* + 31 at most. The figure follows from these rates:
+
+* The unwind queue then takes one unwind per cycle, and the round robin
+  serves the session at least once in every 4, so the unwinds of the *n*
+  entries are passed on by *K* + 4\ *n*.
+* The session offers one response per cycle, and a KILLED reject at least
+  every other cycle while its KILLED queue holds one. Up to 2 rejects of
+  entries behind *X* can be in the KILLED queue already, so the *n* rejects
+  are passed on by *K* + 2\ *n* + 1.
+* The last of the *n* entries is removed in the cycle after both are passed
+  on, *X* is at the head and starts in the next cycle, and its first beat is
+  presented in the cycle after that.
+
+When the response mux or the lanes do not take at once, the hold grows by the
+cycles they wait. A response always finds room in its port's response FIFO,
+because its message holds a response credit, and the round robin of
+`Response order`_ serves every session in turn. An unwind ranks below only
+drop-copy records, which come at most one every 4 cycles, missed-deadline
+reports, which go only in even cycles, and table commands that have waited 8
+cycles (see `Bounds`_). The hold therefore ends, unless the drop-copy stream
+keeps naming the handle of an unwind, which holds that unwind under
+`Operations on one handle`_ for as long as the records come.
 
 Response order
 --------------
@@ -3508,18 +3531,17 @@ Resource and requests             Outcome
 Session credit: a gate cancel     The gate cancel takes the credit first. The
 and a grant                       grant needs a second free credit
 Session credit: several returns   All are counted in that cycle
-Egress FIFO: a lane write of a    The message is dropped at the write
-closed scope's message
+Egress FIFO: a lane write of a    The message is written into the FIFO,
+closed scope's message            dead from that cycle (`Killed messages`_)
 Egress FIFOs: writes from both    Always for different sessions. Each is
 lanes                             written as if it came alone
 Egress FIFO: a start and the      A message that has not started by the
 marking of its scope              marking cycle is marked dead
-KILLED queue: the reject of a     The drop's reject is taken first. Dead
-drop and those of dead entries    entries follow one per cycle, nearest the
-                                  FIFO head first (`Killed messages`_)
-Unwind queue: the unwind of a     The drop's unwind is taken first. Dead
-drop and those of dead entries    entries follow one per cycle, round robin
-in several sessions               across the sessions
+KILLED queue: the rejects of      One per cycle, nearest the FIFO head first
+several dead entries              (`Killed messages`_)
+Unwind queue: the unwinds of      One per cycle, round robin across the
+dead entries in several sessions  sessions, nearest the FIFO head first
+                                  within a session
 Session response: an ack and a    Offered from the queue not taken from
 KILLED reject both waiting        last (`Response order`_)
 Response FIFO: framer, a lane and The lane's reject is written at once. The
