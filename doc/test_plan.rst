@@ -89,7 +89,7 @@ Reject reasons
 
 Every reject reason is counted in the first beat of a response as it leaves
 a response port, so each point shows the reason reached at the top level.
-The KILLED reject written by the egress mux, and the drop at the FIFO write
+The KILLED reject written by the egress mux, and the dead write into the FIFO
 that causes one, have points of their own.
 
 ================ ============================= ========================================
@@ -127,7 +127,7 @@ TABLE_FULL       test-top-table-full           cover_reject_table_full
 SELF_MATCH       test-top-smp-cross            cover_reject_self_match
 SELF_MATCH_DEPTH test-top-smp-depth            cover_reject_self_match_depth
 KILLED (egress)  test-top-kill-bound           cover_reject_killed_on_egress
-Drop at write    test-top-kill-global          cover_egress_drop_at_write
+Dead at write    test-top-kill-global          cover_egress_dead_at_write
 ================ ============================= ========================================
 
 Memory protection

@@ -38,7 +38,7 @@ module pl_top_cover
     input logic             [NUM_SESSIONS-1:0]       egr_rsp_valid,
     input logic             [NUM_SESSIONS-1:0]       egr_rsp_ready,
     input pl_rsp_req_t      [NUM_SESSIONS-1:0]       egr_rsp,
-    input logic             [NUM_SESSIONS-1:0]       egress_session_drop,
+    input logic             [NUM_SESSIONS-1:0]       egress_session_dead,
     input logic                                      kill_reg_walk_active,
     input logic                                      lane_kill_walk_done,
     input logic                                      lane_kill_walk_left,
@@ -163,8 +163,8 @@ module pl_top_cover
       reject_seen[RSN_SELF_MATCH_DEPTH]);
   cover_reject_killed_on_egress: cover property (@(posedge clk) disable iff (!rst_n_sync)
       egress_killed_seen);
-  cover_egress_drop_at_write: cover property (@(posedge clk) disable iff (!rst_n_sync)
-      |egress_session_drop);
+  cover_egress_dead_at_write: cover property (@(posedge clk) disable iff (!rst_n_sync)
+      |egress_session_dead);
 
   // ---------------------------------------------------------------------------
   // Trip causes and the scopes they hit

@@ -2,5 +2,5 @@
 
 bind pl_top pl_top_cover u_pl_top_cover (
     .*,
-    .egress_session_drop(u_egress.session_drop)
+    .egress_session_dead(u_egress.session_dead)
 );

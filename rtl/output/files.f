@@ -1,6 +1,5 @@
 rtl/output/pl_egress_scope.sv
 rtl/output/pl_egress_session.sv
-rtl/output/pl_egress_drop_queue.sv
 rtl/output/pl_egress.sv
 rtl/output/pl_response_port.sv
 rtl/output/pl_response.sv

@@ -30,38 +30,16 @@ module pl_egress
     input  logic             [NUM_SESSIONS-1:0]       wheel_egr_hold
 );
 
-  localparam int unsigned DROP_QUEUE_DEPTH = 32;
   localparam int unsigned CREDIT_COUNT_W = 2;
-
-  typedef struct packed {
-    pl_rsp_req_t rsp;
-    pl_unwind_t  unwind;
-  } drop_t;
 
   logic       [     STAMP_W-1:0]                     kill_stamp;
 
   // Lane writes
   logic             [   NUM_LANES-1:0]                     write_closed;
-  logic             [   NUM_LANES-1:0]                     write_drop;
-  logic             [   NUM_LANES-1:0]                     write_keep;
+  logic             [   NUM_LANES-1:0]                     write_dead;
   logic             [NUM_SESSIONS-1:0]                     session_write;
-  logic             [NUM_SESSIONS-1:0]                     session_drop;
+  logic             [NUM_SESSIONS-1:0]                     session_dead;
   pl_egress_entry_t [NUM_SESSIONS-1:0]                     session_entry;
-
-  // Dropped writes
-  drop_t            [   NUM_LANES-1:0]                     drop_push_data;
-  drop_t                                                   drop_head;
-  logic                                                    drop_empty;
-  logic                                                    drop_valid;
-  logic                                                    drop_pop;
-  logic                                                    drop_rsp_done_q;
-  logic                                                    drop_unwind_done_q;
-  logic                                                    drop_rsp_taken;
-  logic                                                    drop_unwind_taken;
-  logic                                                    drop_rsp_done;
-  logic                                                    drop_unwind_done;
-  logic             [NUM_SESSIONS-1:0]                     drop_rsp_valid;
-  logic             [NUM_SESSIONS-1:0]                     drop_rsp_ready;
 
   // Session queues
   logic             [NUM_SESSIONS-1:0]                     session_unwind_valid;
@@ -75,7 +53,6 @@ module pl_egress
   logic                                                    unwind_valid_q;
   pl_unwind_t                                              unwind_q;
   logic                                                    unwind_load_ok;
-  logic                                                    unwind_from_drop;
   logic             [NUM_SESSIONS-1:0]                     unwind_grant;
   logic                                                    unwind_load;
   pl_unwind_t                                              unwind_next;
@@ -89,8 +66,8 @@ module pl_egress
 
   assign kill_stamp = tod[STAMP_W-1:0];
 
+  // Mark a lane write dead when its scope is already closed
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    // Drop a lane write whose scope is already closed
     pl_egress_scope u_write_scope (
         .kill_state(kill_state),
         .mtype     (lane_egr_entry[lane].msg.mtype),
@@ -101,32 +78,13 @@ module pl_egress
         .closed    (write_closed[lane])
     );
 
-    assign write_drop[lane] = lane_egr_valid[lane] && write_closed[lane];
-    assign write_keep[lane] = lane_egr_valid[lane] && !write_closed[lane];
-
-    // Build the KILLED response and unwind of a dropped write
-    always_comb begin
-      drop_push_data[lane].rsp.port = lane_egr_entry[lane].msg.port;
-      drop_push_data[lane].rsp.rsp.kind = RSP_REJECT;
-      drop_push_data[lane].rsp.rsp.mtype = lane_egr_entry[lane].msg.mtype;
-      drop_push_data[lane].rsp.rsp.reason = RSN_KILLED;
-      drop_push_data[lane].rsp.rsp.seq = lane_egr_entry[lane].msg.seq;
-      drop_push_data[lane].rsp.rsp.stamp = kill_stamp;
-      drop_push_data[lane].rsp.rsp.token =
-          (lane_egr_entry[lane].msg.mtype == MSG_NEW) ? '0 : lane_egr_entry[lane].msg.token;
-      drop_push_data[lane].unwind.mtype = lane_egr_entry[lane].msg.mtype;
-      drop_push_data[lane].unwind.handle = lane_egr_entry[lane].handle;
-      drop_push_data[lane].unwind.port = lane_egr_entry[lane].msg.port;
-      drop_push_data[lane].unwind.session = lane_egr_entry[lane].msg.session;
-      drop_push_data[lane].unwind.account = lane_egr_entry[lane].msg.account;
-      drop_push_data[lane].unwind.symbol = lane_egr_entry[lane].msg.symbol;
-    end
+    assign write_dead[lane] = lane_egr_valid[lane] && write_closed[lane];
   end
 
   // Steer each write to its session. The two writes of a cycle never share a session.
   always_comb begin
     session_write = '0;
-    session_drop  = '0;
+    session_dead  = '0;
     for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
       session_entry[s] = lane_egr_entry[0];
     end
@@ -134,47 +92,8 @@ module pl_egress
       if (lane_egr_valid[lane]) begin
         session_entry[lane_egr_entry[lane].msg.session] = lane_egr_entry[lane];
       end
-      session_write[lane_egr_entry[lane].msg.session] |= write_keep[lane];
-      session_drop[lane_egr_entry[lane].msg.session]  |= write_drop[lane];
-    end
-  end
-
-  // Queue dropped writes, lane 0 ahead of lane 1
-  pl_egress_drop_queue #(
-      .WIDTH ($bits(drop_t)),
-      .DEPTH (DROP_QUEUE_DEPTH),
-      .WRITES(NUM_LANES)
-  ) u_drop_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (write_drop),
-      .push_data(drop_push_data),
-      .pop      (drop_pop),
-      .pop_data (drop_head),
-      .empty    (drop_empty),
-      .count    ()
-  );
-
-  // Send the head drop's response to its session stream and its unwind to the lane
-  assign drop_valid = !drop_empty;
-
-  always_comb begin
-    drop_rsp_valid = '0;
-    drop_rsp_valid[drop_head.unwind.session] = drop_valid && !drop_rsp_done_q;
-  end
-
-  assign drop_rsp_taken = |(drop_rsp_valid & drop_rsp_ready);
-  assign drop_rsp_done = drop_rsp_done_q || drop_rsp_taken;
-  assign drop_unwind_done = drop_unwind_done_q || drop_unwind_taken;
-  assign drop_pop = drop_valid && drop_rsp_done && drop_unwind_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_rsp_done_q <= 1'b0;
-      drop_unwind_done_q <= 1'b0;
-    end else if (drop_valid) begin
-      drop_rsp_done_q <= drop_rsp_done && !drop_pop;
-      drop_unwind_done_q <= drop_unwind_done && !drop_pop;
+      session_write[lane_egr_entry[lane].msg.session] |= lane_egr_valid[lane];
+      session_dead[lane_egr_entry[lane].msg.session]  |= write_dead[lane];
     end
   end
 
@@ -188,15 +107,13 @@ module pl_egress
         .kill_stamp       (kill_stamp),
         .kill_state       (kill_state),
         .write_valid      (session_write[s]),
+        .write_dead       (session_dead[s]),
         .write_entry      (session_entry[s]),
         .hold             (echo_egr_hold[s] || wheel_egr_hold[s]),
         .egress_tvalid    (egress_tvalid[s]),
         .egress_tready    (egress_tready[s]),
         .egress_tdata     (egress_tdata[s]),
         .egress_tlast     (egress_tlast[s]),
-        .drop_rsp_valid   (drop_rsp_valid[s]),
-        .drop_rsp         (drop_head.rsp),
-        .drop_rsp_ready   (drop_rsp_ready[s]),
         .rsp_valid        (egr_rsp_valid[s]),
         .rsp_ready        (egr_rsp_ready[s]),
         .rsp              (egr_rsp[s]),
@@ -212,9 +129,8 @@ module pl_egress
     );
   end
 
-  // Send unwinds, dropped writes first, then dead entries round robin
-  assign unwind_load_ok   = !unwind_valid_q || lane_egr_unwind_ready;
-  assign unwind_from_drop = drop_valid && !drop_unwind_done_q;
+  // Send unwinds of dead entries round robin
+  assign unwind_load_ok = !unwind_valid_q || lane_egr_unwind_ready;
 
   always_comb begin
     logic [SESSION_W-1:0] candidate;
@@ -228,14 +144,13 @@ module pl_egress
     end
   end
 
-  assign drop_unwind_taken = unwind_load_ok && unwind_from_drop;
-  assign session_unwind_ready = (unwind_load_ok && !unwind_from_drop) ? unwind_grant : '0;
-  assign unwind_load = drop_unwind_taken || (|session_unwind_ready);
+  assign session_unwind_ready = unwind_load_ok ? unwind_grant : '0;
+  assign unwind_load = |session_unwind_ready;
 
   always_comb begin
-    unwind_next = drop_head.unwind;
+    unwind_next = session_unwind[0];
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      if (!unwind_from_drop && unwind_grant[s]) begin
+      if (unwind_grant[s]) begin
         unwind_next = session_unwind[s];
       end
     end
@@ -258,7 +173,7 @@ module pl_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unwind_last_q <= '0;
-    end else if (unwind_load && !unwind_from_drop) begin
+    end else if (unwind_load) begin
       unwind_last_q <= unwind_next.session;
     end
   end
@@ -266,7 +181,7 @@ module pl_egress
   assign egr_lane_unwind_valid = unwind_valid_q;
   assign egr_lane_unwind = unwind_q;
 
-  // Return credits for entries leaving a queue and for dropped writes
+  // Return credits for entries leaving a queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_count_q <= '0;
@@ -274,19 +189,19 @@ module pl_egress
       gate_done_q    <= '0;
     end else begin
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        credit_count_q[s] <= CREDIT_COUNT_W'(session_release[s]) + CREDIT_COUNT_W'(session_drop[s]);
+        credit_count_q[s] <= CREDIT_COUNT_W'(session_release[s]);
       end
       gate_cancel_q <= session_gate_cancel;
       gate_done_q   <= session_gate_done;
     end
   end
 
-  // Tell the walk when no dropped write or dead entry still owes the lane an unwind
+  // Tell the walk when no dead entry still owes the lane an unwind
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unwind_idle_q <= 1'b0;
     end else begin
-      unwind_idle_q <= drop_empty && !(|session_unwind_valid) && !unwind_valid_q;
+      unwind_idle_q <= !(|session_unwind_valid) && !unwind_valid_q;
     end
   end
 

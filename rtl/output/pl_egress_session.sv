@@ -10,15 +10,13 @@ module pl_egress_session
     input  logic             [STAMP_W-1:0] kill_stamp,
     input  pl_kill_state_t                 kill_state,
     input  logic                           write_valid,
+    input  logic                           write_dead,
     input  pl_egress_entry_t               write_entry,
     input  logic                           hold,
     output logic                           egress_tvalid,
     input  logic                           egress_tready,
     output logic             [ BEAT_W-1:0] egress_tdata,
     output logic                           egress_tlast,
-    input  logic                           drop_rsp_valid,
-    input  pl_rsp_req_t                    drop_rsp,
-    output logic                           drop_rsp_ready,
     output logic                           rsp_valid,
     input  logic                           rsp_ready,
     output pl_rsp_req_t                    rsp,
@@ -68,6 +66,7 @@ module pl_egress_session
   logic        [       DEPTH-1:0] closed;
   logic        [       DEPTH-1:0] mark;
   logic        [       DEPTH-1:0] write_select;
+  logic        [       DEPTH-1:0] dead_select;
   logic        [       DEPTH-1:0] pop_select;
   logic        [       DEPTH-1:0] rsp_taken_select;
   logic        [       DEPTH-1:0] unwind_taken_select;
@@ -106,7 +105,6 @@ module pl_egress_session
   logic                           killed_queue_empty;
   logic                           killed_pop;
   pl_rsp_req_t                    killed_head;
-  pl_rsp_req_t                    killed_push_data;
   logic                           select_killed;
   logic                           select_killed_q;
   logic                           presented_q;
@@ -184,8 +182,7 @@ module pl_egress_session
   // Queue acks and KILLED rejects apart, so that the late start decision only
   // enables the ack write and never steers write data.
   assign ack_push = head_start && !head.gate;
-  assign drop_rsp_ready = drop_rsp_valid && !killed_queue_full;
-  assign killed_push = (|rsp_pending_q) && !killed_queue_full && !drop_rsp_valid;
+  assign killed_push = (|rsp_pending_q) && !killed_queue_full;
 
   always_comb begin
     ack.port = head.msg.port;
@@ -222,17 +219,14 @@ module pl_egress_session
       .count    ()
   );
 
-  // Put dropped writes ahead of dead entries
-  assign killed_push_data = drop_rsp_valid ? drop_rsp : killed;
-
   pl_fifo #(
       .WIDTH($bits(pl_rsp_req_t)),
       .DEPTH(KILLED_QUEUE_DEPTH)
   ) u_killed_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (drop_rsp_ready || killed_push),
-      .push_data(killed_push_data),
+      .push     (killed_push),
+      .push_data(killed),
       .pop      (killed_pop),
       .pop_data (killed_head),
       .empty    (killed_queue_empty),
@@ -274,19 +268,21 @@ module pl_egress_session
   // Update the per-entry flags
   always_comb begin
     write_select = '0;
+    dead_select = '0;
     pop_select = '0;
     rsp_taken_select = '0;
     unwind_taken_select = '0;
     write_select[write_index_q] = write_valid;
+    dead_select[write_index_q] = write_valid && write_dead;
     pop_select[read_index_q] = pop;
     rsp_taken_select[rsp_index] = killed_push;
     unwind_taken_select[unwind_index] = unwind_valid && unwind_ready;
   end
 
   assign valid_next = (valid_q | write_select) & ~pop_select;
-  assign dead_next = (dead_q | mark) & ~pop_select;
-  assign rsp_pending_next = (rsp_pending_q | mark) & ~rsp_taken_select;
-  assign unwind_pending_next = (unwind_pending_q | mark) & ~unwind_taken_select;
+  assign dead_next = (dead_q | mark | dead_select) & ~pop_select;
+  assign rsp_pending_next = (rsp_pending_q | mark | dead_select) & ~rsp_taken_select;
+  assign unwind_pending_next = (unwind_pending_q | mark | dead_select) & ~unwind_taken_select;
   assign flags_enable = write_valid || pop || (|mark) || killed_push || unwind_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,9 +309,11 @@ module pl_egress_session
       end
     end
 
-    // Replace the decision stamp with the kill time when the entry dies
+    // Stamp a dead entry with the cycle it is written or marked dead
     always_ff @(posedge clk) begin
-      if (write_select[i]) begin
+      if (dead_select[i]) begin
+        stamp_q[i] <= kill_stamp;
+      end else if (write_select[i]) begin
         stamp_q[i] <= write_entry.stamp;
       end else if (mark[i]) begin
         stamp_q[i] <= kill_stamp;

@@ -3,8 +3,7 @@
 module pl_egress_checker
   import pl_pkg::*;
 #(
-    parameter int unsigned DEPTH            = EGRESS_FIFO_DEPTH,
-    parameter int unsigned DROP_QUEUE_DEPTH = 32
+    parameter int unsigned DEPTH = EGRESS_FIFO_DEPTH
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -22,19 +21,14 @@ module pl_egress_checker
     input logic             [NUM_SESSIONS-1:0]       egr_rsp_ready,
     input pl_rsp_req_t      [NUM_SESSIONS-1:0]       egr_rsp,
     input logic             [NUM_SESSIONS-1:0]       session_write,
-    input logic             [NUM_SESSIONS-1:0]       session_drop,
+    input logic             [NUM_SESSIONS-1:0]       session_dead,
     input logic             [NUM_SESSIONS-1:0]       session_release,
-    input logic             [   NUM_LANES-1:0]       write_drop,
-    input logic                                      drop_pop
+    input logic             [   NUM_LANES-1:0]       write_dead
 );
 
   localparam int unsigned HELD_W = $clog2(DEPTH + 1);
 
-  localparam int unsigned DROP_COUNT_W = $clog2(DROP_QUEUE_DEPTH + 1);
-
   logic [NUM_SESSIONS-1:0][HELD_W-1:0] held_q;
-  logic [DROP_COUNT_W-1:0]             drop_count_q;
-  logic [DROP_COUNT_W-1:0]             drop_push;
   logic [NUM_SESSIONS-1:0][       1:0] beat_q;
   logic [NUM_SESSIONS-1:0][       3:0] mtype_q;
 
@@ -91,7 +85,7 @@ module pl_egress_checker
     else $error("pl_egress_checker: session %0d response changed while stalled", s);
 
     // Follow entries held through writes and releases, and check that every release
-    // or drop comes back as a credit in the next cycle
+    // comes back as a credit in the next cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_q[s] <= '0;
@@ -107,13 +101,11 @@ module pl_egress_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         1'b1 |=> egr_arb_credit_count[s] == 2'($past(
         session_release[s]
-    )) + 2'($past(
-        session_drop[s]
     )))
-    else $error("pl_egress_checker: session %0d credit count does not match releases and drops", s);
+    else $error("pl_egress_checker: session %0d credit count does not match releases", s);
 
-    assert property (@(posedge clk) disable iff (!rst_n) !(session_write[s] && session_drop[s]))
-    else $error("pl_egress_checker: session %0d write both kept and dropped", s);
+    assert property (@(posedge clk) disable iff (!rst_n) session_dead[s] |-> session_write[s])
+    else $error("pl_egress_checker: session %0d dead write not written to its FIFO", s);
   end
 
   // Check that the two lane writes of a cycle never name one session
@@ -121,42 +113,30 @@ module pl_egress_checker
       &lane_egr_valid |-> lane_egr_entry[0].msg.session != lane_egr_entry[1].msg.session)
   else $error("pl_egress_checker: both lanes wrote session %0d", lane_egr_entry[0].msg.session);
 
-  // Check that every lane write is kept or dropped in its own session, and gate cancels kept
+  // Check that every lane write goes into its own session's FIFO, and gate cancels live
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n)
-        lane_egr_valid[lane] |-> session_write[lane_egr_entry[lane].msg.session] ||
-        session_drop[lane_egr_entry[lane].msg.session])
+        lane_egr_valid[lane] |-> session_write[lane_egr_entry[lane].msg.session])
     else $error("pl_egress_checker: lane %0d write lost", lane);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        lane_egr_valid[lane] && lane_egr_entry[lane].gate |-> !write_drop[lane])
-    else $error("pl_egress_checker: lane %0d gate cancel dropped", lane);
+        lane_egr_valid[lane] && lane_egr_entry[lane].gate |-> !write_dead[lane])
+    else $error("pl_egress_checker: lane %0d gate cancel written dead", lane);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      session_write | session_drop
+      session_write
   ) == $countones(
       lane_egr_valid
   ))
-  else $error("pl_egress_checker: queue writes and drops disagree with the lane writes");
+  else $error("pl_egress_checker: queue writes disagree with the lane writes");
 
-  // Check the drop queue depth
-  assign drop_push = DROP_COUNT_W'($countones(write_drop));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_count_q <= '0;
-    end else begin
-      drop_count_q <= drop_count_q + drop_push - DROP_COUNT_W'(drop_pop);
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drop_count_q + drop_push - DROP_COUNT_W'(drop_pop) <= DROP_COUNT_W'(DROP_QUEUE_DEPTH))
-  else $error("pl_egress_checker: drop queue overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) drop_pop |-> drop_count_q != '0)
-  else $error("pl_egress_checker: drop queue popped while empty");
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      session_dead
+  ) == $countones(
+      write_dead
+  ))
+  else $error("pl_egress_checker: dead writes disagree with the closed lane writes");
 
   // Check the unwind stream
   assert property (@(posedge clk) disable iff (!rst_n)

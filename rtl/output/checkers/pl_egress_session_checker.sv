@@ -10,12 +10,15 @@ module pl_egress_session_checker
     input logic                         rst_n,
     input pl_kill_state_t               kill_state,
     input logic                         write_valid,
+    input logic                         write_dead,
     input logic           [INDEX_W-1:0] write_index,
     input logic           [INDEX_W-1:0] read_index,
     input logic           [INDEX_W-1:0] rsp_index,
     input logic           [INDEX_W-1:0] unwind_index,
     input logic           [  DEPTH-1:0] valid,
     input logic           [  DEPTH-1:0] dead,
+    input logic           [  DEPTH-1:0] rsp_pending,
+    input logic           [  DEPTH-1:0] unwind_pending,
     input logic                         head_gate,
     input pl_msg_t                      head_msg,
     input logic                         head_start,
@@ -63,6 +66,33 @@ module pl_egress_session_checker
   // Write only into a free entry
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !valid[write_index])
   else $error("pl_egress_session_checker: write into an occupied entry (FIFO overflow)");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_dead |-> write_valid)
+  else $error("pl_egress_session_checker: dead flag without a write");
+
+  // Check that a closed-scope write is queued dead and owes a reject and an unwind
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && write_dead |=> valid[$past(write_index)] && dead[$past(write_index)]
+      && rsp_pending[$past(write_index)] && unwind_pending[$past(write_index)])
+  else $error("pl_egress_session_checker: closed-scope write not queued dead");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && !write_dead |=> valid[$past(write_index)] && !dead[$past(write_index)])
+  else $error("pl_egress_session_checker: open-scope write queued dead");
+
+  // Keep reject and unwind owed only by dead entries
+  assert property (@(posedge clk) disable iff (!rst_n) ((rsp_pending | unwind_pending) & ~dead) == '0)
+  else $error("pl_egress_session_checker: reject or unwind owed by a live entry");
+
+  // Remove a dead head as soon as its reject and unwind are passed on
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid[read_index] && dead[read_index] && !rsp_pending[read_index]
+      && !unwind_pending[read_index] |-> pop)
+  else $error("pl_egress_session_checker: finished dead entry held at the head");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid[read_index] && head_gate |-> !dead[read_index])
+  else $error("pl_egress_session_checker: gate cancel dead");
 
   // Check exactly one response per strategy entry
   assert property (@(posedge clk) disable iff (!rst_n) ack_push |-> !responded_q[read_index])

@@ -1,8 +1,7 @@
 // Output area checker binds
 
 bind pl_egress pl_egress_checker #(
-    .DEPTH           (pl_pkg::EGRESS_FIFO_DEPTH),
-    .DROP_QUEUE_DEPTH(DROP_QUEUE_DEPTH)
+    .DEPTH(pl_pkg::EGRESS_FIFO_DEPTH)
 ) u_egress_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -20,10 +19,9 @@ bind pl_egress pl_egress_checker #(
     .egr_rsp_ready        (egr_rsp_ready),
     .egr_rsp              (egr_rsp),
     .session_write        (session_write),
-    .session_drop         (session_drop),
+    .session_dead         (session_dead),
     .session_release      (session_release),
-    .write_drop           (write_drop),
-    .drop_pop             (drop_pop)
+    .write_dead           (write_dead)
 );
 
 bind pl_response pl_response_mux_checker u_response_mux_checker (
@@ -43,12 +41,15 @@ bind pl_egress_session pl_egress_session_checker #(
     .rst_n       (rst_n),
     .kill_state  (kill_state),
     .write_valid (write_valid),
+    .write_dead  (write_dead),
     .write_index (write_index_q),
     .read_index  (read_index_q),
     .rsp_index   (rsp_index),
     .unwind_index(unwind_index),
     .valid       (valid_q),
     .dead        (dead_q),
+    .rsp_pending (rsp_pending_q),
+    .unwind_pending(unwind_pending_q),
     .head_gate   (head.gate),
     .head_msg    (head.msg),
     .head_start  (head_start),
