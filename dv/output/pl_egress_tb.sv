@@ -7,6 +7,16 @@ module pl_egress_tb;
   localparam int CYCLES = 120000;
   localparam int DRAIN = 2000;
 
+  // Storm test: every STORM_PERIOD cycles, let the FIFOs drain with the lanes idle, then
+  // trip accounts 0 to 2 for STORM_KILL cycles and account 3 for the first STORM_KILL_ALL
+  // of them, while rejects and unwinds stall for STORM_STALL cycles and the lanes write at
+  // full rate. Then run quiet with every stream ready.
+  localparam int STORM_CYCLES = 12000;
+  localparam int STORM_PERIOD = 600;
+  localparam int STORM_KILL = 48;
+  localparam int STORM_KILL_ALL = 40;
+  localparam int STORM_STALL = 80;
+
   logic clk = 0;
   logic rst_n = 0;
   logic [63:0] tod;
@@ -61,6 +71,8 @@ module pl_egress_tb;
     int written;
     bit started;
     bit killed;
+    int killed_at;
+    int removed_at;
     int beats_sent;
   } model_t;
 
@@ -84,6 +96,22 @@ module pl_egress_tb;
   logic [NUM_LANES-1:0][LANE_DEPTH-1:0] lane_pipe = '0;
   logic [NUM_LANES-1:0][LANE_DEPTH-1:0][1:0] lane_pipe_session = '0;
   bit dropcopy_slot;
+
+  // Storm test state
+  bit storm_test;
+  int run_cycles;
+  bit storm_kill;
+  bit storm_kill_all;
+  bit storm_stall;
+  bit storm_quiet;
+  bit storm_idle;
+  int written_order[4][$];  // every write per session, dead or not
+  int fifo_mirror[4][$];  // writes not yet removed, as the returned credits show
+  int last_held_cause[4];  // latest cycle a session's start could be held by anything but dead entries
+  int last_unwind_stall;
+  int last_sent_end[4];
+  int hold_checks = 0, hold_worst_dead = 0, hold_worst_slack = 1 << 30;
+  int rejects_seen[int], unwinds_seen[int];  // since the message was killed, as seq and handle wrap
 
   function automatic bit closed(pl_kill_state_t ks, pl_egress_entry_t e);
     bit tripped, cancel_only, order;
@@ -126,6 +154,9 @@ module pl_egress_tb;
 
   task automatic kill(int seq, logic [63:0] t);
     entries[seq].killed = 1;
+    entries[seq].killed_at = cycle;
+    rejects_seen.delete(seq);
+    unwinds_seen.delete(entries[seq].entry.handle);
     response_expect[seq] = killed_rsp(entries[seq].entry, t);
     unwind_expect[entries[seq].entry.handle] = unwind_of(entries[seq].entry);
     killed_count++;
@@ -138,6 +169,12 @@ module pl_egress_tb;
     int state;
     if (draining) begin
       kill_state = '0;
+      return;
+    end
+    if (storm_test) begin
+      kill_state = '0;
+      kill_state.account_tripped[2:0] = {3{storm_kill}};
+      kill_state.account_tripped[3] = storm_kill_all;
       return;
     end
     if ($urandom_range(0, 40) != 0) return;
@@ -174,16 +211,24 @@ module pl_egress_tb;
     int s;
     int kind;
     tod = tod + 64'd7;
+    if (storm_test) begin
+      storm_kill  = !draining && cycle % STORM_PERIOD >= 100 && cycle % STORM_PERIOD < 100 + STORM_KILL;
+      storm_kill_all = storm_kill && cycle % STORM_PERIOD < 100 + STORM_KILL_ALL;
+      storm_stall = !draining && cycle % STORM_PERIOD >= 90 && cycle % STORM_PERIOD < 90 + STORM_STALL;
+      storm_idle  = !draining && cycle % STORM_PERIOD >= 60 && cycle % STORM_PERIOD < 90;
+      storm_quiet = draining || storm_idle || cycle % STORM_PERIOD >= 90 + STORM_STALL;
+    end
     step_kill_state();
-    egress_tready = draining ? 4'hF : 4'($urandom_range(0, 15)) | 4'($urandom_range(0, 15));
-    echo_egr_hold = draining ?
+    egress_tready = draining || storm_quiet ? 4'hF : 4'($urandom_range(0, 15)) | 4'($urandom_range(0, 15));
+    echo_egr_hold = draining || storm_quiet ?
         4'h0 : (($urandom_range(0, 9) == 0) ? 4'($urandom_range(0, 15)) : echo_egr_hold);
-    egr_rsp_ready = draining ? 4'hF : 4'($urandom_range(0, 15));
+    egr_rsp_ready = draining || storm_quiet ? 4'hF : storm_stall ? 4'h0 : 4'($urandom_range(0, 15));
     // Model two lanes, which take unwinds ahead of strategy messages except in drop-copy
     // slots and write a message LANE_DEPTH cycles after selecting it. The two messages
-    // selected in one cycle are for different sessions.
-    dropcopy_slot = $urandom_range(0, 3) == 0;
-    lane_egr_unwind_ready = !dropcopy_slot;
+    // selected in one cycle are for different sessions. In a storm the unwinds stall and
+    // the lanes select strategy messages past them at full rate.
+    dropcopy_slot = !storm_quiet && $urandom_range(0, 3) == 0;
+    lane_egr_unwind_ready = !dropcopy_slot && !storm_stall;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_pipe[lane] = lane_pipe[lane] << 1;
       lane_pipe_session[lane] = lane_pipe_session[lane] << 2;
@@ -191,7 +236,11 @@ module pl_egress_tb;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       s = $urandom_range(0, 3);
       if (lane == 1 && lane_pipe[0][0] && s == int'(lane_pipe_session[0][0])) continue;
-      if (!draining && !dropcopy_slot && !egr_lane_unwind_valid && free_credit[s] > 0
+      if (storm_stall && !draining && free_credit[s] > 0) begin
+        lane_pipe[lane][0] = 1'b1;
+        lane_pipe_session[lane][0] = 2'(s);
+        free_credit[s]--;
+      end else if (!draining && !storm_idle && !dropcopy_slot && !egr_lane_unwind_valid && free_credit[s] > 0
           && $urandom_range(0, 2) != 0) begin
         lane_pipe[lane][0] = 1'b1;
         lane_pipe_session[lane][0] = 2'(s);
@@ -231,15 +280,68 @@ module pl_egress_tb;
     end
   endtask
 
+  // Check the bound on a start held behind n dead entries: first beat by K + 4n + 3, where
+  // K is the latest cycle in which one of them died, the live message ahead finished, the
+  // message was written, or a response, unwind, beat or echo hold stalled the session, and
+  // n counts the dead entries ahead that were still queued after K
+  task automatic check_hold(int s, int seq);
+    int dead_ahead = 0;
+    int latest;
+    int index;
+    index = -1;
+    foreach (written_order[s][i]) begin
+      if (written_order[s][i] == seq) index = i;
+    end
+    if (index < 0) begin
+      fail($sformatf("seq %0d started but was never written", seq));
+      return;
+    end
+    latest = entries[seq].written;
+    if (last_sent_end[s] > latest) latest = last_sent_end[s];
+    if (last_held_cause[s] > latest) latest = last_held_cause[s];
+    if (last_unwind_stall > latest) latest = last_unwind_stall;
+    for (int i = index - 1; i >= 0; i--) begin
+      int ahead = written_order[s][i];
+      if (!entries[ahead].killed) break;
+      if (entries[ahead].removed_at > latest && entries[ahead].killed_at > latest)
+        latest = entries[ahead].killed_at;
+    end
+    for (int i = index - 1; i >= 0; i--) begin
+      int ahead = written_order[s][i];
+      if (!entries[ahead].killed) break;
+      if (entries[ahead].removed_at < 0)
+        fail($sformatf("seq %0d started with dead seq %0d still queued ahead", seq, ahead));
+      if (entries[ahead].removed_at > latest) dead_ahead++;
+    end
+    if (dead_ahead == 0 || latest >= cycle) return;
+    hold_checks++;
+    if (dead_ahead > hold_worst_dead) hold_worst_dead = dead_ahead;
+    if (latest + 4 * dead_ahead + 3 - cycle < hold_worst_slack)
+      hold_worst_slack = latest + 4 * dead_ahead + 3 - cycle;
+    if (cycle > latest + 4 * dead_ahead + 3)
+      fail($sformatf("seq %0d held behind %0d dead entries until cycle %0d, bound %0d",
+                     seq, dead_ahead, cycle, latest + 4 * dead_ahead + 3));
+  endtask
+
   // Sample the cycle's handshakes and step the model
   task automatic observe();
     kill_history[cycle] = kill_state;
     hold_history[cycle] = echo_egr_hold;
     tod_history[cycle]  = tod;
 
-    // Collect returned credits
+    // Note every cycle in which a start could be held by anything but dead entries
+    for (int s = 0; s < 4; s++) begin
+      if ((egr_rsp_valid[s] && !egr_rsp_ready[s]) || !egress_tready[s] || echo_egr_hold[s])
+        last_held_cause[s] = cycle;
+    end
+    if (egr_lane_unwind_valid && !lane_egr_unwind_ready) last_unwind_stall = cycle;
+
+    // Collect returned credits, each for the entry removed from the FIFO head in the cycle before
     for (int s = 0; s < 4; s++) begin
       free_credit[s] += egr_arb_credit_count[s];
+      for (int k = 0; k < int'(egr_arb_credit_count[s]); k++) begin
+        if (fifo_mirror[s].size() > 0) entries[fifo_mirror[s].pop_front()].removed_at = cycle - 1;
+      end
       if (free_credit[s] > 8) fail($sformatf("session %0d credit above 8", s));
       if (egr_stats_gate_cancel[s]) gate_stats++;
       if (egr_kill_gate_done[s]) gate_done++;
@@ -260,6 +362,7 @@ module pl_egress_tb;
           seq = queue[s][0];
           current_seq[s] = seq;
           entries[seq].started = 1;
+          if (storm_test) check_hold(s, seq);
           if (closed(kill_history[cycle-1], entries[seq].entry))
             fail($sformatf("seq %0d started with scope closed", seq));
           if (hold_history[cycle-1][s]) fail($sformatf("seq %0d started while held", seq));
@@ -293,6 +396,7 @@ module pl_egress_tb;
           entries[seq].beats_sent++;
           if (egress_tlast[s]) begin
             void'(queue[s].pop_front());
+            last_sent_end[s] = cycle;
             current_seq[s] = 0;
             sent_count++;
           end
@@ -326,8 +430,12 @@ module pl_egress_tb;
             written: cycle,
             started: 0,
             killed: 0,
+            killed_at: 0,
+            removed_at: -1,
             beats_sent: 0
         };
+        written_order[lane_egr_entry[lane].msg.session].push_back(seq);
+        fifo_mirror[lane_egr_entry[lane].msg.session].push_back(seq);
         if (closed(kill_state, lane_egr_entry[lane])) begin
           kill(seq, tod);
           dropped_count++;
@@ -341,6 +449,10 @@ module pl_egress_tb;
     for (int s = 0; s < 4; s++) begin
       if (egr_rsp_valid[s] && egr_rsp_ready[s]) begin
         int seq = egr_rsp[s].rsp.seq;
+        if (egr_rsp[s].rsp.kind == RSP_REJECT) begin
+          rejects_seen[seq] = rejects_seen.exists(seq) ? rejects_seen[seq] + 1 : 1;
+          if (rejects_seen[seq] > 1) fail($sformatf("seq %0d got a second KILLED reject", seq));
+        end
         if (!response_expect.exists(seq)) fail($sformatf("unexpected response seq %0d", seq));
         else begin
           if (response_expect[seq] !== egr_rsp[s])
@@ -359,6 +471,8 @@ module pl_egress_tb;
     // Check the unwinds
     if (egr_lane_unwind_valid && lane_egr_unwind_ready) begin
       int handle = egr_lane_unwind.handle;
+      unwinds_seen[handle] = unwinds_seen.exists(handle) ? unwinds_seen[handle] + 1 : 1;
+      if (unwinds_seen[handle] > 1) fail($sformatf("handle %0d unwound twice", handle));
       if (!unwind_expect.exists(handle)) fail($sformatf("unexpected unwind handle %0d", handle));
       else begin
         if (unwind_expect[handle] !== egr_lane_unwind)
@@ -381,18 +495,28 @@ module pl_egress_tb;
       free_credit[s] = 8;
       current_seq[s] = 0;
     end
+    storm_test = $test$plusargs("test=storm");
+    run_cycles = storm_test ? STORM_CYCLES : CYCLES;
+    for (int s = 0; s < 4; s++) begin
+      last_held_cause[s] = 0;
+      last_sent_end[s] = 0;
+    end
+    last_unwind_stall = 0;
     repeat (3) @(posedge clk);
     rst_n = 1;
-    $display("pl_egress_tb: running %0d cycles of random traffic and kills", CYCLES);
-    for (cycle = 1; cycle <= CYCLES + DRAIN; cycle++) begin
-      draining = cycle > CYCLES;
+    if (storm_test)
+      $display("pl_egress_tb: running %0d cycles of kill storms with rejects and unwinds stalled",
+               run_cycles);
+    else $display("pl_egress_tb: running %0d cycles of random traffic and kills", run_cycles);
+    for (cycle = 1; cycle <= run_cycles + DRAIN; cycle++) begin
+      draining = cycle > run_cycles;
       @(posedge clk);
       #0.1;
       drive_inputs();
       @(negedge clk);
       observe();
 
-      if (cycle % 30000 == 0)
+      if (cycle % (storm_test ? 3000 : 30000) == 0)
         $display(
             "  cycle %0d: sent %0d, killed %0d (dropped at write %0d), gate %0d",
             cycle,
@@ -422,6 +546,15 @@ module pl_egress_tb;
     if (sent_count == 0 || killed_count == 0 || dropped_count == 0 || paired_writes == 0 ||
         paired_drops == 0)
       fail("coverage: some outcome never happened");
+    foreach (response_expect[seq]) begin
+      if (entries[seq].killed) fail($sformatf("seq %0d killed without a KILLED reject", seq));
+    end
+    if (storm_test) begin
+      $display("pl_egress_tb: %0d starts held behind dead entries, up to %0d ahead, %0d cycles of slack at least",
+               hold_checks, hold_worst_dead, hold_worst_slack);
+      if (hold_checks == 0) fail("storm: no start was held behind dead entries");
+      if (dropped_count <= 64) fail("storm: too few drops to fill a 32-entry queue twice");
+    end
     $display("pl_egress_tb: sent %0d, killed %0d (dropped at write %0d), gate %0d", sent_count,
              killed_count, dropped_count, gate_count);
     $display("pl_egress_tb: %0d cycles with two lane writes, %0d with both dropped",

@@ -55,3 +55,6 @@ endef
 # Ageing across changes of the echo timeout
 $(eval $(call output_run,echo-ageing,echo,pl_echo_tb,4,+test=ageing))
 TEST_BUILDS += $(OUTPUT_BUILD)/echo/Vtb $(OUTPUT_BUILD)/echo-4state/files.f
+
+# Kill storms with rejects and unwinds stalled, and the hold behind dead entries
+$(eval $(call output_run,egress-storm,egress,pl_egress_tb,5,+test=storm))
