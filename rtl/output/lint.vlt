@@ -1,7 +1,11 @@
 `verilator_config
 
-// FIFO occupancy and full outputs are left open where credits guarantee space
-lint_off -rule PINCONNECTEMPTY -file "*rtl/output/*.sv"
+// The ack and KILLED queues of a session are pushed only when not full, so their counts go unused
+lint_off -rule PINCONNECTEMPTY -file "*rtl/output/pl_egress_session.sv" -match "*'count'"
+
+// A response port's queue holds one entry per response credit, so it never fills
+lint_off -rule PINCONNECTEMPTY -file "*rtl/output/pl_response_port.sv" -match "*'full'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/output/pl_response_port.sv" -match "*'count'"
 
 // Only the low time-of-day word stamps KILLED responses
 lint_off -rule UNUSEDSIGNAL -file "*rtl/output/pl_egress.sv" -match "*'tod'*"
