@@ -40,6 +40,8 @@ Module                    Bound into            Observes
                                                 lane and the rate buckets taken
                                                 by both lanes
 ``pl_output_cover``       ``pl_echo_session``   Echo comparator outcomes
+``pl_egress_cover``       ``pl_egress_session`` Dead writes, dead entries at
+                                                the head and the KILLED queue
 ``pl_control_cover``      ``pl_kill``           Scope latches and the two-key
                                                 reset machine
 ``pl_smp_cover``          ``pl_smp``            Self-match ladder changes,
@@ -57,8 +59,8 @@ merges and reads them. A point must be hit by at least one test of the suite.
 
 Note that Verilator gives a cover property one count for all the instances of
 its module and all the iterations of a generate loop. The points in
-``pl_output_cover`` therefore count over the four sessions, and those in
-``pl_lane_cover`` over both lanes. A point that must
+``pl_output_cover`` and ``pl_egress_cover`` therefore count over the four
+sessions, and those in ``pl_lane_cover`` over both lanes. A point that must
 be counted on its own (one per reject reason, trip cause or forwarding
 distance) is written out with its own label, not in a loop.
 
@@ -393,6 +395,11 @@ in one cycle
 Walk finds a session without credit             test-top-kill-walk-stall      pl_top_cover.cover_walk_gate_credit_refused
 Walk leaves an order for its next pass          test-top-kill-walk-stall      pl_top_cover.cover_walk_order_left_for_credit
 Walk ends after a session ran out of credit     test-top-kill-walk-stall      pl_top_cover.cover_walk_end_after_credit_stall
+A closed-scope write queued dead                test-output-egress            pl_egress_cover.cover_dead_at_write
+A dead write into the last free FIFO entry      test-output-egress-storm      pl_egress_cover.cover_dead_at_write_full
+A dead entry at the head holds a start          test-output-egress-storm      pl_egress_cover.cover_dead_head_holds_start
+A dead head waits only for its unwind           test-output-egress-storm      pl_egress_cover.cover_dead_head_waits_unwind
+KILLED queue full with rejects still owed       test-output-egress-storm      pl_egress_cover.cover_killed_queue_full
 A scope joins a running walk                    test-top-table-full-walk      pl_control_cover.cover_walk_joined
 TRIP writes from both ports in one cycle        test-top-same-cycle           pl_control_cover.cover_trip_both_ports
 TRIP and ARM of one scope in one cycle          test-top-same-cycle           pl_control_cover.cover_trip_meets_arm
