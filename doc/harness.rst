@@ -868,13 +868,13 @@ each lane's never-used counter by reading the order table entry at the counter
 as the model holds it. That entry reads all zero only when no new order killed
 on egress took a handle from the counter unseen.
 
-A KILLED reject may come from its lane's decision or from egress, which drops
-the message at its write or marks it dead and then sends an unwind through the
-lane. The model places a KILLED reject as follows:
+A KILLED reject may come from its lane's decision or from egress, which writes
+the message into its FIFO dead or marks it dead later and then sends an unwind
+through the lane. The model places a KILLED reject as follows:
 
 * in the lane, when a scope of the message was already closed 2 cycles before
-  the stamp, because egress stamps a drop 2 cycles after the pass and a dead
-  mark in the marking cycle;
+  the stamp, because egress stamps a dead write 2 cycles after the pass and a
+  dead mark in the marking cycle;
 * in egress, when its first beat is out less than 4 cycles after the stamp,
   which a lane reject cannot be;
 * in egress, when its lane decided another strategy message or a drop-copy
@@ -1217,11 +1217,11 @@ and a strategy message a few cycles apart may be ordered either way.
 Limits
 ======
 
-A message dropped on egress by a kill has its KILLED reject stamped at the
-drop, so its earlier lane pass is not seen. The model treats it as never
+A message written dead on egress by a kill has its KILLED reject stamped at the
+write, so its earlier lane pass is not seen. The model treats it as never
 admitted and from then on accepts either outcome of a rate check on its port
 and account until the bucket is full again. It also stops checking the
-generation of handles issued after such a drop. Until that reject, the
+generation of handles issued after such a write. Until that reject, the
 unseen pass leaves its cancel or replace pending, so a later message of the
 same order, port and class can be rejected ORDER_STATE. The model accepts
 that reject only when an earlier such message is still undecided, and fails

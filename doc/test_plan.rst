@@ -129,7 +129,7 @@ TABLE_FULL       test-top-table-full           cover_reject_table_full
 SELF_MATCH       test-top-smp-cross            cover_reject_self_match
 SELF_MATCH_DEPTH test-top-smp-depth            cover_reject_self_match_depth
 KILLED (egress)  test-top-kill-bound           cover_reject_killed_on_egress
-Dead at write    test-top-kill-global          cover_egress_dead_at_write
+Dead at write    test-top-kill-session         cover_egress_dead_at_write
 ================ ============================= ========================================
 
 Memory protection
