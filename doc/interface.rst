@@ -1954,8 +1954,8 @@ timed as the causes outside the lanes. The first cycle in which no new
 message of the scope can start is *c* + 4,
 which leaves 4 cycles of the 8-cycle bound in hand. The lanes see the new
 kill state from *c* + 3 and reject later messages of the scope with KILLED. A
-message that a lane passed earlier is dropped when it is written into the
-FIFO.
+message that a lane passed earlier is written into the FIFO dead (see
+`Killed messages`_).
 
 Mass-cancel walk
 ----------------

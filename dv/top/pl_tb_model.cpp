@@ -1746,7 +1746,7 @@ bool Model::closed_to(const Sent& s, uint64_t cycle) const {
 }
 
 // Places a KILLED reject stamped in cycle t. A lane reject is written in t + 2 and is out from t + 4, so a first
-// beat before that came from egress. Egress stamps a drop at the write, 2 cycles after a pass, or the marking
+// beat before that came from egress. Egress stamps a dead write at the write, 2 cycles after a pass, or the marking
 // cycle of a queued message, so a scope that was already closed in t - 2 leaves only the lane.
 int Model::killed_source(const Sent& s, uint64_t stamp) const {
   if (s.rsp_start && s.rsp_start < stamp + 4) return 1;
