@@ -310,8 +310,9 @@ Response            Stamp sampled in           Token
 Ack                 The lane decision cycle    The order's token
 Lane reject         The lane decision cycle    Cancel or replace: the token
                                                sent. New order: 0
-KILLED from egress  The cycle the message was  As for a lane reject
-                    written or marked dead
+KILLED from egress  The cycle the message      As for a lane reject
+                    became dead on egress
+                    (`Killed messages`_)
 Framer reject       The framer's decision      Type 2 or 3 whose token beat
                     cycle, in which it takes   arrived (beat 3 or beat 1):
                     the message's last beat    that beat's ``[47:0]``.
@@ -461,11 +462,11 @@ Session credits
 
 Each session has 8 credits, equal to the depth of its egress FIFO. A credit is
 taken when a message is granted, or when the mass-cancel walk takes one for a
-gate cancel, and it is returned when one of these happens:
+gate cancel, and it is returned:
 
-* the message's last beat leaves the egress FIFO;
-* a dead entry is removed from the egress FIFO;
-* a lane rejects the message.
+* in the cycle in which the message's last beat is first presented on egress;
+* in the cycle after the message's dead entry is removed from the egress FIFO;
+* when a lane rejects the message.
 
 Free credits plus messages held always equal 8. A message is held from its
 grant until its credit returns. Every message a lane writes is held, whether
@@ -797,9 +798,9 @@ Missed-deadline report   The cycle after the write stage of its step, or the
 Unwind                   The second cycle after it enters the unwind queue
                          (see `Killed messages`_), or the cycle after the
                          unwind ahead of it is selected, whichever is later.
-                         It enters in the cycle after its message is written
-                         or marked dead at the earliest, so it is offered no
-                         earlier than the third cycle after
+                         It enters in the cycle after its message becomes
+                         dead at the earliest, so it is offered no earlier
+                         than the third cycle after
 Table command            The third cycle after its go write is applied (the
                          second after ``bvalid`` rises), or the second cycle
                          after the command ahead of it is selected, whichever
@@ -1523,11 +1524,11 @@ cycle uses the old value. With ``bvalid`` rising in cycle *B*, a message
 decided in cycle *B* + 6 or later therefore used the new value, and one
 decided in *B* + 5 or earlier the old one. You can tell the two apart by the
 stamp of the message's response, which is ``tod[31:0]`` in its decision
-cycle. A message answered KILLED by the egress mux carries the stamp of its
-marking instead, which comes at least 2 cycles after its decision, so its
-decision cycle is not shown. If an SMP_ACCOUNTS write raised ``bvalid``
-between that message's ingress and its stamp, the ports do not show which
-value it used.
+cycle. A message answered KILLED by the egress mux carries the stamp of the
+cycle in which it became dead on egress instead, which comes at least 2
+cycles after its decision, so its decision cycle is not shown. If an
+SMP_ACCOUNTS write raised ``bvalid`` between that message's ingress and its
+stamp, the ports do not show which value it used.
 
 One account can take every level of a symbol side, and its resting orders
 cause SELF_MATCH and SELF_MATCH_DEPTH rejects of other participating
@@ -1630,14 +1631,18 @@ beat to the last.
 
 When a strategy message starts, its ack is written to the response path with
 the stamp of its lane decision, and its deadline timer starts. A gate cancel
-gets no response. When the last beat of any message leaves, its session
-credit returns and its CRC-32 is pushed into the session's in-flight FIFO.
+gets no response. A beat *leaves* when it is accepted. The session credit of a
+message returns in the cycle in which its last beat is first presented, and
+its CRC-32 is pushed into the session's in-flight FIFO when that beat leaves,
+which is later when ``egress_tready`` is low.
 
 A session holds back its next start while the echo comparator holds it (see
 `Echo comparison`_), while its queue of 4 acks waiting for the response mux
-is full, which happens only when a response port is congested, and while a
-dead entry ahead of it has not been removed (see `Killed messages`_). No
-other condition delays a start. A kill state that changes in cycle *K*
+is full, which happens only when a response port is congested, while a
+dead entry ahead of it has not been removed (see `Killed messages`_), and
+while ``ack_timeout`` is not 0 and either its start queue in either wheel is
+full or a wheel sweeps (see `Ack-deadline wheel`_). No other condition delays
+a start. A kill state that changes in cycle *K*
 blocks every first beat not yet presented and marks entries dead in *K*, so
 no new message of the scope starts from *K* + 1.
 
@@ -1658,12 +1663,13 @@ entry becomes dead in one of two ways:
 
 Both kinds are handled alike from then on. A dead entry keeps its session
 credit until it is removed from the FIFO without being sent. It gets one
-KILLED reject, stamped with the cycle in which it was written or marked dead,
-and one unwind. Neither leaves in that cycle. From the cycle after, the egress
+KILLED reject and one unwind. The reject is stamped with the cycle in which
+the entry became dead: its write for a message written dead, otherwise its
+marking. Neither leaves in that cycle. From the cycle after, the egress
 mux passes the reject into the KILLED queue of the message's session and the
 unwind into the unwind queue, by the rules below, and the KILLED queue offers
 the reject to the response mux (see `Response order`_). With nothing else
-waiting, the reject of a message written or marked dead in cycle *K* enters
+waiting, the reject of a message that becomes dead in cycle *K* enters
 the KILLED queue in *K* + 1 and is written into the response FIFO in *K* + 2,
 so its first beat is out in *K* + 4. Its unwind enters the unwind queue in
 *K* + 1 and is offered to the lanes from *K* + 3.
@@ -1675,14 +1681,14 @@ given back.
 
 A dead entry stays in its egress FIFO while its reject and unwind are passed
 on, which can happen in any order and anywhere in the FIFO. It reaches the
-head in the cycle after its write when the FIFO holds nothing ahead of it, in
-the cycle in which the last beat of the message ahead of it is first
-presented, or in the cycle after the entry ahead of it is removed. It is
-removed in the first cycle in which it is at the head and both its reject and
-its unwind were passed on in earlier cycles, and its credit returns then. The
-entry behind it is at the head from the next cycle. A dead entry written into
-an empty FIFO in cycle *K* is therefore removed, and its credit returned, in
-*K* + 2 at the earliest.
+head in the latest of these cycles: the cycle after its write, and, when an
+entry is ahead of it, the cycle in which that message's last beat is first
+presented, or the cycle after that dead entry is removed. It is removed in the
+first cycle in which it is at the head and both its reject and its unwind
+were passed on in earlier cycles, and its credit returns in the next cycle.
+The entry behind it can be at the head from the next cycle. A dead entry
+written into an empty FIFO in cycle *K* is therefore removed in *K* + 2 at
+the earliest, and its credit returns in *K* + 3.
 
 Each session has a KILLED queue of 2 rejects. In each cycle that begins with
 fewer than 2 rejects in it, the queue takes the reject of this session's dead
@@ -1706,22 +1712,30 @@ Starts held by dead entries
 A start waits while a dead entry is at the head of its FIFO. Take a message
 *X* with *n* dead entries ahead of it and no unsent live one, where *n* is at
 most 7 because the FIFO holds 8. Let *K* be the latest cycle in which one of
-those entries was written or marked dead, or in which the session offered a
-response, or egress an unwind, that was not taken. When from *K* + 1 on
-nothing else holds *X* (see `Egress FIFOs`_) and ``egress_tready`` is high,
-the first beat of *X* is presented by cycle *K* + 4\ *n* + 3, which is
-*K* + 31 at most. The figure follows from these rates:
+those entries became dead, or in which the session offered a response, or the
+unwind queue offered an unwind to the lanes, that was not taken. When from
+*K* + 1 on nothing else holds *X* (see `Egress FIFOs`_) and ``egress_tready``
+is high, the first beat of *X* is presented by cycle *K* + 4\ *n* + 4, which
+is *K* + 32 at most. The figure follows from these rates:
 
-* The unwind queue then takes one unwind per cycle, and the round robin
-  serves the session at least once in every 4, so the unwinds of the *n*
-  entries are passed on by *K* + 4\ *n*.
+* The unwind queue can take one unwind in every cycle from *K* + 1, or from
+  *K* + 2 when it held 3 unwinds in *K*, because the unwind the lanes take in
+  *K* + 1 makes room only from the next cycle. The round robin serves the
+  session at least once in every 4, so the unwinds of the *n* entries are
+  passed on by *K* + 4\ *n* + 1.
 * The session offers one response per cycle, and a KILLED reject at least
   every other cycle while its KILLED queue holds one. Up to 2 rejects of
-  entries behind *X* can be in the KILLED queue already, so the *n* rejects
-  are passed on by *K* + 2\ *n* + 1.
+  other entries can be in the KILLED queue already, so the *n* rejects are
+  passed on by *K* + 2\ *n* + 1, before the unwinds.
 * The last of the *n* entries is removed in the cycle after both are passed
-  on, *X* is at the head and starts in the next cycle, and its first beat is
-  presented in the cycle after that.
+  on, *X* is at the head in the next cycle, and its first beat is presented
+  in the cycle after that.
+
+The figure is reached when the unwind queue is full in *K*, *X*'s session
+was the one served last, and each of the other three sessions has *n* dead
+entries of its own. The *i*-th unwind of *X*'s session then goes into the
+queue in *K* + 4\ *i* + 1, and with *n* = 7 the first beat of *X* is
+presented in *K* + 32.
 
 When the response mux or the lanes do not take at once, the hold grows by the
 cycles they wait. A response always finds room in its port's response FIFO,
@@ -1729,9 +1743,25 @@ because its message holds a response credit, and the round robin of
 `Response order`_ serves every session in turn. An unwind ranks below only
 drop-copy records, which come at most one every 4 cycles, missed-deadline
 reports, which go only in even cycles, and table commands that have waited 8
-cycles (see `Bounds`_). The hold therefore ends, unless the drop-copy stream
-keeps naming the handle of an unwind, which holds that unwind under
-`Operations on one handle`_ for as long as the records come.
+cycles (see `Bounds`_). It also waits for operations on its handle (see
+`Operations on one handle`_), and of these only drop-copy records can hold it
+for an unbounded time.
+
+The hold therefore has no bound only while the unwind at the head of the
+unwind queue is held by drop-copy records on its handle. A single record is
+enough. It holds the unwind from the cycle after its token beat is accepted,
+however long the stream then stalls before its last beat, until the record
+has passed the 4 stages after select. Records on the handle that follow one
+another closely hold it for as long as they come. The unwinds are selected in
+the order in which they enter the queue, so the queue fills behind the held
+unwind and no further unwind of any session is passed on. A dead entry whose
+unwind has not been passed on then stays in its FIFO, and every session with
+such an entry at its head, or that reaches one, starts nothing, including
+gate cancels. The mass-cancel walk reads no handle while an unwind is
+offered, so it writes no gate cancel either. A session goes on sending until
+such an entry reaches its head. Once the record has been selected and
+has left the 4 stages after select, the unwind is selected and the dead
+entries drain at the rates above.
 
 Response order
 --------------
@@ -1954,8 +1984,8 @@ timed as the causes outside the lanes. The first cycle in which no new
 message of the scope can start is *c* + 4,
 which leaves 4 cycles of the 8-cycle bound in hand. The lanes see the new
 kill state from *c* + 3 and reject later messages of the scope with KILLED. A
-message that a lane passed earlier is written into the FIFO dead (see
-`Killed messages`_).
+message that a lane passed earlier is written into the FIFO dead, stamped with
+its write cycle (see `Killed messages`_).
 
 Mass-cancel walk
 ----------------
@@ -2490,9 +2520,9 @@ on a handle that the ports do not show are:
 * unwinds of a replace or cancel of the order;
 * reads of the mass-cancel walk;
 * order table commands that name the handle;
-* replaces and cancels of the order that pass their lane and are then marked
-  dead on egress. Their only response is a KILLED reject stamped at the
-  marking, which can come well after the report.
+* replaces and cancels of the order that pass their lane and are then written
+  dead or marked dead on egress. Their only response is a KILLED reject
+  stamped at the write or the marking, which can come well after the report.
 
 A model that does not follow these places the report twice: once with its
 handle free from its first offer, and once with the handle busy up to the
@@ -2501,7 +2531,7 @@ cycle that the rules above allow, and the report is selected in one of the
 cycles from the first placement to the second. The second placement is
 needed whenever a mass-cancel walk runs, because the walk's handles do not
 show at the ports. A new order names no handle until its decision, so one
-marked dead on egress delays no report.
+written dead or marked dead on egress delays no report.
 
 A report that is held back also holds the reports behind it and, once 4
 are queued, the walk. A model should therefore run the wheel from the cycle
@@ -3867,7 +3897,7 @@ lane_arb_credit_session         in    2 x 2         Its session. When both
                                                     bits are set the sessions
                                                     differ
 egr_arb_credit_count            in    4 x 2         Credits returned by egress
-                                                    this cycle, 0 to 3 per
+                                                    this cycle, 0 or 1 per
                                                     session
 lane_arb_gate_request           in    4             The walk wants one credit
                                                     for a gate cancel
