@@ -1404,7 +1404,7 @@ module pl_lane_tb;
             if (issued_tokens.size() > 64) void'(issued_tokens.pop_front());
             last_new_token = t;
             n_new_tokens++;
-            // The exchange sees it, unless egress drops it
+            // The exchange sees it, unless egress kills it
             if (!gap_mode && !reuse_mode && $urandom_range(0, 99) < 5) begin
               pl_unwind_t u;
               u.mtype = MSG_NEW;

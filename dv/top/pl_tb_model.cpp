@@ -2031,7 +2031,7 @@ void Model::decide(Sent& s, uint64_t cycle) {
     }
   }
   if (!ok && observed == RSN_KILLED && s.rsp.kind == RSP_REJECT) {
-    // KILLED from egress is stamped at the drop, after an earlier lane pass
+    // KILLED from egress is stamped when the entry becomes dead, after an earlier lane pass
     bool any_closed = false;
     std::vector<int> sc{scope_of_port(s.port), scope_of_session(m.session), kScopeGlobal,
                         scope_of_account(m.account)};
@@ -3189,8 +3189,8 @@ void Model::check_account_notional(int account, uint64_t buy, uint64_t sell, uin
 // Statistics counters
 
 // Places open KILLED rejects by the order of one port's messages of one class and session, which are decided in
-// arrival order. A later message decided in the lane by the stamp, or dropped by egress from a decision before
-// it, means this one was decided earlier and passed. An earlier message decided 2 cycles before the stamp or
+// arrival order. A later message decided in the lane by the stamp, or written dead by egress from a decision
+// before it, means this one was decided earlier and passed. An earlier message decided 2 cycles before the stamp or
 // later means this one was not decided before it, so the lane rejected it.
 void Model::place_killed_by_order() {
   std::map<std::tuple<int, bool, int>, std::vector<int>> queues;
@@ -3957,7 +3957,7 @@ void Model::smp_attribute(const Sent& s, int reason) {
 
 // A message named by a doubt is decided. Only a KILLED reject stamped when a scope of the message has just closed
 // can come from egress after a lane pass: marking is stamped in the cycle the lane first sees the scope closed, a
-// drop at the FIFO write at most one cycle later, and the lane rejects everything of a scope closed before that.
+// dead write at the FIFO write at most one cycle later, and the lane rejects everything of a scope closed before that.
 bool Model::killed_after_pass(const Sent& s) const {
   uint64_t cycle = s.decision_cycle;
   if (!s.decided || s.rsp.kind != RSP_REJECT || s.rsp.reason != RSN_KILLED || cycle < 2) return false;
