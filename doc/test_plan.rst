@@ -547,6 +547,9 @@ Kill bound with messages queued at egress,      test-top-kill-queued-account-mis
 tripped by a drop-copy anomaly                  test-top-kill-queued-account-overfill
 Kill bound with messages queued at egress,      test-top-kill-queued-account-deadline
 tripped by a missed ack deadline
+Start held behind 7 dead entries in the session test-output-egress-hold
+served last, with the unwind queue full, first
+beat at the bound of 32 cycles
 Hardware inhibit outputs                        test-top-kill-session, test-top-kill-walk,
                                                 test-control-kill-seed1
 Event ring records and RING_COUNT               test-top-kill, test-top-same-cycle

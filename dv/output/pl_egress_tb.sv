@@ -17,6 +17,16 @@ module pl_egress_tb;
   localparam int STORM_KILL_ALL = 40;
   localparam int STORM_STALL = 80;
 
+  // Hold test: account 0 is tripped throughout. Sessions 1 to 3 each get one dead write
+  // at HOLD_FIRST, so that session 3 is the last whose unwind fills the unwind queue. From
+  // HOLD_WRITE, sessions 0 to 2 get 7 dead writes each and session 3 gets 7 dead writes
+  // followed by a live message. Responses and unwinds stall until HOLD_RELEASE, which is K.
+  localparam int HOLD_CYCLES = 200;
+  localparam int HOLD_FIRST = 10;
+  localparam int HOLD_WRITE = 20;
+  localparam int HOLD_RELEASE = 50;
+  localparam int HOLD_DEAD = 7;
+
   logic clk = 0;
   logic rst_n = 0;
   logic [63:0] tod;
@@ -30,6 +40,9 @@ module pl_egress_tb;
   logic egr_lane_unwind_valid;
   pl_unwind_t egr_lane_unwind;
   logic lane_egr_unwind_ready;
+  logic lane_unwind_valid;
+  pl_unwind_t lane_unwind;
+  logic lane_unwind_take;
   logic [3:0] egr_rsp_valid, egr_rsp_ready;
   pl_rsp_req_t [3:0] egr_rsp;
   logic [3:0] egr_stats_gate_cancel;
@@ -62,6 +75,21 @@ module pl_egress_tb;
       .egr_wheel_start_handle(),
       .egr_wheel_start_cancel(),
       .wheel_egr_hold        ('0)
+  );
+
+  // Front the lanes with the unwind skid buffer that the lanes have, so that the unwind
+  // queue holds 3 as at top level
+  pl_skid #(
+      .WIDTH($bits(pl_unwind_t))
+  ) u_unwind_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (egr_lane_unwind_valid),
+      .in_ready (lane_egr_unwind_ready),
+      .in_data  (egr_lane_unwind),
+      .out_valid(lane_unwind_valid),
+      .out_ready(lane_unwind_take),
+      .out_data (lane_unwind)
   );
 
   always #1 clk = ~clk;
@@ -111,6 +139,11 @@ module pl_egress_tb;
   int last_unwind_stall;
   int last_sent_end[4];
   int hold_checks = 0, hold_worst_dead = 0, hold_worst_slack = 1 << 30;
+
+  // Hold test state
+  bit hold_test;
+  int hold_seq = 0;
+  int hold_start = 0;
   int rejects_seen[int], unwinds_seen[int];  // since the message was killed, as seq and handle wrap
 
   function automatic bit closed(pl_kill_state_t ks, pl_egress_entry_t e);
@@ -207,10 +240,77 @@ module pl_egress_tb;
     endcase
   endtask
 
+  // Build a lane write of a new order for one session and account
+  function automatic pl_egress_entry_t directed_entry(int session, int account);
+    pl_egress_entry_t e;
+    e = '0;
+    e.msg.mtype = MSG_NEW;
+    e.msg.port = 4'(session);
+    e.msg.account = 5'(account);
+    e.msg.session = 2'(session);
+    e.msg.seq = 16'(next_seq);
+    e.msg.client_id = $urandom;
+    e.msg.symbol = 12'($urandom);
+    e.msg.price = $urandom;
+    e.msg.quantity = $urandom;
+    e.handle = 14'(next_seq);
+    e.stamp = $urandom;
+    next_seq++;
+    free_credit[session]--;
+    return e;
+  endfunction
+
+  // Drive the hold test by its schedule
+  task automatic drive_hold();
+    int step;
+    bit stalled;
+    kill_state = '0;
+    kill_state.account_tripped[0] = 1'b1;
+    stalled = cycle <= HOLD_RELEASE;
+    egress_tready = 4'hF;
+    echo_egr_hold = 4'h0;
+    egr_rsp_ready = stalled ? 4'h0 : 4'hF;
+    lane_unwind_take = !stalled;
+    lane_egr_valid = '0;
+    lane_egr_entry = '0;
+
+    // Fill the unwind queue from sessions 1, 2 and 3, in that order
+    if (cycle == HOLD_FIRST) begin
+      lane_egr_valid = 2'b11;
+      lane_egr_entry[0] = directed_entry(1, 0);
+      lane_egr_entry[1] = directed_entry(2, 0);
+    end else if (cycle == HOLD_FIRST + 1) begin
+      lane_egr_valid = 2'b01;
+      lane_egr_entry[0] = directed_entry(3, 0);
+    end
+
+    // Write 7 dead entries in each session, and the live message last in session 3
+    step = cycle - HOLD_WRITE;
+    if (step >= 0 && step < 2 * (HOLD_DEAD + 1)) begin
+      if (step % 2 == 0 && step / 2 < HOLD_DEAD) begin
+        lane_egr_valid = 2'b11;
+        lane_egr_entry[0] = directed_entry(0, 0);
+        lane_egr_entry[1] = directed_entry(1, 0);
+      end else if (step % 2 == 1) begin
+        lane_egr_valid[1] = 1'b1;
+        lane_egr_entry[1] = directed_entry(3, step / 2 < HOLD_DEAD ? 0 : 1);
+        if (step / 2 == HOLD_DEAD) hold_seq = int'(lane_egr_entry[1].msg.seq);
+        if (step / 2 < HOLD_DEAD) begin
+          lane_egr_valid[0] = 1'b1;
+          lane_egr_entry[0] = directed_entry(2, 0);
+        end
+      end
+    end
+  endtask
+
   task automatic drive_inputs();
     int s;
     int kind;
     tod = tod + 64'd7;
+    if (hold_test) begin
+      drive_hold();
+      return;
+    end
     if (storm_test) begin
       storm_kill  = !draining && cycle % STORM_PERIOD >= 100 && cycle % STORM_PERIOD < 100 + STORM_KILL;
       storm_kill_all = storm_kill && cycle % STORM_PERIOD < 100 + STORM_KILL_ALL;
@@ -228,7 +328,7 @@ module pl_egress_tb;
     // selected in one cycle are for different sessions. In a storm the unwinds stall and
     // the lanes select strategy messages past them at full rate.
     dropcopy_slot = !storm_quiet && $urandom_range(0, 3) == 0;
-    lane_egr_unwind_ready = !dropcopy_slot && !storm_stall;
+    lane_unwind_take = !dropcopy_slot && !storm_stall;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_pipe[lane] = lane_pipe[lane] << 1;
       lane_pipe_session[lane] = lane_pipe_session[lane] << 2;
@@ -240,7 +340,7 @@ module pl_egress_tb;
         lane_pipe[lane][0] = 1'b1;
         lane_pipe_session[lane][0] = 2'(s);
         free_credit[s]--;
-      end else if (!draining && !storm_idle && !dropcopy_slot && !egr_lane_unwind_valid && free_credit[s] > 0
+      end else if (!draining && !storm_idle && !dropcopy_slot && !lane_unwind_valid && free_credit[s] > 0
           && $urandom_range(0, 2) != 0) begin
         lane_pipe[lane][0] = 1'b1;
         lane_pipe_session[lane][0] = 2'(s);
@@ -280,7 +380,7 @@ module pl_egress_tb;
     end
   endtask
 
-  // Check the bound on a start held behind n dead entries: first beat by K + 4n + 3, where
+  // Check the bound on a start held behind n dead entries: first beat by K + 4n + 4, where
   // K is the latest cycle in which one of them died, the live message ahead finished, the
   // message was written, or a response, unwind, beat or echo hold stalled the session, and
   // n counts the dead entries ahead that were still queued after K
@@ -316,11 +416,11 @@ module pl_egress_tb;
     if (dead_ahead == 0 || latest >= cycle) return;
     hold_checks++;
     if (dead_ahead > hold_worst_dead) hold_worst_dead = dead_ahead;
-    if (latest + 4 * dead_ahead + 3 - cycle < hold_worst_slack)
-      hold_worst_slack = latest + 4 * dead_ahead + 3 - cycle;
-    if (cycle > latest + 4 * dead_ahead + 3)
+    if (latest + 4 * dead_ahead + 4 - cycle < hold_worst_slack)
+      hold_worst_slack = latest + 4 * dead_ahead + 4 - cycle;
+    if (cycle > latest + 4 * dead_ahead + 4)
       fail($sformatf("seq %0d held behind %0d dead entries until cycle %0d, bound %0d",
-                     seq, dead_ahead, cycle, latest + 4 * dead_ahead + 3));
+                     seq, dead_ahead, cycle, latest + 4 * dead_ahead + 4));
   endtask
 
   // Sample the cycle's handshakes and step the model
@@ -334,7 +434,7 @@ module pl_egress_tb;
       if ((egr_rsp_valid[s] && !egr_rsp_ready[s]) || !egress_tready[s] || echo_egr_hold[s])
         last_held_cause[s] = cycle;
     end
-    if (egr_lane_unwind_valid && !lane_egr_unwind_ready) last_unwind_stall = cycle;
+    if (lane_unwind_valid && !lane_unwind_take) last_unwind_stall = cycle;
 
     // Collect returned credits, each for the entry removed from the FIFO head in the cycle before
     for (int s = 0; s < 4; s++) begin
@@ -362,7 +462,8 @@ module pl_egress_tb;
           seq = queue[s][0];
           current_seq[s] = seq;
           entries[seq].started = 1;
-          if (storm_test) check_hold(s, seq);
+          if (storm_test || hold_test) check_hold(s, seq);
+          if (hold_test && seq == hold_seq) hold_start = cycle;
           if (closed(kill_history[cycle-1], entries[seq].entry))
             fail($sformatf("seq %0d started with scope closed", seq));
           if (hold_history[cycle-1][s]) fail($sformatf("seq %0d started while held", seq));
@@ -468,14 +569,14 @@ module pl_egress_tb;
       end
     end
 
-    // Check the unwinds
-    if (egr_lane_unwind_valid && lane_egr_unwind_ready) begin
-      int handle = egr_lane_unwind.handle;
+    // Check the unwinds the lanes take
+    if (lane_unwind_valid && lane_unwind_take) begin
+      int handle = lane_unwind.handle;
       unwinds_seen[handle] = unwinds_seen.exists(handle) ? unwinds_seen[handle] + 1 : 1;
       if (unwinds_seen[handle] > 1) fail($sformatf("handle %0d unwound twice", handle));
       if (!unwind_expect.exists(handle)) fail($sformatf("unexpected unwind handle %0d", handle));
       else begin
-        if (unwind_expect[handle] !== egr_lane_unwind)
+        if (unwind_expect[handle] !== lane_unwind)
           fail($sformatf("unwind %0d differs", handle));
         unwind_expect.delete(handle);
       end
@@ -490,13 +591,14 @@ module pl_egress_tb;
     egress_tready = 0;
     echo_egr_hold = 0;
     egr_rsp_ready = 0;
-    lane_egr_unwind_ready = 0;
+    lane_unwind_take = 0;
     for (int s = 0; s < 4; s++) begin
       free_credit[s] = 8;
       current_seq[s] = 0;
     end
     storm_test = $test$plusargs("test=storm");
-    run_cycles = storm_test ? STORM_CYCLES : CYCLES;
+    hold_test = $test$plusargs("test=hold");
+    run_cycles = storm_test ? STORM_CYCLES : hold_test ? HOLD_CYCLES : CYCLES;
     for (int s = 0; s < 4; s++) begin
       last_held_cause[s] = 0;
       last_sent_end[s] = 0;
@@ -507,6 +609,8 @@ module pl_egress_tb;
     if (storm_test)
       $display("pl_egress_tb: running %0d cycles of kill storms with rejects and unwinds stalled",
                run_cycles);
+    else if (hold_test)
+      $display("pl_egress_tb: running a start held behind 7 dead entries in the last session served");
     else $display("pl_egress_tb: running %0d cycles of random traffic and kills", run_cycles);
     for (cycle = 1; cycle <= run_cycles + DRAIN; cycle++) begin
       draining = cycle > run_cycles;
@@ -518,7 +622,7 @@ module pl_egress_tb;
 
       if (cycle % (storm_test ? 3000 : 30000) == 0)
         $display(
-            "  cycle %0d: sent %0d, killed %0d (dropped at write %0d), gate %0d",
+            "  cycle %0d: sent %0d, killed %0d (written dead %0d), gate %0d",
             cycle,
             sent_count,
             killed_count,
@@ -549,15 +653,27 @@ module pl_egress_tb;
     foreach (response_expect[seq]) begin
       if (entries[seq].killed) fail($sformatf("seq %0d killed without a KILLED reject", seq));
     end
-    if (storm_test) begin
+    if (storm_test || hold_test) begin
       $display("pl_egress_tb: %0d starts held behind dead entries, up to %0d ahead, %0d cycles of slack at least",
                hold_checks, hold_worst_dead, hold_worst_slack);
-      if (hold_checks == 0) fail("storm: no start was held behind dead entries");
-      if (dropped_count <= 64) fail("storm: too few drops to fill a 32-entry queue twice");
+      if (hold_checks == 0) fail("no start was held behind dead entries");
     end
-    $display("pl_egress_tb: sent %0d, killed %0d (dropped at write %0d), gate %0d", sent_count,
+    if (storm_test) begin
+      if (dropped_count <= 64) fail("storm: fewer than 65 dead writes");
+    end
+    if (hold_test) begin
+      $display("pl_egress_tb: live message of session 3 first presented in cycle %0d, K + %0d",
+               hold_start, hold_start - HOLD_RELEASE);
+      if (hold_start == 0) fail("hold: the live message never started");
+      else if (hold_start > HOLD_RELEASE + 4 * HOLD_DEAD + 4)
+        fail($sformatf("hold: first beat in K + %0d, after K + 32", hold_start - HOLD_RELEASE));
+      else if (hold_start != HOLD_RELEASE + 4 * HOLD_DEAD + 4)
+        fail($sformatf("hold coverage: first beat in K + %0d, the case of K + 32 was not reached",
+                       hold_start - HOLD_RELEASE));
+    end
+    $display("pl_egress_tb: sent %0d, killed %0d (written dead %0d), gate %0d", sent_count,
              killed_count, dropped_count, gate_count);
-    $display("pl_egress_tb: %0d cycles with two lane writes, %0d with both dropped",
+    $display("pl_egress_tb: %0d cycles with two lane writes, %0d with both written dead",
              paired_writes, paired_drops);
     if (errors == 0) $display("PASS pl_egress_tb");
     else $fatal(1, "FAIL pl_egress_tb: %0d errors", errors);

@@ -58,3 +58,6 @@ TEST_BUILDS += $(OUTPUT_BUILD)/echo/Vtb $(OUTPUT_BUILD)/echo-4state/files.f
 
 # Kill storms with rejects and unwinds stalled, and the hold behind dead entries
 $(eval $(call output_run,egress-storm,egress,pl_egress_tb,5,+test=storm))
+
+# A start held behind 7 dead entries in the session served last, with the unwind queue full
+$(eval $(call output_run,egress-hold,egress,pl_egress_tb,6,+test=hold))
