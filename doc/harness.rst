@@ -223,6 +223,13 @@ epoch                SESSION_MODE live and cancel-only refused before EPOCH,
                      same ``tod[23:0]`` as the first. A fill naming the order
                      from before it must be an unknown token, although the
                      same order after it has the same handle and generation
+dead-head-record     Queues a cancel of an order and orders of a cancel-on-kill
+                     account behind a held message on every session, stalls a
+                     fill of that order after its token beat for 2,000 cycles,
+                     trips the account and releases the sessions. No message
+                     may start and no gate cancel go out until the fill ends,
+                     and then everything drains and the walk cancels the
+                     account's orders
 smp-random           Self-match prevention under random traffic, described
                      below
 smp-cross            Crosses at an equal price in both directions, an account

@@ -550,6 +550,9 @@ tripped by a missed ack deadline
 Start held behind 7 dead entries in the session test-output-egress-hold
 served last, with the unwind queue full, first
 beat at the bound of 32 cycles
+Starts and gate cancels held while a drop-copy  test-top-dead-head-record
+record stalls on the handle of the unwind at
+the head of the unwind queue
 Hardware inhibit outputs                        test-top-kill-session, test-top-kill-walk,
                                                 test-control-kill-seed1
 Event ring records and RING_COUNT               test-top-kill, test-top-same-cycle

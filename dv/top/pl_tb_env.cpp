@@ -37,7 +37,8 @@ void StreamSource::drive(Rng& rng, uint64_t cycle) {
     if (gap_prob <= 0.0 || uniform(rng) >= gap_prob) presenting = true;
   }
   tvalid = presenting;
-  if (presenting) {
+  if (presenting && beat && beat == queue.front().pause_beat && cycle < queue.front().pause_until) tvalid = false;
+  if (tvalid) {
     const Item& item = queue.front();
     tdata = item.beats[beat];
     tlast = beat + 1 == item.beats.size();

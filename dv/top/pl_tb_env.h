@@ -21,6 +21,9 @@ struct StreamSource {
     int id = -1;
     uint64_t not_before = 0;
     std::vector<uint64_t> accepted;
+    // Holds tvalid low before this beat, inside the message, until the cycle given
+    size_t pause_beat = 0;
+    uint64_t pause_until = 0;
   };
   std::deque<Item> queue;
   size_t beat = 0;

@@ -410,12 +410,159 @@ void scenario_epoch(Env& env) {
   env.model->check_inhibit(env.init_done_cycle, env.cycle);
 }
 
+// Dead entries held behind an unwind whose handle a stalled drop-copy record names
+
+void scenario_dead_head_record(Env& env) {
+  const int slot = 7;
+  const int live_slot = 12;
+  const int order_port = 6;
+  const int blocker_port = 9;
+  const int dead_count = 3;
+  const uint64_t stall = 2000;
+  int scope = scope_of_account(slot_account(slot));
+  env.reset(8);
+  Setup s;
+  s.kill_action0 = 1u << scope;
+  if (!bring_up(env, s)) return;
+  disable_exchange(env);
+  if (slot_account(slot) == slot_account(live_slot)) {
+    report.fail(env.cycle, "slots %d and %d share an account", slot, live_slot);
+    return;
+  }
+
+  // Place orders O on session 0 and P on session 1 in the account to be tripped, acked by the exchange
+  report.info("orders O and P in account %d, live traffic in account %d", slot_account(slot), slot_account(live_slot));
+  Msg o = new_order(slot, 0, 50, 0);
+  const Sent& placed_o = transact(env, order_port, o);
+  expect_reason(env, placed_o, RSN_NONE, "order O");
+  uint64_t token_o = placed_o.rsp.token;
+  Msg p = new_order(slot, 1, 20, 1);
+  const Sent& placed_p = transact(env, order_port, p);
+  expect_reason(env, placed_p, RSN_NONE, "order P");
+  uint64_t token_p = placed_p.rsp.token;
+  for (auto [m, token] : {std::make_pair(o, token_o), std::make_pair(p, token_p)}) {
+    DcRecord r;
+    r.type = DC_ACK;
+    r.session = m.session;
+    r.side = m.side;
+    r.symbol = m.symbol;
+    r.token = token;
+    r.price = m.price;
+    r.qty = m.qty;
+    env.send_dropcopy(r);
+  }
+  env.wait_quiet(4000);
+
+  // Hold every session's egress behind a started message of the live account. The model runs no events while
+  // the sessions are held, because their started messages complete only at release.
+  uint64_t model_lag = env.model->lag;
+  env.model->lag = ~0ULL >> 2;
+  for (int k = 0; k < kSessions; k++) env.sessions[k].egress.hold = true;
+  for (int k = 0; k < kSessions; k++) env.send(blocker_port, new_order(live_slot, 0, 1, k));
+  env.run(80);
+
+  // Queue the cancel of O on session 0, then orders of the tripped account and one live order on every session
+  int cancel_id = env.send(order_port, cancel_of(token_o, 0));
+  env.run(80);
+  std::vector<int> dead;
+  std::vector<int> live;
+  for (int k = 0; k < kSessions; k++)
+    for (int i = 0; i < dead_count; i++) dead.push_back(env.send(2 + k, new_order(slot, i % 2, 2 + i, k)));
+  for (int k = 0; k < kSessions; k++) live.push_back(env.send(10 + k, new_order(live_slot, 1, 3, k)));
+  env.run(200);
+
+  // Stall a fill of O after its token beat
+  StreamSource::Item fill;
+  DcRecord r;
+  r.type = DC_FILL;
+  r.session = o.session;
+  r.side = o.side;
+  r.symbol = o.symbol;
+  r.token = token_o;
+  r.price = o.price;
+  r.qty = 1;
+  r.cum = 1;
+  fill.beats = pack_dc(r);
+  fill.pause_beat = 2;
+  fill.pause_until = env.cycle + stall;
+  env.exchange.dropcopy.queue.push_back(fill);
+  env.run_until([&] {
+    return !env.exchange.dropcopy.queue.empty() && env.exchange.dropcopy.queue.front().accepted.size() == 2;
+  }, 200, "the token beat of the fill of O");
+  uint64_t release = fill.pause_until;
+
+  // Trip the account, which marks the queued cancel of O and the queued orders dead, then release the sessions
+  auto trip = env.post_write(DESK, reg::TRIP, scope);
+  env.run_until([&] { return trip->done; }, 1000, "TRIP write");
+  report.info("[%8llu] %s tripped with cancel-on-kill, fill of O stalled until cycle %llu",
+              (unsigned long long)env.cycle, scope_name(scope).c_str(), (unsigned long long)release);
+  env.run(16);
+  size_t logged = env.model->egress_log.size();
+  for (int k = 0; k < kSessions; k++) env.sessions[k].egress.hold = false;
+  uint64_t open_at = env.cycle;
+
+  // While the record stalls, the held unwind keeps a dead entry with no unwind passed on at the head of every
+  // session, so nothing starts and the walk writes no gate cancel (Starts held by dead entries)
+  env.run(release - 64 - env.cycle);
+  env.model->lag = model_lag;
+  int blockers = 0;
+  for (size_t i = logged; i < env.model->egress_log.size(); i++) {
+    const EgressRecord& rec = env.model->egress_log[i];
+    if (rec.start < open_at) {
+      blockers++;
+      continue;
+    }
+    report.fail(env.cycle, "session %d started %s in cycle %llu while the unwind of the cancel of O was held by the "
+                "stalled fill (Starts held by dead entries)", rec.session, type_name(rec.type),
+                (unsigned long long)rec.start);
+  }
+  if (blockers != kSessions)
+    report.fail(env.cycle, "%d of the %d held messages completed after the release", blockers, kSessions);
+  report.info("[%8llu] %llu cycles after the release, %zu messages left egress, all started before it",
+              (unsigned long long)env.cycle, (unsigned long long)(env.cycle - open_at),
+              env.model->egress_log.size() - logged);
+
+  // Once the fill ends, the unwinds go on, the dead entries drain and the walk cancels O and P
+  env.run_until([&] { return env.exchange.dropcopy.queue.empty(); }, stall, "the rest of the fill of O");
+  uint64_t fill_end = env.cycle;
+  env.wait_quiet(8000);
+  wait_walk(env, 20000);
+  env.wait_quiet(8000);
+  expect_reason(env, env.model->sent[cancel_id], RSN_KILLED, "cancel of O");
+  for (int id : dead) expect_reason(env, env.model->sent[id], RSN_KILLED, "order of the tripped account");
+  for (int id : live) {
+    const Sent& s = env.model->sent[id];
+    expect_reason(env, s, RSN_NONE, "live order behind the dead entries");
+    if (s.egressed && s.egress_start < fill_end)
+      report.fail(env.cycle, "live order on session %d started in cycle %llu, before the fill ended in %llu",
+                  s.intent.session, (unsigned long long)s.egress_start, (unsigned long long)fill_end);
+  }
+  bool gate_o = false, gate_p = false;
+  for (size_t i = logged; i < env.model->egress_log.size(); i++) {
+    const EgressRecord& rec = env.model->egress_log[i];
+    if (rec.type != MSG_GATE_CANCEL) continue;
+    if (rec.start < fill_end)
+      report.fail(env.cycle, "gate cancel on session %d started in cycle %llu, before the fill ended in %llu",
+                  rec.session, (unsigned long long)rec.start, (unsigned long long)fill_end);
+    gate_o |= rec.token == token_o;
+    gate_p |= rec.token == token_p;
+  }
+  if (!gate_o || !gate_p) report.fail(env.cycle, "the walk sent no gate cancel for %s", gate_o ? "P" : "O");
+  env.model->settle(env.cycle);
+  int left = env.model->live_orders_in_scope(scope);
+  if (left) report.fail(env.cycle, "%d live orders of %s have no cancel after the walk", left, scope_name(scope).c_str());
+  readback_orders(env, {token_o, token_p});
+  check_ring(env);
+  check_stats(env);
+}
+
 }  // namespace
 
 void kill_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"ring-overflow", scenario_ring_overflow});
   list.push_back({"reset-during-walk", scenario_reset_during_walk});
   list.push_back({"epoch", scenario_epoch});
+  list.push_back({"dead-head-record", scenario_dead_head_record});
 }
 
 }  // namespace pl

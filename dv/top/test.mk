@@ -87,6 +87,7 @@ TOP_TESTS := \
   kill-queued-account-mismatch@--scenario=kill-queued~--scope=account:7~--fault=mismatch~--seed=45 \
   kill-queued-account-overfill@--scenario=kill-queued~--scope=account:7~--fault=overfill~--seed=46 \
   kill-queued-account-deadline@--scenario=kill-queued~--scope=account:7~--fault=deadline~--seed=47 \
+  dead-head-record@--scenario=dead-head-record~--seed=48 \
   same-cycle@--scenario=same-cycle \
   session-modes@--scenario=session-modes \
   ack-deadline@--scenario=ack-deadline \
