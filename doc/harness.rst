@@ -223,6 +223,13 @@ epoch                SESSION_MODE live and cancel-only refused before EPOCH,
                      same ``tod[23:0]`` as the first. A fill naming the order
                      from before it must be an unknown token, although the
                      same order after it has the same handle and generation
+dead-head-record     Queues a cancel of an order and orders of a cancel-on-kill
+                     account behind a held message on every session, stalls a
+                     fill of that order after its token beat for 2,000 cycles,
+                     trips the account and releases the sessions. No message
+                     may start and no gate cancel go out until the fill ends,
+                     and then everything drains and the walk cancels the
+                     account's orders
 smp-random           Self-match prevention under random traffic, described
                      below
 smp-cross            Crosses at an equal price in both directions, an account
@@ -868,13 +875,13 @@ each lane's never-used counter by reading the order table entry at the counter
 as the model holds it. That entry reads all zero only when no new order killed
 on egress took a handle from the counter unseen.
 
-A KILLED reject may come from its lane's decision or from egress, which drops
-the message at its write or marks it dead and then sends an unwind through the
-lane. The model places a KILLED reject as follows:
+A KILLED reject may come from its lane's decision or from egress, which writes
+the message into its FIFO dead or marks it dead later and then sends an unwind
+through the lane. The model places a KILLED reject as follows:
 
 * in the lane, when a scope of the message was already closed 2 cycles before
-  the stamp, because egress stamps a drop 2 cycles after the pass and a dead
-  mark in the marking cycle;
+  the stamp, because egress stamps a dead write 2 cycles after the pass and a
+  dead mark in the marking cycle;
 * in egress, when its first beat is out less than 4 cycles after the stamp,
   which a lane reject cannot be;
 * in egress, when its lane decided another strategy message or a drop-copy
@@ -1217,11 +1224,11 @@ and a strategy message a few cycles apart may be ordered either way.
 Limits
 ======
 
-A message dropped on egress by a kill has its KILLED reject stamped at the
-drop, so its earlier lane pass is not seen. The model treats it as never
+A message written dead on egress by a kill has its KILLED reject stamped at the
+write, so its earlier lane pass is not seen. The model treats it as never
 admitted and from then on accepts either outcome of a rate check on its port
 and account until the bucket is full again. It also stops checking the
-generation of handles issued after such a drop. Until that reject, the
+generation of handles issued after such a write. Until that reject, the
 unseen pass leaves its cancel or replace pending, so a later message of the
 same order, port and class can be rejected ORDER_STATE. The model accepts
 that reject only when an earlier such message is still undecided, and fails
