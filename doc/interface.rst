@@ -1829,7 +1829,7 @@ Matches the head                Head popped
 Matches the next entry only     Both popped                 ECHO_MISSING
 Matches neither                 Nothing popped              ECHO_MISMATCH
 Arrives with the FIFO empty     Nothing popped              ECHO_EXTRA
-(none) Head's age reaches      None before the flush       ECHO_MISSING
+(none) Head's age reaches       None before the flush       ECHO_MISSING
 ``echo_timeout``
 =============================== =========================== ================
 
