@@ -37,7 +37,8 @@ RP-5 are faults found in release 1.3 after its layout. Rows CR-1 to CR-7 come
 from a review by concrete cases of the specification of the cancel count that
 mends RP-2, and rows CR-8 to CR-13 from a second review of its revision. Rows
 CR-2 and CR-5 and part of CR-8 are limits that the specification states, not
-changes, and CR-5 is still open. The last column names the test or run that
+changes, and CR-5 is still open. Rows DQ-1 to DQ-10 come from a review by concrete
+cases of the specification of dead writes at egress, which mends RP-5. The last column names the test or run that
 covers each row.
 
 .. list-table::
@@ -1277,3 +1278,42 @@ covers each row.
      - Defined by the operations that set and clear it, and the rows
        reworded.
      - test-top-cancel-answer-order
+   * - DQ-1
+     - The hold of a start behind dead entries was given as K + 31, but an
+       unwind queue still full in K + 1 takes nothing until K + 2.
+     - Medium
+     - K + 4n + 4, at most K + 32, with the full-queue case explained.
+     - test-output-egress-hold, test-output-egress-storm
+   * - DQ-2
+     - One drop-copy record stalled after its token beat, on the handle of
+       the unwind at the queue head, holds every session whose head is dead,
+       and the walk, for as long as it stalls.
+     - Medium
+     - Stated as the one case without a bound.
+     - test-top-dead-head-record
+   * - DQ-3, DQ-6 and DQ-9
+     - The kill bound, the stamp and the wheel's list of unseen operations
+       still spoke of messages dropped at the write.
+     - Low
+     - Reworded for entries written dead, stamped with the cycle they became
+       dead.
+     - test-top-kill-queued-account and the other kill tests
+   * - DQ-4 and DQ-5
+     - The credit count row allowed 3 a cycle, and the cycle of a credit
+       return was tied to the beat's acceptance.
+     - Low
+     - 0 or 1 a session, returned in the cycle the last beat is first
+       presented, or after a dead entry's removal.
+     - test-output-egress
+   * - DQ-7 and DQ-8
+     - The hold derivation's wording, and two holds of starts (a full wheel
+       start queue and the sweep) missing from the egress list.
+     - Low
+     - Reworded and listed.
+     - test-output-egress-hold
+   * - DQ-10
+     - The harness guide, comments, the README and the mutant targets still
+       named the drop queue.
+     - Low
+     - Reworded, and the queue's mutant rows retired.
+     - make mutants
