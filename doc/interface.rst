@@ -1091,9 +1091,9 @@ ORDER_MISMATCH
    token's entry is neither read nor changed.
 
 ORDER_STATE
-   The order is finished. For a cancel, also when a cancel is pending and has
-   not expired. For a replace, also when a new order or replace request or a
-   cancel is pending, expired or not.
+   The order is finished. For a cancel, also when two cancels are outstanding,
+   or one is and it has not expired. For a replace, also when a new order or
+   replace request or a cancel is outstanding, expired or not.
 
 BELOW_FILLED
    A replace whose new quantity is not above the order's filled quantity. A
@@ -1185,18 +1185,30 @@ new_price          Price of a pending replace (*p'*)
 new_qty            Quantity of a pending replace (*q'*)
 request            Outstanding request: 0 none, 1 new order, 2 replace
 request_expired    The outstanding request missed its ack deadline
-cancel             A cancel is outstanding
-cancel_expired     The outstanding cancel missed its ack deadline
+cancels            Cancels outstanding, 0 to 2
+cancel_expired     The newest outstanding cancel missed its ack deadline
+cancel_gate        A gate cancel was written since cancels was last 0
 price_tracked      *p* is tracked for self-match prevention
 new_price_tracked  *p'* is tracked for self-match prevention
 generation         Generation of the handle
 ================== =============================================================
 
 A cancel is tracked apart from a new order or replace request, with its own
-pending bit and its own deadline timer, because both can be outstanding at
-once. An order is *live* from its admission until it is *finished*. A
-finished order can still have requests outstanding. An expired request is
-still outstanding: it waits for its answer like any other.
+count and its own deadline timer, because both can be outstanding at once. An
+order is *live* from its admission until it is *finished*. A finished order
+can still have requests outstanding. An expired request is still outstanding:
+it waits for its answer like any other.
+
+A second cancel can be sent only over an expired one, by the strategy or by
+the walk, and never a third. So when ``cancels`` is 2 the older cancel has
+expired, and the deadline timer and ``cancel_expired`` belong to the newer.
+The gate cannot tell which cancel an answer is for. The first answer to two
+cancels lowers the count and leaves the timer and ``cancel_expired`` alone,
+and only the answer that brings the count to 0 stops the timer. If the
+exchange answers the newer cancel first, the timer runs on for the older one,
+and its missed deadline is reported again. ``cancel_gate`` keeps the walk
+from sending a gate cancel over its own expired one (see `Mass-cancel
+walk`_).
 
 Exposure arithmetic
 -------------------
@@ -1256,17 +1268,24 @@ Operation                 Effect on the entry
 New order admitted        Handle allocated, state live, request new order,
                           fields from the message
 Replace admitted          ``p'``, ``q'`` stored, request replace
-Cancel admitted           cancel set
-Gate cancel written       cancel set, cancel_expired cleared
+Cancel admitted           ``cancels`` up by 1, cancel_expired cleared
+Gate cancel written       ``cancels`` up by 1, cancel_expired cleared,
+                          cancel_gate set
 Request starts on egress  The request's deadline timer starts (see
                           `Ack-deadline wheel`_)
 Missed deadline report    request_expired or cancel_expired set, trip cause
 New order unwound         Exposure released, handle freed at once
 Replace unwound           Request cleared, old values kept. Finished if
                           ``f >= q``
-Cancel unwound            cancel cleared
+Cancel unwound            ``cancels`` down by 1. From 2, cancel_expired set.
+                          At 0, cancel_expired and cancel_gate cleared
 Release command           Handle freed (see `Releasing a handle`_)
 ========================= ====================================================
+
+Only strategy cancels are unwound, because gate cancels are never killed on
+egress (see `Killed messages`_). A cancel unwound from 2 is always the newer,
+because the older one had expired and so had started. The older one is still
+outstanding and expired, which is why the unwind sets cancel_expired.
 
 Handles
 -------
@@ -1288,7 +1307,7 @@ reads and for table reads, whatever its entry RAM still holds from before a
 reset, even when the other lane has allocated higher handles.
 
 A handle is freed exactly when its order is finished, no new order or replace
-request is outstanding, and no cancel is outstanding. Freeing increments the
+request is outstanding, and ``cancels`` is 0. Freeing increments the
 generation, returns the handle to its lane's free list and lowers the port's
 handle count in that lane by one, as timed under `Handle quota`_. Each handle
 is freed once per allocation. In particular:
@@ -1297,7 +1316,9 @@ is freed once per allocation. In particular:
   the cancel;
 * a fill before the exchange's ack keeps the handle until the ack;
 * an unsolicited CANCELLED keeps the handle while a cancel is still pending,
-  until the cancel's own answer.
+  until the cancel's own answer;
+* an order with two cancels outstanding keeps the handle until both are
+  answered.
 
 Releasing a handle
 ------------------
@@ -1308,7 +1329,8 @@ release command, an order table write (see `Table access`_). The command
 frees the handle when all of these hold:
 
 * the order is finished;
-* every outstanding request of the entry has expired;
+* every outstanding request of the entry has expired, which for cancels means
+  that ``cancels`` is 0 or cancel_expired is set;
 * the generation in the command's data equals the entry's.
 
 Otherwise the command sets its error bit and changes nothing. An answer that
@@ -1348,10 +1370,10 @@ FILL            state live, quantity > 0, buy: price            ``f + quantity
                                                                 otherwise
                                                                 ``f + quantity
                                                                 > q``
-CANCELLED       state live. Solicited: cancel set
+CANCELLED       state live. Solicited: ``cancels`` not 0
 REPLACED        request is replace, price = *p'*, quantity =    ``f > q'``
                 *q'*
-CANCEL_REJECT   cancel set
+CANCEL_REJECT   ``cancels`` not 0
 REPLACE_REJECT  request is replace
 =============== =============================================== ==============
 
@@ -1368,18 +1390,22 @@ ACK             Request cleared
 EXCH_REJECT     Request cleared, state finished
 FILL            ``f`` rises by the quantity, the slot's position moves. With no
                 replace pending, state finished when ``f = q``
-CANCELLED       State finished. Solicited: cancel cleared. Unsolicited: a
-                pending cancel stays until its own answer
+CANCELLED       State finished. Solicited: ``cancels`` down by 1.
+                Unsolicited: a pending cancel stays until its own answer
 REPLACED        ``p = p'``, ``q = q'``, request cleared, state finished when
                 ``f >= q``
-CANCEL_REJECT   Cancel cleared
+CANCEL_REJECT   ``cancels`` down by 1
 REPLACE_REJECT  Request cleared, old values kept, state finished when
                 ``f >= q``
 =============== ==============================================================
 
-Clearing a request or a cancel also clears its expired bit and stops its
-deadline timer. After every effect the handle is freed if the rule in
-`Handles`_ allows it.
+Clearing a request, or lowering ``cancels`` to 0, also clears the expired bit
+and stops the deadline timer, and lowering ``cancels`` to 0 clears
+cancel_gate. An answer that lowers ``cancels`` from 2 to 1 changes neither
+the timer nor the two bits. After every effect the handle is freed if the
+rule in `Handles`_ allows it. An exchange that answers every cancel it was
+sent therefore trips nothing, whichever cancel it answers first, as long as
+each answer comes before its deadline.
 
 Anomalies
 ---------
@@ -1949,12 +1975,15 @@ Each read goes through the lane of its handle, and the walk offers one read at
 a time. A read of a handle at or above its own lane's
 counter finds the handle free, whatever its entry RAM holds, and writes
 nothing. For each live order that belongs to
-a walked scope and has no cancel outstanding (an expired cancel counts as not
-outstanding), it writes a gate cancel into the order's session FIFO. A gate
+a walked scope, whose cancel_gate is clear, and whose ``cancels`` is 0, or 1
+with cancel_expired set, it writes a gate cancel into the order's session
+FIFO. The walk so sends a gate cancel over a lost strategy cancel, but never
+over its own gate cancel, and an order left with a lost gate cancel stays
+live at the exchange until you cancel it another way. A gate
 cancel takes its session credit ahead of any grant. When the session has no
 free credit, the walk leaves the order for its next pass and goes on, so one
-stalled session never holds up the others. Writing a gate cancel sets the
-entry's cancel bit like any cancel.
+stalled session never holds up the others. Writing a gate cancel counts in the
+entry's ``cancels`` like any cancel and sets its cancel_gate.
 
 The walk offers its reads in these cycles:
 
@@ -2179,8 +2208,8 @@ start's own first issue, when an unlink withdrew a restarted start in the
 cycle of that issue, and the session then offers nothing in that one cycle
 only.
 
-A drop-copy record that clears a request or a cancel whose expired bit is
-clear sends an unlink of that timer to the wheel of its lane 2 cycles after
+A drop-copy record that clears a request, or lowers ``cancels`` to 0, while
+the expired bit is clear sends an unlink of that timer to the wheel of its lane 2 cycles after
 its decision, which is cycle *c* + 11 for a record whose last beat is accepted
 in cycle *c*. No other lane operation sends one. The unlink withdraws the
 timer's queued starts, its waiting reports and a pending relink of it at the
@@ -2593,7 +2622,7 @@ RAM             Data                                   Data   Check Codeword
 Slot table      The stored slot entry: the fields of   247    9     256
                 the slot table layout and the two
                 35-bit headrooms
-Order entries   The fields of the order table layout   216    9     225
+Order entries   The fields of the order table layout   218    9     227
 Free list       Generation and local index of a free   23     6     29
                 handle
 =============== ====================================== ====== ===== =========
@@ -2606,7 +2635,8 @@ column has bit *j* set. The columns of data bits 0 to *n* - 1 are, in order:
   order, then every value of weight 5, 7 and 9 in increasing order, as far as
   the data width needs;
 * for the order entry, the weight-3 and weight-5 values (210 columns) and
-  then the weight-7 values 0x07F, 0x0FE, 0x13F, 0x19F, 0x1E7 and 0x1F9;
+  then the weight-7 values 0x07F, 0x0FE, 0x13F, 0x19F, 0x1CF, 0x1E7, 0x1F3
+  and 0x1F9;
 * for the free list, the 20 weight-3 values and then the weight-5 values
   0x1F, 0x2F and 0x37.
 
@@ -2622,15 +2652,16 @@ headrooms are not shown.
 ============= ================== ============= ================= =========== ==========
 Slot word     Field              Order entry   Field             Free list   Field
 ============= ================== ============= ================= =========== ==========
-[246:215]     long_limit         [215:214]     state             [22:13]     generation
-[214:183]     short_limit        [213:212]     request           [12:0]      local index
-[182:151]     position           [211]         request_expired
-[150:119]     open_buy           [210]         cancel
-[118:87]      open_sell          [209]         cancel_expired
-[86:82]       account            [208]         price_tracked
-[81:70]       symbol             [207]         new_price_tracked
-[69:35]       long headroom      [206:197]     generation
-[34:0]        short headroom     [196:193]     port
+[246:215]     long_limit         [217:216]     state             [22:13]     generation
+[214:183]     short_limit        [215:214]     request           [12:0]      local index
+[182:151]     position           [213]         request_expired
+[150:119]     open_buy           [212:211]     cancels
+[118:87]      open_sell          [210]         cancel_expired
+[86:82]       account            [209]         cancel_gate
+[81:70]       symbol             [208]         price_tracked
+[69:35]       long headroom      [207]         new_price_tracked
+[34:0]        short headroom     [206:197]     generation
+\             \                  [196:193]     port
 \             \                  [192:188]     account
 \             \                  [187:175]     slot
 \             \                  [174:163]     symbol
@@ -2805,8 +2836,9 @@ and changes nothing else: no handle joins or leaves the free list, no port
 count, notional, timer or ladder changes. The desk reconciles positions and
 held quantities from its own records, and can then free a repaired entry with
 the release command. An order repair at or above the lane's never-used
-counter, a repair of the symbol table or the ladders, and a repair from the
-safety port end with the error bit set and change nothing. A repair is
+counter, an order repair whose ``cancels`` is 3, or 0 with cancel_expired or
+cancel_gate set, a repair of the symbol table or the ladders, and a repair
+from the safety port end with the error bit set and change nothing. A repair is
 otherwise selected and spaced as a slot table write or an order table command
 of its table.
 
@@ -3230,10 +3262,11 @@ Bits        Field              Meaning
 [214]       new_price_tracked
 [217:216]   state              0 free, 1 live, 2 finished
 [219:218]   request            0 none, 1 new order, 2 replace
-[220]       cancel             Cancel outstanding
 [221]       request_expired
 [222]       cancel_expired
+[223]       cancel_gate
 [233:224]   generation
+[235:234]   cancels            Cancels outstanding, 0 to 2
 =========== ================== ===============================================
 
 The layout of table 3 is given under `Reading the ladders`_.
