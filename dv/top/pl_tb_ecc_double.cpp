@@ -54,9 +54,9 @@ void entry_data(Env& env, uint32_t handle, uint32_t data[8]) {
   data[5] = uint32_t(o.slot) | uint32_t(o.symbol) << 16;
   data[6] = uint32_t(o.account) | uint32_t(o.port) << 8 | uint32_t(o.session) << 16 | uint32_t(o.side) << 20 |
             uint32_t(o.price_tracked) << 21 | uint32_t(o.new_price_tracked) << 22 | uint32_t(o.state) << 24 |
-            uint32_t(o.request) << 26 | uint32_t(o.cancel_pending) << 28 | uint32_t(o.request_expired) << 29 |
-            uint32_t(o.cancel_expired) << 30;
-  data[7] = o.generation;
+            uint32_t(o.request) << 26 | uint32_t(o.request_expired) << 29 | uint32_t(o.cancel_expired) << 30 |
+            uint32_t(o.cancel_gate) << 31;
+  data[7] = o.generation | uint32_t(o.cancels) << 10;
 }
 
 // MEM_ERROR, STATUS[5] and exactly one new MEMORY_ERROR record naming the word
@@ -202,7 +202,7 @@ void scenario_ecc_double(Env& env) {
       Order now = env.model->order_entry(h);
       bool filled = k == 5;
       if (!filled && (now.state != entry_before.state || now.filled != entry_before.filled ||
-                      now.request != entry_before.request || now.cancel_pending != entry_before.cancel_pending))
+                      now.request != entry_before.request || now.cancels != entry_before.cancels))
         report.fail(env.cycle, "%s: the model changed the entry", what);
       if (filled && now.filled != entry_before.filled + 3) report.fail(env.cycle, "%s: the fill was not applied", what);
       if (!filled && env.model->open_buy_notional(slot_account(slot)) != notional_before)

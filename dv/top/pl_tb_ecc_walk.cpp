@@ -72,9 +72,9 @@ void scenario_ecc_walk(Env& env) {
   for (const Sent* o : live) {
     Order e = env.model->order_entry(token_handle(o->rsp.token));
     bool bad = o == &victim;
-    if (e.cancel_pending == bad)
-      report.fail(env.cycle, "handle %u: cancel %s after the walk, expected %s", token_handle(o->rsp.token),
-                  e.cancel_pending ? "pending" : "clear", bad ? "none for the uncorrectable entry" : "a gate cancel");
+    if ((e.cancels != 0) == bad)
+      report.fail(env.cycle, "handle %u: %d cancels after the walk, expected %s", token_handle(o->rsp.token),
+                  e.cancels, bad ? "none for the uncorrectable entry" : "a gate cancel");
   }
 
   // The reset is refused with MEM_ERROR held. The desk repairs both words as they were, clears MEM_ERROR and
@@ -114,7 +114,7 @@ void scenario_ecc_walk(Env& env) {
   wait_walk(env, 400000);
   env.wait_quiet(8000);
   env.model->settle(env.cycle);
-  if (!env.model->order_entry(h).cancel_pending)
+  if (!env.model->order_entry(h).cancels)
     report.fail(env.cycle, "the walk after the repair sent no gate cancel for handle %u", h);
   dc_answer(env, ecc_record(DC_CANCELLED, victim, 0, 0, 1));
   env.model->settle(env.cycle);

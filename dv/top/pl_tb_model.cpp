@@ -19,6 +19,9 @@ constexpr uint64_t kLaneKillDelay = 3;
 constexpr uint64_t kEgressKillDelay = 4;
 // Cycles from a scope change to the event ring record time
 constexpr uint64_t kRingDelay = 2;
+// Cycles from the walk's lane decision that writes a gate cancel to its start from an empty egress FIFO. A gate
+// cancel that waited behind other messages was written earlier, which the model does not see.
+constexpr uint64_t kGateWriteToStart = 4;
 // Cycles from a strategy heartbeat's accepted beat to the heartbeat cycle h of its watchdog. The
 // specification does not give this cycle, and the block's port watchdog expiries place it here.
 constexpr uint64_t kStrategyHeartbeatDelay = 2;
@@ -648,9 +651,10 @@ std::vector<std::pair<std::string, uint64_t>> Model::pair_digest(const std::vect
     std::string name = "handle " + std::to_string(h) + " ";
     add(name + "state", o.state);
     add(name + "request", o.request);
-    add(name + "cancel", o.cancel_pending);
+    add(name + "cancels", o.cancels);
     add(name + "request_expired", o.request_expired);
     add(name + "cancel_expired", o.cancel_expired);
+    add(name + "cancel_gate", o.cancel_gate);
     add(name + "generation", o.generation);
     add(name + "price", o.price);
     add(name + "quantity", o.qty);
@@ -700,7 +704,7 @@ void Model::process(const Event& e) {
     case EV_TRIP:
       apply_trip(e.port, e.addr, e.cycle, e.data[0], e.data[1]);
       break;
-    case EV_GATE: apply_gate(e.beats[0], e.port, e.cycle); break;
+    case EV_GATE: apply_gate(e.beats[0], e.port, e.beats[1], e.cycle); break;
     case EV_DEADLINE:
       if (e.id >= 0) timer_due(e.id, e.cycle);
       else apply_report(e.addr, e.port, e.cycle);
@@ -968,9 +972,9 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
       report.fail(cycle, "egress %d: gate cancel header 0x%016llx", session, (unsigned long long)beats[0]);
     gate_cancels.push_back(rec.token);
     Event e;
-    e.beats = {rec.token};
+    e.beats = {rec.token, start};
     e.port = session;
-    push_event(start, EV_GATE, e);
+    push_event(start - kGateWriteToStart, EV_GATE, e);
     rec.sent_id = -1;
     egress_log.push_back(rec);
     egress_ports[session].push_back(-1);
@@ -1813,8 +1817,8 @@ int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* un
                                   entry->symbol != m.symbol || entry->side != m.side))
       return RSN_ORDER_MISMATCH;
     if (entry->state == ORDER_FINISHED) return RSN_ORDER_STATE;
-    if (m.type == MSG_CANCEL && entry->cancel_pending && !entry->cancel_expired) return RSN_ORDER_STATE;
-    if (m.type == MSG_REPLACE && (entry->request != REQ_NONE || entry->cancel_pending)) return RSN_ORDER_STATE;
+    if (m.type == MSG_CANCEL && entry->cancel_blocked()) return RSN_ORDER_STATE;
+    if (m.type == MSG_REPLACE && (entry->request != REQ_NONE || entry->cancels)) return RSN_ORDER_STATE;
     if (m.type == MSG_REPLACE && m.qty <= entry->filled) return RSN_BELOW_FILLED;
   }
   if (m.type == MSG_CANCEL) return RSN_NONE;
@@ -2103,10 +2107,10 @@ void Model::decide(Sent& s, uint64_t cycle) {
     }
     if (m.type != MSG_NEW) {
       const Order& o = orders[token_handle(m.token)];
-      report.info("  token 0x%012llx; entry token 0x%012llx state %d request %d%s cancel %d%s, request started in "
-                  "cycle %llu, cancel in cycle %llu", (unsigned long long)m.token, (unsigned long long)o.token,
-                  o.state, o.request, o.request_expired ? " expired" : "", o.cancel_pending,
-                  o.cancel_expired ? " expired" : "", (unsigned long long)o.request_start,
+      report.info("  token 0x%012llx; entry token 0x%012llx state %d request %d%s cancels %d%s%s, request started "
+                  "in cycle %llu, cancel in cycle %llu", (unsigned long long)m.token, (unsigned long long)o.token,
+                  o.state, o.request, o.request_expired ? " expired" : "", o.cancels,
+                  o.cancel_expired ? " expired" : "", o.cancel_gate ? " gate" : "", (unsigned long long)o.request_start,
                   (unsigned long long)o.cancel_start);
     }
   }
@@ -2211,7 +2215,11 @@ void Model::decide(Sent& s, uint64_t cycle) {
                   (unsigned long long)s.rsp.token, (unsigned long long)m.token);
     Order& o = orders[token_handle(m.token)];
     if (m.type == MSG_CANCEL) {
-      o.cancel_pending = true;
+      if (o.cancels == 2)
+        report.fail(cycle, "cancel of handle %u admitted with two cancels outstanding (Order checks)",
+                    token_handle(m.token));
+      else
+        o.cancels++;
       o.cancel_expired = false;
       o.cancel_start = s.egress_start;
     } else {
@@ -2346,7 +2354,7 @@ void Model::check_exposure(const Order& o, uint64_t cycle) {
 }
 
 void Model::free_if_done(Order& o, uint32_t h, uint64_t cycle) {
-  if (o.state != ORDER_FINISHED || o.request != REQ_NONE || o.cancel_pending) return;
+  if (o.state != ORDER_FINISHED || o.request != REQ_NONE || o.cancels) return;
   o.state = ORDER_FREE;
   o.freed_cycle = cycle;
   o.generation = (o.generation + 1) & 0x3FF;
@@ -2401,9 +2409,9 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     apply_trip(kScopeGlobal, CAUSE_DC_UNKNOWN_TOKEN, cycle, detail);
     return;
   }
-  report.debug("[%8llu] model: drop copy %d handle %u price %u qty %u cum %u; entry state %d request %d cancel %d "
+  report.debug("[%8llu] model: drop copy %d handle %u price %u qty %u cum %u; entry state %d request %d cancels %d "
                "p %u q %u f %u p' %u q' %u side %d/%d", (unsigned long long)cycle, r.type, h, r.price, r.qty, r.cum, o.state,
-               o.request, o.cancel_pending, o.price, o.qty, o.filled, o.new_price, o.new_qty, r.side, o.side);
+               o.request, o.cancels, o.price, o.qty, o.filled, o.new_price, o.new_qty, r.side, o.side);
   bool pending_replace = o.request == REQ_REPLACE;
   bool fields = r.session == o.session && r.side == o.side && r.symbol == o.symbol;
   bool ok = fields;
@@ -2420,12 +2428,12 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
       over = uint64_t(o.filled) + r.qty > top;
       break;
     }
-    case DC_CANCELLED: ok &= o.state == ORDER_LIVE && (!r.solicited || o.cancel_pending); break;
+    case DC_CANCELLED: ok &= o.state == ORDER_LIVE && (!r.solicited || o.cancels); break;
     case DC_REPLACED:
       ok &= pending_replace && r.price == o.new_price && r.qty == o.new_qty;
       over = o.filled > o.new_qty;
       break;
-    case DC_CANCEL_REJECT: ok &= o.cancel_pending; break;
+    case DC_CANCEL_REJECT: ok &= o.cancels != 0; break;
     case DC_REPLACE_REJECT: ok &= pending_replace; break;
   }
   if (!ok || over) {
@@ -2450,7 +2458,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
       break;
     case DC_CANCELLED:
       o.state = ORDER_FINISHED;
-      if (r.solicited) o.cancel_pending = false, o.cancel_expired = false;
+      if (r.solicited) o.lower_cancels();
       break;
     case DC_REPLACED:
       o.price = o.new_price;
@@ -2459,7 +2467,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
       o.request_expired = false;
       if (o.filled == o.qty) o.state = ORDER_FINISHED;
       break;
-    case DC_CANCEL_REJECT: o.cancel_pending = false; o.cancel_expired = false; break;
+    case DC_CANCEL_REJECT: o.lower_cancels(); break;
     case DC_REPLACE_REJECT:
       // Fills above the kept quantity can arrive while the replace was pending; such an order is done too
       o.request = REQ_NONE;
@@ -2512,8 +2520,7 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
     return;
   }
   bool request_open = o.request != REQ_NONE && !o.request_expired;
-  bool cancel_open = o.cancel_pending && !o.cancel_expired;
-  bool ok = o.allocated && o.state == ORDER_FINISHED && !request_open && !cancel_open && gen == o.generation;
+  bool ok = o.allocated && o.state == ORDER_FINISHED && !request_open && !o.cancel_running() && gen == o.generation;
   if (ok == error)
     report.fail(cycle, "release of handle %u ended with error %d, model expects %d (Releasing a handle)", handle,
                 error, !ok);
@@ -2523,19 +2530,23 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
   }
   mem.write(MEM_ENTRY, lane, local, decided, true);
   o.request = REQ_NONE;
-  o.cancel_pending = false;
+  o.cancels = 0;
+  o.cancel_expired = o.cancel_gate = false;
   smp_apply(o, handle, o.price_tracked, o.new_price_tracked, o.price, o.new_price, cycle);
   free_if_done(o, handle, cycle);
   close_timers(handle, cycle);
 }
 
-// A gate cancel was written for an order of a walked scope
-void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
+// A gate cancel was written for an order of a walked scope. It counts from the walk's write, and its timer
+// runs from its start on egress
+void Model::apply_gate(uint64_t token, int session, uint64_t start, uint64_t cycle) {
   Order& o = orders[token_handle(token)];
   bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
-  if (!current || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired) || o.session != session) {
+  if (!current || o.state != ORDER_LIVE || !o.walk_cancels() || o.session != session) {
     report.fail(cycle, "gate cancel on session %d for token 0x%012llx, which is not a live order of that session "
-                "without a cancel (Mass-cancel walk)", session, (unsigned long long)token);
+                "that the walk cancels (cancels %d%s%s) (Mass-cancel walk)", session, (unsigned long long)token,
+                current ? o.cancels : -1, current && o.cancel_expired ? " expired" : "",
+                current && o.cancel_gate ? ", cancel_gate set" : "");
     return;
   }
   if (mem_flips(MEM_ENTRY, lane_of(token_handle(token)), lane_index(token_handle(token))) == 2)
@@ -2547,9 +2558,10 @@ void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
                   walked[scope_of_session(o.session)] || walked[kScopeGlobal];
   if (!in_scope)
     report.fail(cycle, "gate cancel for handle %u, whose scopes were never walked", token_handle(token));
-  o.cancel_pending = true;
+  o.cancels++;
   o.cancel_expired = false;
-  o.cancel_start = cycle;
+  o.cancel_gate = true;
+  o.cancel_start = start;
   close_timers(token_handle(token), cycle);
 }
 
@@ -2583,7 +2595,7 @@ bool Model::timer_waiting(uint64_t token) const {
 bool Model::timer_open(const Timer& t) const {
   const Order& o = orders[token_handle(t.token)];
   if (!o.allocated || o.state == ORDER_FREE || o.token != t.token) return false;
-  if (t.cancel) return o.cancel_pending && !o.cancel_expired && o.cancel_start == t.start;
+  if (t.cancel) return o.cancel_running() && o.cancel_start == t.start;
   return o.request != REQ_NONE && !o.request_expired && o.request_start == t.start;
 }
 
@@ -2690,7 +2702,7 @@ void Model::dropcopy_unlinks(const std::vector<uint64_t>& beats, uint64_t cycle)
   const Order& o = orders[handle];
   auto open = [&](bool cancel) {
     if (!o.allocated || o.state == ORDER_FREE) return false;
-    return cancel ? o.cancel_pending && !o.cancel_expired : o.request != REQ_NONE && !o.request_expired;
+    return cancel ? o.cancel_running() : o.request != REQ_NONE && !o.request_expired;
   };
   bool request_before = open(false), cancel_before = open(true);
   uint64_t request_start = o.request_start, cancel_start = o.cancel_start;
@@ -3016,7 +3028,7 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
     t.reported = UINT64_MAX;
     t.closed = UINT64_MAX;
     if (o.allocated && o.token == t.token) {
-      if (t.cancel && o.cancel_pending && o.cancel_start == t.start) o.cancel_expired = false;
+      if (t.cancel && o.cancels && o.cancel_start == t.start) o.cancel_expired = false;
       if (!t.cancel && o.request != REQ_NONE && o.request_start == t.start) o.request_expired = false;
     }
   }
@@ -3170,7 +3182,9 @@ void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bo
     expect("new_price_tracked", field(214, 1), o.new_price_tracked);
     expect("state", field(216, 2), o.state);
     expect("request", field(218, 2), o.request);
-    expect("cancel", field(220, 1), o.cancel_pending);
+    expect("bit 220", field(220, 1), 0);
+    expect("cancel_gate", field(223, 1), o.cancel_gate);
+    expect("cancels", field(234, 2), o.cancels);
     if (!before || field(221, 1) != before->request_expired)
       expect("request_expired", field(221, 1), o.request_expired);
     if (!before || field(222, 1) != before->cancel_expired)
@@ -3579,7 +3593,7 @@ int Model::live_orders_in_scope(int scope, int skip_session, int only_session,
                                 std::vector<uint64_t>* tokens) const {
   int count = 0;
   for (const auto& o : orders) {
-    if (!o.allocated || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired)) continue;
+    if (!o.allocated || o.state != ORDER_LIVE || !o.walk_cancels()) continue;
     if (o.session == skip_session || (only_session >= 0 && o.session != only_session)) continue;
     bool in = scope == kScopeGlobal || scope == scope_of_port(o.port) || scope == scope_of_account(o.account) ||
               scope == scope_of_session(o.session);

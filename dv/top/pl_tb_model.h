@@ -89,9 +89,10 @@ struct Order {
   bool allocated = false;
   int state = ORDER_FREE;
   int request = REQ_NONE;
-  bool cancel_pending = false;
+  int cancels = 0;
   bool request_expired = false;
   bool cancel_expired = false;
+  bool cancel_gate = false;
   uint32_t generation = 0;
   uint64_t token = 0;
   int port = 0;
@@ -112,6 +113,21 @@ struct Order {
   bool price_tracked = false;
   bool new_price_tracked = false;
   uint64_t freed_cycle = 0;
+
+  // The newest cancel is outstanding and has not expired
+  bool cancel_running() const { return cancels && !cancel_expired; }
+
+  // A cancel is refused ORDER_STATE
+  bool cancel_blocked() const { return cancels == 2 || cancel_running(); }
+
+  // The walk writes a gate cancel for this order when it is live in a walked scope
+  bool walk_cancels() const { return !cancel_gate && (cancels == 0 || (cancels == 1 && cancel_expired)); }
+
+  // One cancel answered or unwound. The last one clears the expired bit and the gate mark
+  void lower_cancels() {
+    if (cancels) cancels--;
+    if (!cancels) cancel_expired = cancel_gate = false;
+  }
 };
 
 // One level of a self-match ladder
@@ -610,7 +626,7 @@ class Model {
   std::array<uint32_t, kScopes> wd_pending{};
   void watchdog_heartbeat(int index, uint64_t cycle);
   bool cause_cleared(int scope, uint64_t cycle) const;
-  void apply_gate(uint64_t token, int session, uint64_t cycle);
+  void apply_gate(uint64_t token, int session, uint64_t start, uint64_t cycle);
   std::array<bool, kScopes> walked{};
 
   // Walked set that refuses a two-key reset, and the cycle each scope joined it

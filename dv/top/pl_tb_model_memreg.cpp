@@ -173,9 +173,11 @@ bool Model::check_raw_read(int table, uint32_t index, const uint32_t* data, bool
     put_bits(want, mask, 214, 1, o.new_price_tracked);
     put_bits(want, mask, 216, 2, o.state);
     put_bits(want, mask, 218, 2, o.request);
-    put_bits(want, mask, 220, 1, o.cancel_pending);
+    put_bits(want, mask, 220, 1, 0);
     put_bits(want, mask, 221, 1, o.request_expired);
     put_bits(want, mask, 222, 1, o.cancel_expired);
+    put_bits(want, mask, 223, 1, o.cancel_gate);
+    put_bits(want, mask, 234, 2, o.cancels);
     put_bits(want, mask, 224, 10, o.generation);
   }
   int data_flips = 0;
@@ -224,6 +226,12 @@ void Model::apply_repair(int table, uint32_t index, const uint32_t* data, int fl
   int lane = lane_of(index);
   uint32_t local = lane_index(index);
   bool want_error = table == TABLE_ORDER && local >= fresh[lane];
+
+  // Refuse a cancel count of 3, and a count of 0 with either cancel bit set
+  if (table == TABLE_ORDER) {
+    uint32_t cancels = bits_of(data, 234, 2);
+    want_error |= cancels == 3 || (cancels == 0 && (bits_of(data, 222, 1) || bits_of(data, 223, 1)));
+  }
   if (error != want_error)
     report.fail(cycle, "repair write of table %d entry %u ended with error %d, model expects %d (Repair)", table, index,
                 error, want_error);
@@ -258,9 +266,10 @@ void Model::apply_repair(int table, uint32_t index, const uint32_t* data, int fl
   o.new_price_tracked = bits_of(data, 214, 1);
   o.state = bits_of(data, 216, 2);
   o.request = bits_of(data, 218, 2);
-  o.cancel_pending = bits_of(data, 220, 1);
+  o.cancels = bits_of(data, 234, 2);
   o.request_expired = bits_of(data, 221, 1);
   o.cancel_expired = bits_of(data, 222, 1);
+  o.cancel_gate = bits_of(data, 223, 1);
   o.generation = bits_of(data, 224, 10);
   o.token = make_token(epoch, o.generation, index);
   compute_held(o);
