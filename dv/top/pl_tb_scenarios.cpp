@@ -1187,6 +1187,7 @@ std::vector<ScenarioEntry> all_scenarios() {
   throughput_scenarios(list);
   lane_scenarios(list);
   ecc_scenarios(list);
+  cancel_scenarios(list);
   return list;
 }
 

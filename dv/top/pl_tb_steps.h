@@ -91,5 +91,6 @@ void smp_scenarios(std::vector<ScenarioEntry>& list);
 void throughput_scenarios(std::vector<ScenarioEntry>& list);
 void lane_scenarios(std::vector<ScenarioEntry>& list);
 void ecc_scenarios(std::vector<ScenarioEntry>& list);
+void cancel_scenarios(std::vector<ScenarioEntry>& list);
 
 }  // namespace pl

@@ -195,7 +195,15 @@ TOP_TESTS := \
   ecc-double-unseen@--scenario=ecc-double-unseen~--seed=210~+verilator+seed+210 \
   ecc-random-1@--scenario=ecc-random~--seed=211~--cycles=30000~+verilator+seed+211 \
   ecc-random-2@--scenario=ecc-random~--seed=212~--cycles=30000~+verilator+seed+212 \
-  ecc-random-3@--scenario=ecc-random~--seed=213~--cycles=30000~--load=0.06~+verilator+seed+213~--no-backpressure
+  ecc-random-3@--scenario=ecc-random~--seed=213~--cycles=30000~--load=0.06~+verilator+seed+213~--no-backpressure \
+  cancel-over-walk@--scenario=cancel-over-walk~--seed=221~+verilator+seed+221 \
+  cancel-over-resent@--scenario=cancel-over-resent~--seed=222~+verilator+seed+222 \
+  cancel-two-rejects@--scenario=cancel-two-rejects~--seed=223~+verilator+seed+223 \
+  cancel-third@--scenario=cancel-third~--seed=224~+verilator+seed+224 \
+  cancel-walk-own@--scenario=cancel-walk-own~--seed=225~+verilator+seed+225 \
+  cancel-release@--scenario=cancel-release~--seed=226~+verilator+seed+226 \
+  cancel-unwind-second@--scenario=cancel-unwind-second~--seed=227~+verilator+seed+227 \
+  cancel-answer-order@--scenario=cancel-answer-order~--seed=228~+verilator+seed+228
 
 # Tests on the harness at the layout sizes
 TOP_LAYOUT_TESTS := \
