@@ -547,6 +547,26 @@ Register access rules and ERROR_ADDR            test-top-registers
 Tenant windows                                  test-top-registers
 Table commands, their errors and the release    test-top-registers, test-top-ack-deadline
 command
+A gate cancel over a lost strategy cancel, both test-top-cancel-over-walk
+answered 40 cycles apart, nothing tripped and
+the handle freed once
+A cancel re-sent over an expired one, answered  test-top-cancel-over-resent
+CANCELLED then CANCEL_REJECT
+Both of two cancels rejected, the order live    test-top-cancel-two-rejects
+with no cancel and cancelled again
+A third cancel, and a replace, refused          test-top-cancel-third
+ORDER_STATE with two cancels outstanding, the
+newer running or expired
+No gate cancel over the walk's own expired      test-top-cancel-walk-own
+gate cancel, while a later walk cancels others
+Release with two cancels outstanding, refused   test-top-cancel-release
+until the newer expires, and order repairs
+refused for a bad cancel count
+A second cancel killed on egress unwound from   test-top-cancel-unwind-second
+2 with cancel_expired set, then the walk's gate
+cancel over the first
+The newer of two cancels answered first, and    test-top-cancel-answer-order
+the older one's deadline reported again
 Statistics counters                             test-top-reasons, test-top-watchdogs
 Reference prices and feed gaps                  test-top-price-gap
 Drop-copy record timing                         test-top-dc-timing
