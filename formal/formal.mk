@@ -51,7 +51,7 @@ FORMAL_secded_SOURCES := rtl/common/pl_secded_pkg.sv rtl/common/pl_secded_enc.sv
   rtl/common/pl_secded_dec.sv formal/secded/pl_secded_formal.sv \
   formal/secded/pl_secded_formal_step.sv formal/secded/pl_secded_formal_bench.sv \
   formal/secded/pl_secded_formal_tb.sv
-FORMAL_secded_TASKS := step_247 prove_247 step_216 prove_216 step_23 prove_23 cover cover_step
+FORMAL_secded_TASKS := step_247 prove_247 step_218 prove_218 step_23 prove_23 cover cover_step
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
 

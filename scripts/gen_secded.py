@@ -4,7 +4,7 @@
 import sys
 
 # Data width and check bits of every protected word
-WIDTHS = [(247, 9), (216, 9), (23, 6)]
+WIDTHS = [(247, 9), (218, 9), (23, 6)]
 COLUMN_W = max(check_w for _, check_w in WIDTHS)
 
 

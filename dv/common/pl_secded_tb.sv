@@ -20,7 +20,7 @@ module pl_secded_tb;
   );
 
   pl_secded_bench #(
-      .DATA_W(216),
+      .DATA_W(218),
       .SEED  (22)
   ) u_entry (
       .start (start),
@@ -40,7 +40,7 @@ module pl_secded_tb;
   );
 
   pl_secded_timing_bench #(
-      .DATA_W(216),
+      .DATA_W(218),
       .SEED  (24)
   ) u_timing (
       .start (start),
@@ -57,7 +57,7 @@ module pl_secded_tb;
   end
 
   initial begin
-    $display("pl_secded: data widths 247, 216 and 23");
+    $display("pl_secded: data widths 247, 218 and 23");
     start = 1'b0;
     #1;
     start = 1'b1;

@@ -527,9 +527,9 @@ module pl_lane_ecc_tb;
         ));
   endfunction
 
-  // Order table layout of a live order with a cancel or nothing pending
+  // Order table layout of a live order with cancels or nothing pending
   function automatic logic [255:0] order_view(pl_token_t token, int port, int slot, int qty,
-                                              int filled, int state, int request, bit cancel);
+                                              int filled, int state, int request, int cancels);
     logic [255:0] d;
     d = '0;
     d[31:0] = 32'd1000;
@@ -542,8 +542,8 @@ module pl_lane_ecc_tb;
     d[208+:SESSION_W] = SESSION_W'(port % 4);
     d[217:216] = 2'(state);
     d[219:218] = 2'(request);
-    d[220] = cancel;
     d[224+:GEN_W] = token.generation;
+    d[235:234] = 2'(cancels);
     return d;
   endfunction
 

@@ -31,6 +31,9 @@ module pl_lane_tb;
   logic [LANES-1:0][1:0] lane_arb_credit_session;
   logic [3:0] lane_arb_gate_request;
   logic lane_kill_walk_ready;
+  logic walk_valid;
+  logic [HANDLE_W-1:0] walk_handle;
+  logic [NUM_SCOPES-1:0] walked;
   logic lane_kill_walk_done, lane_kill_walk_left, lane_kill_walk_sent;
   logic [1:0] lane_kill_walk_session;
   logic [14:0] lane_kill_handle_count;
@@ -88,11 +91,11 @@ module pl_lane_tb;
       .lane_arb_credit_valid(lane_arb_credit_valid),
       .lane_arb_credit_session(lane_arb_credit_session),
       .lane_arb_gate_request(lane_arb_gate_request),
-      .arb_lane_gate_grant(4'b0),
-      .kill_lane_walk_valid(1'b0),
-      .kill_lane_walk_handle('0),
+      .arb_lane_gate_grant(lane_arb_gate_request),
+      .kill_lane_walk_valid(walk_valid),
+      .kill_lane_walk_handle(walk_handle),
       .lane_kill_walk_ready(lane_kill_walk_ready),
-      .kill_lane_walked('0),
+      .kill_lane_walked(walked),
       .lane_kill_walk_done(lane_kill_walk_done),
       .lane_kill_walk_left(lane_kill_walk_left),
       .lane_kill_walk_sent(lane_kill_walk_sent),
@@ -153,7 +156,10 @@ module pl_lane_tb;
   typedef struct {
     int state;  // 0 free 1 live 2 finished
     int request;  // 0 none 1 new 2 replace
-    bit cancel;
+    bit request_expired;
+    int cancels;
+    bit cancel_expired;
+    bit cancel_gate;
     int gen;
     int port, account, slot, symbol, session, side;
     longint unsigned p, q, f, np, nq;
@@ -219,6 +225,13 @@ module pl_lane_tb;
 
   // Statistics
   int n_admit, n_reject, n_trip, n_table, n_dc, n_paired;
+  int n_deadline_trips, n_walk_reads, n_gate_cancels, n_releases;
+
+  // Walked scopes as the lane's walk sees them, one cycle after the input
+  logic [NUM_SCOPES-1:0] walked_model;
+
+  // Data of the last repair of each handle, which the command itself does not carry
+  logic [255:0] repair_data[int];
 
   // Wheel stand-in, which reports the timer of a request or cancel that a record has just answered
   bit reports_mode;
@@ -309,10 +322,23 @@ module pl_lane_tb;
     return handle < HANDLE_DEPTH && handle / 2 < m_fresh[handle%2];
   endfunction
 
+  // Lower the cancel count; the expired bit and gate mark go with the last cancel
+  function automatic m_entry_t cancel_lowered(m_entry_t e);
+    if (e.cancels != 0) e.cancels--;
+    if (e.cancels == 0) begin
+      e.cancel_expired = 0;
+      e.cancel_gate = 0;
+    end
+    return e;
+  endfunction
+
+  // Cycle of the decision that last took each handle
+  longint unsigned m_alloc_cycle[int];
+
   function automatic void release_handle(int handle);
     m_entry_t e;
     e = m_entry[handle];
-    if (e.state == 2 && e.request == 0 && !e.cancel) begin
+    if (e.state == 2 && e.request == 0 && e.cancels == 0) begin
       freed_op[handle] = op_count[handle%2];
       lowers.push_back('{due: cycle + 4, lane: handle % 2, port: e.port});
       e.state = 0;
@@ -428,8 +454,10 @@ module pl_lane_tb;
             a.np = msg.price;
             a.nq = msg.quantity;
             a.request = 2;
+            a.request_expired = 0;
           end else begin
-            a.cancel = 1;
+            a.cancels = e.cancels + 1;
+            a.cancel_expired = 0;
           end
         end
         band  = (o.px * longint'(o.band)) >> 16;
@@ -457,8 +485,9 @@ module pl_lane_tb;
                   e.side != msg.side))))
           reason = RSN_ORDER_MISMATCH;
         else if (msg.mtype != MSG_NEW && (e.state != 1 ||
-                 (msg.mtype == MSG_CANCEL && e.cancel) ||
-                 (msg.mtype == MSG_REPLACE && (e.request != 0 || e.cancel))))
+                 (msg.mtype == MSG_CANCEL &&
+                  (e.cancels >= 2 || (e.cancels == 1 && !e.cancel_expired))) ||
+                 (msg.mtype == MSG_REPLACE && (e.request != 0 || e.cancels != 0))))
           reason = RSN_ORDER_STATE;
         else if (msg.mtype == MSG_REPLACE && msg.quantity <= e.f) reason = RSN_BELOW_FILLED;
         else if (is_order && !slot_ok(e, a)) reason = RSN_SLOT_LIMIT;
@@ -519,6 +548,7 @@ module pl_lane_tb;
         pl_cause_e  cause;
         longint unsigned fsum, top;
         bit fails, over;
+        bit stops_request, stops_cancel;
         r   = o.op.payload.dropcopy.record;
         tok = r.token;
         n_dc++;
@@ -535,10 +565,12 @@ module pl_lane_tb;
             DC_ACK: begin
               fails |= e.request != 1 || r.price != e.p || r.quantity != e.q;
               a.request = 0;
+              a.request_expired = 0;
             end
             DC_EXCH_REJECT: begin
               fails |= e.request != 1;
               a.request = 0;
+              a.request_expired = 0;
               a.state   = 2;
             end
             DC_FILL: begin
@@ -551,9 +583,9 @@ module pl_lane_tb;
               if (e.request != 2 && fsum >= e.q) a.state = 2;
             end
             DC_CANCELLED: begin
-              fails |= e.state != 1 || (r.solicited && !e.cancel);
+              fails |= e.state != 1 || (r.solicited && e.cancels == 0);
+              if (r.solicited) a = cancel_lowered(e);
               a.state = 2;
-              if (r.solicited) a.cancel = 0;
             end
             DC_REPLACED: begin
               fails |= e.request != 2 || r.price != e.np || r.quantity != e.nq;
@@ -561,15 +593,17 @@ module pl_lane_tb;
               a.p = e.np;
               a.q = e.nq;
               a.request = 0;
+              a.request_expired = 0;
               if (e.f >= e.nq) a.state = 2;
             end
             DC_CANCEL_REJECT: begin
-              fails |= !e.cancel;
-              a.cancel = 0;
+              fails |= e.cancels == 0;
+              a = cancel_lowered(e);
             end
             default: begin
               fails |= e.request != 2;
               a.request = 0;
+              a.request_expired = 0;
               if (e.f >= e.q) a.state = 2;
             end
           endcase
@@ -606,17 +640,20 @@ module pl_lane_tb;
             m_entry[int'(tok.handle)] = a;
             release_handle(int'(tok.handle));
 
-            // Expect the unlink of the timer the record answers, from stage 8
-            if (e.request != 0 && a.request == 0 || e.cancel && !a.cancel) begin
+            // Expect the unlink of the timer the record stops, from stage 8. An answer that
+            // leaves a cancel outstanding, or ends an expired one, stops none.
+            stops_request = e.request != 0 && a.request == 0 && !e.request_expired;
+            stops_cancel = e.cancels != 0 && a.cancels == 0 && !e.cancel_expired;
+            if (stops_request || stops_cancel) begin
               unlink_expect[longint'(o.select_cycle + 8) * LANES + o.lane] =
-                  2 * int'(tok.handle) + int'(e.cancel && !a.cancel);
+                  2 * int'(tok.handle) + int'(stops_cancel);
             end
 
             // Report the answered timer before the lane's unlink can withdraw it
-            if (reports_mode && !report_pending && (e.request != 0 && a.request == 0 || e.cancel && !a.cancel)) begin
+            if (reports_mode && !report_pending && (stops_request || stops_cancel)) begin
               report_pending = 1;
               report_handle = h;
-              report_is_cancel = !(e.request != 0 && a.request == 0);
+              report_is_cancel = stops_cancel;
               n_report_offered++;
             end
           end
@@ -640,26 +677,53 @@ module pl_lane_tb;
         case (u.mtype)
           MSG_NEW: begin
             a.request = 0;
+            a.request_expired = 0;
             a.state   = 2;
           end
           MSG_REPLACE: begin
             a.request = 0;
+            a.request_expired = 0;
             if (e.f >= e.q) a.state = 2;
           end
-          default: a.cancel = 0;
+          // The newer of two cancels is unwound, so the older, expired one is left
+          default: begin
+            a = cancel_lowered(e);
+            if (e.cancels == 2) a.cancel_expired = 1;
+          end
         endcase
         move_exposure(e, a, 0);
         m_entry[h] = a;
         release_handle(h);
       end
       pl_lane_pkg::SRC_DEADLINE: begin
-        bit cancel, outstanding;
+        bit cancel, outstanding, reused;
         cancel = o.op.payload.unwind.unwind.mtype == MSG_CANCEL;
-        n_report_discarded++;
 
-        // The record ahead answered the timer, so the lane must neither trip nor set an expired bit
-        e = m_entry.exists(h) ? m_entry[h] : '{default: 0};
-        outstanding = e.state != 0 && (cancel ? e.cancel : e.request != 0);
+        // A report counts while its request or newest cancel is outstanding and not expired. One
+        // decided within 8 cycles of a new order taking the handle is the order before's.
+        e = (m_entry.exists(h) && current(h)) ? m_entry[h] : '{default: 0};
+        reused = m_alloc_cycle.exists(h) && cycle <= m_alloc_cycle[h] + 8;
+        outstanding = e.state != 0 && (cancel ? e.cancels != 0 && !e.cancel_expired :
+                                                e.request != 0 && !e.request_expired);
+        if (outstanding && !reused) begin
+          a = e;
+          if (cancel) a.cancel_expired = 1;
+          else a.request_expired = 1;
+          m_entry[h] = a;
+          n_trip++;
+          n_deadline_trips++;
+          causes[CAUSE_DC_ACK_DEADLINE]++;
+          x.kind = 3;
+          x.due = o.select_cycle + 6;
+          x.trip.cause = CAUSE_DC_ACK_DEADLINE;
+          x.trip.scope = 6'(16 + e.account);
+          x.trip.detail = '0;
+          x.trip.detail[HANDLE_W-1:0] = HANDLE_W'(h);
+          x.trip.detail[20] = cancel;
+          expects.push_back(x);
+          return;
+        end
+        n_report_discarded++;
         if (outstanding)
           $display("pl_lane_tb: cycle %0d: report of handle %0d (%s) meets a %s admitted after its answer",
                    cycle, h, cancel ? "cancel" : "request", cancel ? "cancel" : "request");
@@ -726,14 +790,102 @@ module pl_lane_tb;
               x.table_rsp.rdata[212] = e.side;
               x.table_rsp.rdata[217:216] = e.state;
               x.table_rsp.rdata[219:218] = e.request;
-              x.table_rsp.rdata[220] = e.cancel;
+              x.table_rsp.rdata[221] = e.request_expired;
+              x.table_rsp.rdata[222] = e.cancel_expired;
+              x.table_rsp.rdata[223] = e.cancel_gate;
               x.table_rsp.rdata[233:224] = e.gen;
+              x.table_rsp.rdata[235:234] = 2'(e.cancels);
             end
           end
-          // Nothing ever expires here, so every release is refused
-          if (c.write) x.table_rsp.error = 1;
+          if (c.write && c.repair) begin
+            // A repair writes every field from its data; a cancel count of 3, or of 0 with a
+            // cancel bit set, is refused
+            logic [255:0] d;
+            bit cancels_bad;
+            d = repair_data[int'(c.index)];
+            cancels_bad = d[235:234] == 2'd3 || (d[235:234] == 2'd0 && (d[222] || d[223]));
+            x.table_rsp.error = cancels_bad || !current(h);
+            if (!x.table_rsp.error) begin
+              a = '{default: 0};
+              if (m_entry.exists(h)) a = m_entry[h];
+              a.p = d[31:0];
+              a.q = d[63:32];
+              a.f = d[95:64];
+              a.np = d[127:96];
+              a.nq = d[159:128];
+              a.slot = int'(d[172:160]);
+              a.symbol = int'(d[187:176]);
+              a.account = int'(d[196:192]);
+              a.port = int'(d[203:200]);
+              a.session = int'(d[209:208]);
+              a.side = int'(d[212]);
+              a.state = int'(d[217:216]);
+              a.request = int'(d[219:218]);
+              a.request_expired = d[221];
+              a.cancel_expired = d[222];
+              a.cancel_gate = d[223];
+              a.gen = int'(d[233:224]);
+              a.cancels = int'(d[235:234]);
+              m_entry[h] = a;
+            end
+          end else if (c.write) begin
+            // A release frees a finished order whose every outstanding request has expired
+            bit release_ok;
+            release_ok = current(h) && m_entry.exists(h);
+            if (release_ok) begin
+              e = m_entry[h];
+              release_ok = e.state == 2 && (e.request == 0 || e.request_expired) &&
+                  (e.cancels == 0 || e.cancel_expired) && int'(c.generation) == e.gen;
+            end
+            x.table_rsp.error = !release_ok;
+            if (release_ok) begin
+              e.request = 0;
+              e.request_expired = 0;
+              e.cancels = 0;
+              e.cancel_expired = 0;
+              e.cancel_gate = 0;
+              m_entry[h] = e;
+              release_handle(h);
+              n_releases++;
+            end
+          end
         end
         expects.push_back(x);
+      end
+      pl_lane_pkg::SRC_WALK: begin
+        // A gate cancel goes to a live order of a walked scope with no cancel outstanding, or
+        // one expired strategy cancel; the testbench grants every gate credit asked for
+        bit want;
+        e = (m_entry.exists(h) && current(h)) ? m_entry[h] : '{default: 0};
+        want = e.state == 1 && (walked_model[SCOPE_PORT_BASE+e.port] ||
+            walked_model[SCOPE_ACCOUNT_BASE+e.account] || walked_model[SCOPE_SESSION_BASE+e.session] ||
+            walked_model[SCOPE_GLOBAL]) && !e.cancel_gate &&
+            (e.cancels == 0 || (e.cancels == 1 && e.cancel_expired));
+        n_walk_reads++;
+        if (want) begin
+          pl_token_t gate_token;
+          a = e;
+          a.cancels = e.cancels + 1;
+          a.cancel_expired = 0;
+          a.cancel_gate = 1;
+          m_entry[h] = a;
+          n_gate_cancels++;
+          gate_token = '0;
+          gate_token.epoch = EPOCH_W'(m_epoch);
+          gate_token.generation = GEN_W'(e.gen);
+          gate_token.handle = HANDLE_W'(h);
+          x.kind = 0;
+          x.egress = '0;
+          x.egress.msg.port = 4'(e.port);
+          x.egress.msg.mtype = MSG_GATE_CANCEL;
+          x.egress.msg.session = 2'(e.session);
+          x.egress.msg.account = 5'(e.account);
+          x.egress.msg.token = gate_token;
+          x.egress.handle = HANDLE_W'(h);
+          x.egress.stamp = tod[31:0];
+          x.egress.gate = 1;
+          expects.push_back(x);
+        end
       end
       default: ;
     endcase
@@ -822,6 +974,18 @@ module pl_lane_tb;
     t.repair = 0;
     t.index = 14'(index);
     t.wdata = data;
+    table_reqs.push_back(t);
+  endfunction
+
+  function automatic void push_repair(int index, logic [255:0] data);
+    pl_table_req_t t;
+    t.requester = 0;
+    t.table_id = TABLE_ORDER;
+    t.write = 1;
+    t.repair = 1;
+    t.index = 14'(index);
+    t.wdata = data;
+    repair_data[index] = data;
     table_reqs.push_back(t);
   endfunction
 
@@ -1217,6 +1381,14 @@ module pl_lane_tb;
     reg_lane_req_valid = 0;
     reg_lane_req = '0;
     reg_lane_inject = '0;
+    walk_valid = 0;
+    walk_handle = '0;
+    walked = '0;
+    walked_model = '0;
+    n_deadline_trips = 0;
+    n_walk_reads = 0;
+    n_gate_cancels = 0;
+    n_releases = 0;
   end
 
   always @(posedge clk) begin
@@ -1238,8 +1410,9 @@ module pl_lane_tb;
         n_report_withdrawn++;
       end
 
-      // Take the epoch from its register
+      // Take the epoch from its register, and the walked scopes as the walk holds them
       m_epoch = int'(cfg.epoch);
+      walked_model = walked;
 
       // Take the lane order from select, with the symbol state its read a cycle later
       // sees. The order itself follows the source priority and round robin; every
@@ -1405,6 +1578,7 @@ module pl_lane_tb;
             last_new_token = t;
             n_new_tokens++;
             // The exchange sees it, unless egress drops it
+            m_alloc_cycle[h] = cycle - 2;
             if (!gap_mode && !reuse_mode && $urandom_range(0, 99) < 5) begin
               pl_unwind_t u;
               u.mtype = MSG_NEW;
@@ -1609,7 +1783,7 @@ module pl_lane_tb;
         end else begin
           i.table_id = MEM_ENTRY;
           i.index = 13'(handles[$urandom_range(0, handles.size() - 1)] / 2);
-          i.position[0] = 8'($urandom_range(0, 224));
+          i.position[0] = 8'($urandom_range(0, 226));
         end
         reg_lane_inject <= i;
         next_arm = cycle;

@@ -12,7 +12,7 @@ namespace pl {
 
 enum MemTable { MEM_SLOT = 0, MEM_ENTRY = 1, MEM_FREE = 2 };
 constexpr int kMemTables = 3;
-constexpr int kMemDataBits[kMemTables] = {247, 216, 23};
+constexpr int kMemDataBits[kMemTables] = {247, 218, 23};
 constexpr int kMemCheckBits[kMemTables] = {9, 9, 6};
 inline int mem_width(int table) { return kMemDataBits[table] + kMemCheckBits[table]; }
 const char* mem_table_name(int table);

@@ -13,7 +13,7 @@ module pl_secded_formal_tb;
   );
 
   pl_secded_formal_bench #(
-      .DATA_W(216)
+      .DATA_W(218)
   ) u_entry (
       .start(start),
       .done (done[1])

@@ -258,8 +258,8 @@ package pl_secded_pkg;
       9'b111111111
   };
 
-  // 216 data bits, 9 check bits, rows of weight 103 to 104
-  localparam pl_secded_column_t COLUMNS_216[216] = '{
+  // 218 data bits, 9 check bits, rows of weight 105 to 106
+  localparam pl_secded_column_t COLUMNS_218[218] = '{
       9'b000000111,
       9'b000001011,
       9'b000001101,
@@ -474,7 +474,9 @@ package pl_secded_pkg;
       9'b011111110,
       9'b100111111,
       9'b110011111,
+      9'b111001111,
       9'b111100111,
+      9'b111110011,
       9'b111111001
   };
 
@@ -509,7 +511,7 @@ package pl_secded_pkg;
   function automatic int unsigned check_width(input int unsigned data_w);
     case (data_w)
       247: return 9;
-      216: return 9;
+      218: return 9;
       23: return 6;
       default: begin
         $fatal(1, "pl_secded_pkg: no code for %0d data bits", data_w);
@@ -523,7 +525,7 @@ package pl_secded_pkg;
                                                input int unsigned index);
     case (data_w)
       247: return COLUMNS_247[index];
-      216: return COLUMNS_216[index];
+      218: return COLUMNS_218[index];
       23: return COLUMNS_23[index];
       default: return '0;
     endcase

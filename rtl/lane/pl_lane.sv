@@ -156,10 +156,11 @@ module pl_lane
   assign walk_seq_handle = kill_lane_walk_handle;
   assign lane_kill_walk_ready = seq_walk_take;
 
-  // Decode a table command; bad indexes, ladder writes, safety-port writes and repairs of the
-  // symbol table fail
+  // Decode a table command; bad indexes, ladder writes, safety-port writes, repairs of the
+  // symbol table and order repairs with an impossible cancel count fail
   always_comb begin
     logic index_bad;
+    logic cancels_bad;
     case (reg_lane_req.table_id)
       TABLE_SLOT:   index_bad = 32'(reg_lane_req.index) >= SLOT_DEPTH;
       TABLE_SYMBOL: index_bad = 32'(reg_lane_req.index) >= SYMBOL_DEPTH;
@@ -168,13 +169,15 @@ module pl_lane
         index_bad = 32'(reg_lane_req.index[SYMBOL_W-1:0]) >= SYMBOL_DEPTH || reg_lane_req.write;
       end
     endcase
+    cancels_bad = reg_lane_req.table_id == TABLE_ORDER && (reg_lane_req.wdata[235:234] == 2'd3 ||
+        (reg_lane_req.wdata[235:234] == 2'd0 && (reg_lane_req.wdata[222] || reg_lane_req.wdata[223])));
     table_command = '0;
     table_command.requester = reg_lane_req.requester;
     table_command.table_id = reg_lane_req.table_id;
     table_command.write = reg_lane_req.write;
     table_command.repair = reg_lane_req.write && reg_lane_req.repair;
     table_command.error = index_bad || (reg_lane_req.write && reg_lane_req.requester) ||
-        (table_command.repair && reg_lane_req.table_id == TABLE_SYMBOL);
+        (table_command.repair && (reg_lane_req.table_id == TABLE_SYMBOL || cancels_bad));
     table_command.index = reg_lane_req.index;
     table_command.long_limit = reg_lane_req.wdata[31:0];
     table_command.short_limit = reg_lane_req.wdata[63:32];

@@ -305,10 +305,11 @@ module pl_lane_commit
     repair_entry_s7.new_price_tracked = lane_repair_data[214];
     repair_entry_s7.state = pl_order_state_e'(lane_repair_data[217:216]);
     repair_entry_s7.request = pl_request_e'(lane_repair_data[219:218]);
-    repair_entry_s7.cancel = lane_repair_data[220];
     repair_entry_s7.request_expired = lane_repair_data[221];
     repair_entry_s7.cancel_expired = lane_repair_data[222];
+    repair_entry_s7.cancel_gate = lane_repair_data[223];
     repair_entry_s7.generation = lane_repair_data[224+:GEN_W];
+    repair_entry_s7.cancels = lane_repair_data[235:234];
   end
 
   assign commit_allocate_s7 = allocate_s7_q;
@@ -327,7 +328,7 @@ module pl_lane_commit
         ((commit_s7_q && (allocate_s7_q || lane_op_s7.uses_handle)) || writeback_s7_q);
   end
 
-  // Stop the deadline timer of a request or cancel that a drop-copy record answers
+  // Stop the deadline timer of a request, or of the cancels, that a drop-copy record answers
   logic                unlink_request_s7;
   logic                unlink_cancel_s7;
   logic                unlink_valid_s8_q;
@@ -336,7 +337,8 @@ module pl_lane_commit
 
   assign unlink_request_s7 = before_s7_q.request != REQUEST_NONE && !before_s7_q.request_expired &&
       after_s7_q.request == REQUEST_NONE;
-  assign unlink_cancel_s7 = before_s7_q.cancel && !before_s7_q.cancel_expired && !after_s7_q.cancel;
+  assign unlink_cancel_s7 = before_s7_q.cancels != 2'd0 && !before_s7_q.cancel_expired &&
+      after_s7_q.cancels == 2'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

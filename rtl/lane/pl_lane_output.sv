@@ -113,10 +113,11 @@ module pl_lane_output
         table_data_s7[214] = order_view_s7.new_price_tracked;
         table_data_s7[217:216] = order_view_s7.state;
         table_data_s7[219:218] = order_view_s7.request;
-        table_data_s7[220] = order_view_s7.cancel;
         table_data_s7[221] = order_view_s7.request_expired;
         table_data_s7[222] = order_view_s7.cancel_expired;
+        table_data_s7[223] = order_view_s7.cancel_gate;
         table_data_s7[224+:GEN_W] = order_view_s7.generation;
+        table_data_s7[235:234] = order_view_s7.cancels;
       end
       TABLE_SMP: begin
         table_data_s7 = smp_lane_view_s7;

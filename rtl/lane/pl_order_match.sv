@@ -128,8 +128,25 @@ module pl_order_match
   assign deadline_cancel = unwind.mtype == MSG_CANCEL;
   assign handle_current = current(lane_match_op_s2.handle, ord_match_fresh_count);
   assign deadline_live = lane_match_op_s2.source == SRC_DEADLINE && handle_current &&
-      !unreadable && entry.state != ORDER_FREE && (deadline_cancel ? (entry.cancel && !entry.cancel_expired) :
+      !unreadable && entry.state != ORDER_FREE && (deadline_cancel ?
+      (entry.cancels != 2'd0 && !entry.cancel_expired) :
       (entry.request != REQUEST_NONE && !entry.request_expired));
+
+  // Cancel count after an answer or unwind: the expired bit and the gate mark belong to the
+  // newest cancel, so only the one that ends the count clears them. The count holds at 0,
+  // which a desk repair can leave under a cancel still on its way to egress.
+  pl_order_entry_t cancel_answered;
+
+  always_comb begin
+    cancel_answered = entry;
+    if (entry.cancels != 2'd0) begin
+      cancel_answered.cancels = entry.cancels - 2'd1;
+    end
+    if (entry.cancels == 2'd1) begin
+      cancel_answered.cancel_expired = 1'b0;
+      cancel_answered.cancel_gate = 1'b0;
+    end
+  end
 
   // Held values: the larger of old and new while a replace is pending
   assign live = entry.state == ORDER_LIVE;
@@ -206,7 +223,7 @@ module pl_order_match
             exp_op = EXP_CHECK;
           end
           default: begin
-            after.cancel = 1'b1;
+            after.cancels = entry.cancels + 2'd1;
             after.cancel_expired = 1'b0;
           end
         endcase
@@ -239,8 +256,9 @@ module pl_order_match
           DC_CANCELLED: begin
             after.state = ORDER_FINISHED;
             if (record.solicited) begin
-              after.cancel = 1'b0;
-              after.cancel_expired = 1'b0;
+              after.cancels = cancel_answered.cancels;
+              after.cancel_expired = cancel_answered.cancel_expired;
+              after.cancel_gate = cancel_answered.cancel_gate;
             end
             price_after = '0;
             qty_after   = '0;
@@ -259,8 +277,7 @@ module pl_order_match
             exp_valid   = 1'b1;
           end
           DC_CANCEL_REJECT: begin
-            after.cancel = 1'b0;
-            after.cancel_expired = 1'b0;
+            after = cancel_answered;
           end
           default: begin
             after.request = REQUEST_NONE;
@@ -294,9 +311,13 @@ module pl_order_match
             qty_after   = live ? open_old_floor : '0;
             exp_valid   = 1'b1;
           end
+          // Only a strategy cancel is unwound. From two it is the newer, so the older one,
+          // which had expired, is left.
           default: begin
-            after.cancel = 1'b0;
-            after.cancel_expired = 1'b0;
+            after = cancel_answered;
+            if (entry.cancels == 2'd2) begin
+              after.cancel_expired = 1'b1;
+            end
           end
         endcase
       end
@@ -311,16 +332,18 @@ module pl_order_match
         if (command.table_id == TABLE_ORDER) begin
           after.request = REQUEST_NONE;
           after.request_expired = 1'b0;
-          after.cancel = 1'b0;
+          after.cancels = 2'd0;
           after.cancel_expired = 1'b0;
+          after.cancel_gate = 1'b0;
         end else if (command.table_id == TABLE_SLOT && !command.error) begin
           exp_valid = 1'b1;
           exp_op = command.write ? EXP_WRITE : EXP_READ;
         end
       end
       SRC_WALK: begin
-        after.cancel = 1'b1;
+        after.cancels = entry.cancels + 2'd1;
         after.cancel_expired = 1'b0;
+        after.cancel_gate = 1'b1;
       end
       SRC_SCRUB: begin
         exp_valid = 1'b1;
@@ -332,7 +355,7 @@ module pl_order_match
 
     // Free the handle once the order is finished with nothing outstanding
     frees = lane_match_op_s2.uses_handle && after.state == ORDER_FINISHED &&
-        after.request == REQUEST_NONE && !after.cancel && !repair;
+        after.request == REQUEST_NONE && after.cancels == 2'd0 && !repair;
     if (frees) begin
       after.state = ORDER_FREE;
       after.generation = entry.generation + 1'b1;
@@ -478,9 +501,10 @@ module pl_order_match
   assign fields_differ = entry_s3_q.session != msg_s3.session || (is_replace_s3 && (
       entry_s3_q.account != msg_s3.account || entry_s3_q.slot != msg_s3.slot ||
       entry_s3_q.symbol != msg_s3.symbol || entry_s3_q.side != msg_s3.side));
+  // A second cancel goes only over an expired one, and never a third
   assign state_blocks = entry_s3_q.state != ORDER_LIVE || (is_replace_s3 ?
-      (entry_s3_q.request != REQUEST_NONE || entry_s3_q.cancel) :
-      (entry_s3_q.cancel && !entry_s3_q.cancel_expired));
+      (entry_s3_q.request != REQUEST_NONE || entry_s3_q.cancels != 2'd0) :
+      (entry_s3_q.cancels[1] || (entry_s3_q.cancels != 2'd0 && !entry_s3_q.cancel_expired)));
 
   always_comb begin
     reason = RSN_NONE;
@@ -543,7 +567,7 @@ module pl_order_match
             filled_sum_s3_q <= SUM_W'(entry_s3_q.new_qty));
       end
       DC_CANCELLED: begin
-        type_fails = !live_s3 || (record_s3.solicited && !entry_s3_q.cancel);
+        type_fails = !live_s3 || (record_s3.solicited && entry_s3_q.cancels == 2'd0);
       end
       DC_REPLACED: begin
         type_fails = !request_replace_s3 || record_s3.price != entry_s3_q.new_price ||
@@ -551,7 +575,7 @@ module pl_order_match
         overfill = entry_s3_q.filled > entry_s3_q.new_qty;
       end
       DC_CANCEL_REJECT: begin
-        type_fails = !entry_s3_q.cancel;
+        type_fails = entry_s3_q.cancels == 2'd0;
       end
       default: begin
         type_fails = !request_replace_s3;
@@ -585,7 +609,7 @@ module pl_order_match
   assign index_current = current(command_s3.index, ord_match_fresh_count);
   assign release_ok = command_s3.repair ? index_current : entry_s3_q.state == ORDER_FINISHED &&
       (entry_s3_q.request == REQUEST_NONE || entry_s3_q.request_expired) &&
-      (!entry_s3_q.cancel || entry_s3_q.cancel_expired) &&
+      (entry_s3_q.cancels == 2'd0 || entry_s3_q.cancel_expired) &&
       command_s3.generation == entry_s3_q.generation && index_current && !unreadable_s3_q;
 
   // ---------------------------------------------------------------------------

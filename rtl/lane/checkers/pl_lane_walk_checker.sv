@@ -25,8 +25,8 @@ module pl_lane_walk_checker
   logic                  gate_write_s7;
   logic                  gate_ok_q;
   logic                  gate_write_q;
-  logic [SESSION_W-1:0]  session_q;
-  logic [HANDLE_W-1:0]   handle_q;
+  logic [ SESSION_W-1:0] session_q;
+  logic [  HANDLE_W-1:0] handle_q;
 
   // The lane tests entries against the walked set one cycle late; the set changes only
   // while no walk read is in flight
@@ -39,12 +39,14 @@ module pl_lane_walk_checker
   end
 
   // A committed walk read must have found a live order of a walked scope with no cancel
+  // outstanding, or one expired strategy cancel
   assign walked_scope_s7 = walked_q[SCOPE_PORT_BASE+32'(before_s7.port)] ||
       walked_q[SCOPE_ACCOUNT_BASE+32'(before_s7.account)] ||
       walked_q[SCOPE_SESSION_BASE+32'(before_s7.session)] || walked_q[SCOPE_GLOBAL];
   assign gate_write_s7 = valid_s7 && op_s7.source == SRC_WALK && commit_s7;
   assign gate_ok_s7 = before_s7.state == ORDER_LIVE && walked_scope_s7 &&
-      !(before_s7.cancel && !before_s7.cancel_expired);
+      !before_s7.cancel_gate && (before_s7.cancels == 2'd0 ||
+      (before_s7.cancels == 2'd1 && before_s7.cancel_expired));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,7 +63,7 @@ module pl_lane_walk_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) gate_write_s7 |-> gate_ok_s7)
-  else $error("pl_lane_walk_checker: gate cancel for an entry that is not a live order of a walked scope without a cancel");
+  else $error("pl_lane_walk_checker: gate cancel for an entry the walk must pass over");
 
   // Every gate cancel written comes from a committed walk read, for the order's session
   assert property (@(posedge clk) disable iff (!rst_n)
