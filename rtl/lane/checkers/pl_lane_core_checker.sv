@@ -138,6 +138,56 @@ module pl_lane_core_checker
   ))
   else $error("pl_lane_core_checker: record forwarded a write it does not make");
 
+  // Cancel count: at most two, the expired bit and gate mark only while one is outstanding,
+  // and no handle freed while one is
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 |->
+      entry_final_s7.cancels != 2'd3)
+  else $error("pl_lane_core_checker: entry written with three cancels outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 &&
+      entry_final_s7.cancels == 2'd0 |-> !entry_final_s7.cancel_expired && !entry_final_s7.cancel_gate)
+  else $error("pl_lane_core_checker: cancel bits written with no cancel outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 && !repair_s7 &&
+      entry_final_s7.state == ORDER_FREE |-> entry_final_s7.cancels == 2'd0)
+  else $error("pl_lane_core_checker: handle freed with a cancel outstanding");
+
+  // A cancel or gate cancel goes only over none, or over one expired cancel that the walk
+  // did not write
+  logic cancel_commit_s7;
+  logic walk_commit_s7;
+  logic cancel_open_s7;
+
+  assign cancel_commit_s7 = valid_s7 && commit_s7_q && op_s7.source == SRC_MESSAGE &&
+      op_s7.payload.msg.mtype == MSG_CANCEL;
+  assign walk_commit_s7 = valid_s7 && commit_s7_q && op_s7.source == SRC_WALK;
+  assign cancel_open_s7 = entry_before_s7.cancels == 2'd0 ||
+      (entry_before_s7.cancels == 2'd1 && entry_before_s7.cancel_expired);
+
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_commit_s7 |-> cancel_open_s7 &&
+      entry_final_s7.cancels == entry_before_s7.cancels + 2'd1 && !entry_final_s7.cancel_expired &&
+      entry_final_s7.cancel_gate == entry_before_s7.cancel_gate)
+  else $error("pl_lane_core_checker: cancel admitted over an outstanding cancel, or counted wrong");
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_commit_s7 |-> cancel_open_s7 &&
+      !entry_before_s7.cancel_gate && entry_final_s7.cancels == entry_before_s7.cancels + 2'd1 &&
+      !entry_final_s7.cancel_expired && entry_final_s7.cancel_gate)
+  else $error("pl_lane_core_checker: gate cancel over an outstanding cancel, or counted wrong");
+
+  // An answer to one of two cancels leaves the newer one's expired bit and gate mark
+  logic answer_commit_s7;
+  pl_dc_rec_t record_s7;
+
+  assign record_s7 = op_s7.payload.dropcopy.record;
+  assign answer_commit_s7 = valid_s7 && commit_s7_q && op_s7.source == SRC_DROPCOPY &&
+      (record_s7.rtype == DC_CANCEL_REJECT || (record_s7.rtype == DC_CANCELLED && record_s7.solicited));
+
+  assert property (@(posedge clk) disable iff (!rst_n) answer_commit_s7 &&
+      entry_before_s7.cancels == 2'd2 |-> entry_final_s7.cancels == 2'd1 &&
+      entry_final_s7.cancel_expired == entry_before_s7.cancel_expired &&
+      entry_final_s7.cancel_gate == entry_before_s7.cancel_gate)
+  else $error("pl_lane_core_checker: answer to one of two cancels changed the newer one's bits");
+
   // Handles taken by the last decisions
   logic [REUSE_DEPTH-2:0]               reuse_valid_q;
   logic [REUSE_DEPTH-2:0][HANDLE_W-1:0] reuse_handle_q;

@@ -20,7 +20,9 @@ module pl_lane_cover
     input logic                        exposure_slot_hit_d2,
     input logic                        exposure_slot_hit_d3,
     input logic                        exposure_slot_hit_d4,
-    input pl_smp_update_t              smp_update_s6
+    input pl_smp_update_t              smp_update_s6,
+    input pl_order_entry_t             entry_before_s6,
+    input logic                        table_index_ok_s6
 );
 
   logic             message_s6;
@@ -159,6 +161,39 @@ module pl_lane_cover
   // An account's order decided with other participation than its previous order
   cover_smp_participation_change: cover property (@(posedge clk) disable iff (!rst_n)
       order_s6 && decided_q[msg_s6.account] && participated_q[msg_s6.account] != participate_s6);
+
+  // Second cancels, their answers and the commands that meet them
+  logic          cancel_s6;
+  logic          one_expired_s6;
+  pl_table_cmd_t command_s6;
+  logic          order_command_s6;
+
+  assign cancel_s6 = message_s6 && msg_s6.mtype == MSG_CANCEL && decide_commit_s6;
+  assign one_expired_s6 = entry_before_s6.cancels == 2'd1 && entry_before_s6.cancel_expired;
+  assign command_s6 = op_s6.payload.table_cmd.command;
+  assign order_command_s6 = valid_s6 && op_s6.source == SRC_TABLE && command_s6.table_id == TABLE_ORDER;
+
+  cover_cancel_over_expired_cancel: cover property (@(posedge clk) disable iff (!rst_n)
+      cancel_s6 && one_expired_s6 && !entry_before_s6.cancel_gate);
+  cover_gate_over_expired_cancel: cover property (@(posedge clk) disable iff (!rst_n)
+      walk_s6 && decide_commit_s6 && one_expired_s6);
+  cover_cancel_over_expired_gate: cover property (@(posedge clk) disable iff (!rst_n)
+      cancel_s6 && one_expired_s6 && entry_before_s6.cancel_gate);
+  cover_cancel_answer_two_to_one: cover property (@(posedge clk) disable iff (!rst_n)
+      record_s6 && (record_type_s6 == DC_CANCEL_REJECT ||
+      (record_type_s6 == DC_CANCELLED && op_s6.payload.dropcopy.record.solicited)) &&
+      entry_before_s6.cancels == 2'd2);
+  cover_cancel_unwind_from_two: cover property (@(posedge clk) disable iff (!rst_n)
+      unwind_s6 && unwind_type_s6 == MSG_CANCEL && entry_before_s6.cancels == 2'd2);
+  cover_walk_refused_by_gate: cover property (@(posedge clk) disable iff (!rst_n)
+      walk_s6 && !decide_commit_s6 && entry_before_s6.state == ORDER_LIVE && one_expired_s6 &&
+      entry_before_s6.cancel_gate);
+  cover_release_two_cancels: cover property (@(posedge clk) disable iff (!rst_n)
+      order_command_s6 && command_s6.write && !command_s6.repair && decide_commit_s6 &&
+      entry_before_s6.cancels == 2'd2);
+  cover_repair_cancels_refused: cover property (@(posedge clk) disable iff (!rst_n)
+      order_command_s6 && command_s6.repair && command_s6.error && !command_s6.requester &&
+      table_index_ok_s6);
 
   // Exposure forwarding by distance in lane operations
   cover_forward_slot_distance_1: cover property (@(posedge clk) disable iff (!rst_n)

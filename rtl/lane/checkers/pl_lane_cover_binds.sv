@@ -17,7 +17,9 @@ bind pl_lane_core pl_lane_cover u_lane_cover (
     .exposure_slot_hit_d2(u_exposure.slot_hit_s7_for_s5 && u_exposure.commit_s7),
     .exposure_slot_hit_d3(u_exposure.slot_hit_s7_for_s4 && u_exposure.commit_s7),
     .exposure_slot_hit_d4(u_exposure.slot_hit_s8_for_s4),
-    .smp_update_s6(lane_smp_update_s6)
+    .smp_update_s6(lane_smp_update_s6),
+    .entry_before_s6(u_commit.result_s6_q.entry_before),
+    .table_index_ok_s6(32'(op_q[6].payload.table_cmd.command.index) < HANDLE_DEPTH)
 );
 
 bind pl_lane pl_lane_pair_cover u_pair_cover (
