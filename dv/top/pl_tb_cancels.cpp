@@ -436,7 +436,6 @@ void scenario_cancel_release(Env& env) {
   expect_entry(env, c, ORDER_FINISHED, 2, 0, 0, "after the fill of the whole quantity");
   expect_held(env, c, c.held, "after the fill");
 
-  // Refused repairs of the live entry, with the count out of range or bits set at a count of 0
   uint32_t h = token_handle(c.token);
   uint32_t data[8] = {};
   data[7] = token_generation(c.token);
@@ -446,6 +445,11 @@ void scenario_cancel_release(Env& env) {
   if (ok) report.fail(env.cycle, "release freed handle %u with the newer cancel running (Releasing a handle)", h);
   expect_entry(env, c, ORDER_FINISHED, 2, 0, 0, "after the refused release");
 
+  report.info("the second cancel misses its deadline");
+  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the second cancel");
+  expect_entry(env, c, ORDER_FINISHED, 2, 1, 0, "after the second missed deadline");
+
+  // Refuse repairs with the count out of range or a cancel bit set at a count of 0
   report.info("repairs with a bad cancel count are refused");
   env.model->settle(env.cycle);
   Order o = env.model->order_entry(h);
@@ -470,11 +474,9 @@ void scenario_cancel_release(Env& env) {
     report.info("[%8llu] repair with %s: TABLE_CMD 0x%03x", (unsigned long long)env.cycle, b.what, cmd);
     if (!(cmd & reg::CMD_ERROR)) report.fail(env.cycle, "repair with %s ended without its error bit (Repair)", b.what);
   }
-  expect_entry(env, c, ORDER_FINISHED, 2, 0, 0, "after the refused repairs");
+  expect_entry(env, c, ORDER_FINISHED, 2, 1, 0, "after the refused repairs");
 
-  report.info("the second cancel misses its deadline, and the release frees the handle");
-  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the second cancel");
-  expect_entry(env, c, ORDER_FINISHED, 2, 1, 0, "after the second missed deadline");
+  report.info("the release frees the handle with both cancels expired");
   ok = env.table_write(DESK, TABLE_ORDER, h, data);
   report.info("[%8llu] release with both cancels expired: %s", (unsigned long long)env.cycle, ok ? "done" : "error");
   if (!ok) report.fail(env.cycle, "release of handle %u refused with both cancels expired (Releasing a handle)", h);

@@ -1222,9 +1222,18 @@ void scenario_expired_cancel_walk(Env& env) {
   dc(env, DC_CANCELLED, g, tg, g.price, g.qty, 0, 1);
   readback(env, th, slot);
   readback_orders(env, {tg, tk});
+
+  // H keeps its handle until the lost strategy cancel is answered too
+  env.model->settle(env.cycle);
+  if (env.model->order_entry(token_handle(th)).state != ORDER_FINISHED)
+    report.fail(env.cycle, "handle %u of H is not held finished with its strategy cancel outstanding (Handles)",
+                token_handle(th));
+  report.info("exchange answers the lost strategy cancel");
+  dc(env, DC_CANCEL_REJECT, h, th, h.price, h.qty);
+  readback(env, th, slot);
   env.model->settle(env.cycle);
   if (env.model->order_by_token(th) && env.model->order_by_token(th)->state != ORDER_FREE)
-    report.fail(env.cycle, "handle %u of H is still held after its gate cancel was answered", token_handle(th));
+    report.fail(env.cycle, "handle %u of H is still held after both its cancels were answered", token_handle(th));
   if (env.model->held_by_port(port) != held - 2)
     report.fail(env.cycle, "port %d holds %d handles, expected %d", port, env.model->held_by_port(port), held - 2);
 
