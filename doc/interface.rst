@@ -988,8 +988,9 @@ Code   Reason           Applies to   Rejected when
 0x21   NOT_OWNER        R C          The order belongs to another port
 0x22   ORDER_MISMATCH   R C          Session differs from the order's, or (R)
                                      account, slot, symbol or side differs
-0x23   ORDER_STATE      R C          The order is finished, or (C) a cancel is
-                                     pending, or (R) any request is pending
+0x23   ORDER_STATE      R C          The order is finished, or (C) no further
+                                     cancel is allowed (see `Order checks`_),
+                                     or (R) any request is pending
 0x24   BELOW_FILLED     R            New quantity not above the filled
                                      quantity
 0x25   SLOT_LIMIT       N R          Slot headroom exceeded
@@ -1091,8 +1092,9 @@ ORDER_MISMATCH
    token's entry is neither read nor changed.
 
 ORDER_STATE
-   The order is finished. For a cancel, also when two cancels are outstanding,
-   or one is and it has not expired. For a replace, also when a new order or
+   The order is finished. For a cancel, also when a cancel is outstanding
+   and cancel_expired is clear, when ``cancels`` is 3, or when it is 2 and
+   cancel_gate is clear. For a replace, also when a new order or
    replace request or a cancel is outstanding, expired or not.
 
 BELOW_FILLED
@@ -1151,7 +1153,7 @@ session's egress FIFO:
 * Replace: the new price and quantity are stored, a replace request is
   pending, one token is taken from each rate bucket, and the increases in held
   quantity and notional are added.
-* Cancel: a cancel request is pending.
+* Cancel: ``cancels`` rises by one and cancel_expired is cleared.
 
 A rejected message changes no state other than its port's sequence number,
 which the framer has already advanced. Its response is written by its lane
@@ -1185,9 +1187,10 @@ new_price          Price of a pending replace (*p'*)
 new_qty            Quantity of a pending replace (*q'*)
 request            Outstanding request: 0 none, 1 new order, 2 replace
 request_expired    The outstanding request missed its ack deadline
-cancels            Cancels outstanding, 0 to 2
-cancel_expired     The newest outstanding cancel missed its ack deadline
-cancel_gate        A gate cancel was written since cancels was last 0
+cancels            Cancels outstanding, 0 to 3
+cancel_expired     The cancel timer reported a missed deadline, and no cancel
+                   was sent after that
+cancel_gate        A gate cancel was written since ``cancels`` was last 0
 price_tracked      *p* is tracked for self-match prevention
 new_price_tracked  *p'* is tracked for self-match prevention
 generation         Generation of the handle
@@ -1199,16 +1202,21 @@ order is *live* from its admission until it is *finished*. A finished order
 can still have requests outstanding. An expired request is still outstanding:
 it waits for its answer like any other.
 
-A second cancel can be sent only over an expired one, by the strategy or by
-the walk, and never a third. So when ``cancels`` is 2 the older cancel has
-expired, and the deadline timer and ``cancel_expired`` belong to the newer.
-The gate cannot tell which cancel an answer is for. The first answer to two
-cancels lowers the count and leaves the timer and ``cancel_expired`` alone,
-and only the answer that brings the count to 0 stops the timer. If the
-exchange answers the newer cancel first, the timer runs on for the older one,
-and its missed deadline is reported again. ``cancel_gate`` keeps the walk
-from sending a gate cancel over its own expired one (see `Mass-cancel
-walk`_).
+A further cancel can be sent only when every outstanding one has expired,
+so each cancel but the newest has always expired, and the one deadline timer
+times the newest. At most 3 cancels are outstanding. The strategy can fill
+two places, and the third only when the walk has written a gate cancel, so
+the walk always has a place for one gate cancel. The walk writes no gate
+cancel while cancel_gate is set (see `Mass-cancel walk`_).
+
+The gate cannot tell which cancel an answer is for. An answer that leaves
+cancels above 0 changes neither the timer nor cancel_expired, and only the
+answer that brings the count to 0 stops the timer. An exchange that answers
+every cancel before the newest one's deadline therefore trips nothing,
+whichever it answers first. When it answers the newest first and an older
+one after the newest one's deadline, the timer reports that deadline and the
+account trips once more, although the older cancel's own deadline was
+reported already.
 
 Exposure arithmetic
 -------------------
@@ -1277,15 +1285,16 @@ Missed deadline report    request_expired or cancel_expired set, trip cause
 New order unwound         Exposure released, handle freed at once
 Replace unwound           Request cleared, old values kept. Finished if
                           ``f >= q``
-Cancel unwound            ``cancels`` down by 1. From 2, cancel_expired set.
-                          At 0, cancel_expired and cancel_gate cleared
+Cancel unwound            ``cancels`` down by 1. Above 0, cancel_expired
+                          set. At 0, cancel_expired and cancel_gate cleared
 Release command           Handle freed (see `Releasing a handle`_)
 ========================= ====================================================
 
 Only strategy cancels are unwound, because gate cancels are never killed on
-egress (see `Killed messages`_). A cancel unwound from 2 is always the newer,
-because the older one had expired and so had started. The older one is still
-outstanding and expired, which is why the unwind sets cancel_expired.
+egress (see `Killed messages`_). An unwound cancel is always the newest,
+because the older ones had expired and so had started. They are still
+outstanding and expired, which is why an unwind that leaves a cancel
+outstanding sets cancel_expired.
 
 Handles
 -------
@@ -1317,8 +1326,8 @@ is freed once per allocation. In particular:
 * a fill before the exchange's ack keeps the handle until the ack;
 * an unsolicited CANCELLED keeps the handle while a cancel is still pending,
   until the cancel's own answer;
-* an order with two cancels outstanding keeps the handle until both are
-  answered.
+* an order with several cancels outstanding keeps the handle until every
+  one is answered.
 
 Releasing a handle
 ------------------
@@ -1401,11 +1410,9 @@ REPLACE_REJECT  Request cleared, old values kept, state finished when
 
 Clearing a request, or lowering ``cancels`` to 0, also clears the expired bit
 and stops the deadline timer, and lowering ``cancels`` to 0 clears
-cancel_gate. An answer that lowers ``cancels`` from 2 to 1 changes neither
-the timer nor the two bits. After every effect the handle is freed if the
-rule in `Handles`_ allows it. An exchange that answers every cancel it was
-sent therefore trips nothing, whichever cancel it answers first, as long as
-each answer comes before its deadline.
+cancel_gate. An answer that leaves ``cancels`` above 0 changes neither the
+timer nor the two bits (see `Order entries`_). After every effect the handle
+is freed if the rule in `Handles`_ allows it.
 
 Anomalies
 ---------
@@ -1975,11 +1982,13 @@ Each read goes through the lane of its handle, and the walk offers one read at
 a time. A read of a handle at or above its own lane's
 counter finds the handle free, whatever its entry RAM holds, and writes
 nothing. For each live order that belongs to
-a walked scope, whose cancel_gate is clear, and whose ``cancels`` is 0, or 1
-with cancel_expired set, it writes a gate cancel into the order's session
-FIFO. The walk so sends a gate cancel over a lost strategy cancel, but never
-over its own gate cancel, and an order left with a lost gate cancel stays
-live at the exchange until you cancel it another way. A gate
+a walked scope, whose cancel_gate is clear, and whose ``cancels`` is 0 or
+whose cancel_expired is set, it writes a gate cancel into the order's session
+FIFO. The walk so sends a gate cancel over lost strategy cancels, but never
+over its own. A lost gate cancel keeps cancel_gate set until every cancel of
+the order is answered, so no later walk cancels that order again. To cancel
+it, set one of its scopes to cancel-only and send a cancel from the strategy,
+which the strategy's third place allows. A gate
 cancel takes its session credit ahead of any grant. When the session has no
 free credit, the walk leaves the order for its next pass and goes on, so one
 stalled session never holds up the others. Writing a gate cancel counts in the
@@ -2132,11 +2141,12 @@ When a message starts, the egress mux reports the handle and the kind of
 timer on its session's start queue of the wheel of the handle. The wheel
 links the handle's timer into the bucket of its due time (the start cycle
 plus ``ack_timeout``) through per-timer previous and next pointers and stores
-the due time. When a lane clears a request or a cancel, it unlinks that timer
-in its own wheel at once, so a wheel never holds an answered request and
-never delays a free. An answer that
-arrives while its start is still queued, or in the cycle the start enters
-its queue, withdraws the start.
+the due time. When a lane clears a request, or lowers an order's cancels to
+0, it unlinks that timer in its own wheel at once, so a wheel never holds an
+answered request and never delays a free. Such an answer that arrives while
+its start is still queued, or in the cycle the start enters its queue,
+withdraws the start. An answer that leaves cancels above 0 sends no unlink,
+because the timer then times the newest cancel.
 
 Timer state
 -----------
@@ -2457,7 +2467,8 @@ beat, or of beat 3 when that beat has no ``tlast``.
 
 The report is decided 6 cycles after its select, and that decision cycle is
 the cause cycle of its trip. The lane discards the report if an earlier
-operation has already cleared the request. It does so also when a new order
+operation has already cleared the request, or for a cancel has brought
+``cancels`` to 0. It does so also when a new order
 has taken the freed handle before the report's decision, and leaves that new
 order's request unexpired and its account untripped. Otherwise it sets the
 expired bit and raises DC_ACK_DEADLINE for the order's account. Records come
@@ -2836,9 +2847,11 @@ and changes nothing else: no handle joins or leaves the free list, no port
 count, notional, timer or ladder changes. The desk reconciles positions and
 held quantities from its own records, and can then free a repaired entry with
 the release command. An order repair at or above the lane's never-used
-counter, an order repair whose ``cancels`` is 3, or 0 with cancel_expired or
-cancel_gate set, a repair of the symbol table or the ladders, and a repair
-from the safety port end with the error bit set and change nothing. A repair is
+counter, a repair of the symbol table or the ladders, and a repair from the
+safety port end with the error bit set and change nothing. So does an order
+repair of an entry that no operation can leave: state 3, request 3,
+request_expired set with request 0, cancel_expired or cancel_gate set with
+``cancels`` 0, or ``cancels`` 3 with cancel_gate clear. A repair is
 otherwise selected and spaced as a slot table write or an order table command
 of its table.
 
@@ -3262,11 +3275,12 @@ Bits        Field              Meaning
 [214]       new_price_tracked
 [217:216]   state              0 free, 1 live, 2 finished
 [219:218]   request            0 none, 1 new order, 2 replace
+[220]       Reads 0
 [221]       request_expired
 [222]       cancel_expired
 [223]       cancel_gate
 [233:224]   generation
-[235:234]   cancels            Cancels outstanding, 0 to 2
+[235:234]   cancels            Cancels outstanding, 0 to 3
 =========== ================== ===============================================
 
 The layout of table 3 is given under `Reading the ladders`_.
@@ -3630,11 +3644,12 @@ a full queue                      cycle leaves in the same cycle
 ERROR_ADDR: a write and a read    The write's address is kept when
 SLVERR                            ``bvalid`` and ``rvalid`` rise in the same
                                   cycle, else the later response's
-Ack-deadline wheel: a start and   An answer that arrives while its start is
-the start's answer                queued withdraws the start, and one that
-                                  arrives as the start is linked unlinks it in
-                                  the next cycle. A report that finds its
-                                  request answered is discarded
+Ack-deadline wheel: a start and   An answer that clears the request or
+the start's answer                brings cancels to 0 withdraws a queued
+                                  start, and one that arrives as the start is
+                                  linked unlinks it in the next cycle. A
+                                  report that finds its request answered is
+                                  discarded
 Ack-deadline wheel: an unlink and The unlink wins. The walk removes the timer
 the bucket walk on one timer      without a report, and a report of it still
                                   waiting for a lane slot is withdrawn
