@@ -1188,8 +1188,8 @@ new_qty            Quantity of a pending replace (*q'*)
 request            Outstanding request: 0 none, 1 new order, 2 replace
 request_expired    The outstanding request missed its ack deadline
 cancels            Cancels outstanding, 0 to 3
-cancel_expired     The cancel timer reported a missed deadline, and no cancel
-                   was sent after that
+cancel_expired     Every outstanding cancel has missed its ack deadline (set
+                   and cleared as `Order lifecycle`_ gives)
 cancel_gate        A gate cancel was written since ``cancels`` was last 0
 price_tracked      *p* is tracked for self-match prevention
 new_price_tracked  *p'* is tracked for self-match prevention
@@ -1274,7 +1274,8 @@ and their checks`_, and its two tracked flags as `Tracked prices`_ gives.
 Operation                 Effect on the entry
 ========================= ====================================================
 New order admitted        Handle allocated, state live, request new order,
-                          fields from the message
+                          fields from the message, every other field but the
+                          generation 0
 Replace admitted          ``p'``, ``q'`` stored, request replace
 Cancel admitted           ``cancels`` up by 1, cancel_expired cleared
 Gate cancel written       ``cancels`` up by 1, cancel_expired cleared,
@@ -1286,7 +1287,8 @@ New order unwound         Exposure released, handle freed at once
 Replace unwound           Request cleared, old values kept. Finished if
                           ``f >= q``
 Cancel unwound            ``cancels`` down by 1. Above 0, cancel_expired
-                          set. At 0, cancel_expired and cancel_gate cleared
+                          set. At 0, cancel_expired and cancel_gate cleared.
+                          With ``cancels`` already 0, nothing
 Release command           Handle freed (see `Releasing a handle`_)
 ========================= ====================================================
 
@@ -1294,7 +1296,9 @@ Only strategy cancels are unwound, because gate cancels are never killed on
 egress (see `Killed messages`_). An unwound cancel is always the newest,
 because the older ones had expired and so had started. They are still
 outstanding and expired, which is why an unwind that leaves a cancel
-outstanding sets cancel_expired.
+outstanding sets cancel_expired. An unwind can find ``cancels`` at 0 only
+when the exchange answered a cancel that had not yet been sent, and it then
+changes nothing.
 
 Handles
 -------
@@ -1986,9 +1990,12 @@ a walked scope, whose cancel_gate is clear, and whose ``cancels`` is 0 or
 whose cancel_expired is set, it writes a gate cancel into the order's session
 FIFO. The walk so sends a gate cancel over lost strategy cancels, but never
 over its own. A lost gate cancel keeps cancel_gate set until every cancel of
-the order is answered, so no later walk cancels that order again. To cancel
-it, set one of its scopes to cancel-only and send a cancel from the strategy,
-which the strategy's third place allows. A gate
+the order is answered, so no later walk cancels that order again. While
+``cancels`` is below 3 you can cancel it from the strategy, with one of its
+scopes set to cancel-only. With 3 cancels outstanding and all expired, the
+gate can send no further cancel, so you must cancel the order at the exchange
+another way. Its handle is held until the answers come or the order is
+finished and released. A gate
 cancel takes its session credit ahead of any grant. When the session has no
 free credit, the walk leaves the order for its next pass and goes on, so one
 stalled session never holds up the others. Writing a gate cancel counts in the
@@ -2129,7 +2136,8 @@ Ack-deadline wheel
 Every new order, replace and cancel the gate sends, gate cancels included,
 expects an answer from the exchange. Timer wheels time each outstanding
 request from the cycle its message starts on egress. Each handle has two
-timers, one for its new order or replace request and one for its cancel.
+timers, one for its new order or replace request and one for its newest
+cancel.
 
 There is one wheel per lane, and wheel *L* holds the timers of lane *L*'s
 handles only. The two wheels are alike, run the same ticks and work apart
@@ -2142,8 +2150,8 @@ timer on its session's start queue of the wheel of the handle. The wheel
 links the handle's timer into the bucket of its due time (the start cycle
 plus ``ack_timeout``) through per-timer previous and next pointers and stores
 the due time. When a lane clears a request, or lowers an order's cancels to
-0, it unlinks that timer in its own wheel at once, so a wheel never holds an
-answered request and never delays a free. Such an answer that arrives while
+0, it unlinks that timer in its own wheel at once, so a wheel never holds a
+timer with nothing outstanding and never delays a free. Such an answer that arrives while
 its start is still queued, or in the cycle the start enters its queue,
 withdraws the start. An answer that leaves cancels above 0 sends no unlink,
 because the timer then times the newest cancel.
@@ -2851,7 +2859,8 @@ counter, a repair of the symbol table or the ladders, and a repair from the
 safety port end with the error bit set and change nothing. So does an order
 repair of an entry that no operation can leave: state 3, request 3,
 request_expired set with request 0, cancel_expired or cancel_gate set with
-``cancels`` 0, or ``cancels`` 3 with cancel_gate clear. A repair is
+``cancels`` 0, ``cancels`` 3 with cancel_gate clear, or state free with any
+field but the generation not 0. A repair is
 otherwise selected and spaced as a slot table write or an order table command
 of its table.
 
@@ -3648,8 +3657,8 @@ Ack-deadline wheel: a start and   An answer that clears the request or
 the start's answer                brings cancels to 0 withdraws a queued
                                   start, and one that arrives as the start is
                                   linked unlinks it in the next cycle. A
-                                  report that finds its request answered is
-                                  discarded
+                                  report that finds its request cleared, or
+                                  its order's cancels at 0, is discarded
 Ack-deadline wheel: an unlink and The unlink wins. The walk removes the timer
 the bucket walk on one timer      without a report, and a report of it still
                                   waiting for a lane slot is withdrawn
@@ -3659,8 +3668,9 @@ the offer of its timer's report   cycle, and a report selected then is
                                   withdrawn from the next cycle
 Ack-deadline wheel: a start of a  The start removes the timer and is issued
 timer still linked                again to link it with its new due time. An
-                                  answer that arrives from its first issue
-                                  until its second withdraws it
+                                  answer that clears the request or brings
+                                  cancels to 0 from its first issue until its
+                                  second withdraws it
 Ack-deadline wheel: a link        The link does not write the lap and lowers
 into the loaded bucket in the     the walk's running lap, and the end writes
 cycle of the walk's end           the running lap with the link's included
