@@ -1188,8 +1188,8 @@ new_qty            Quantity of a pending replace (*q'*)
 request            Outstanding request: 0 none, 1 new order, 2 replace
 request_expired    The outstanding request missed its ack deadline
 cancels            Cancels outstanding, 0 to 3
-cancel_expired     Every outstanding cancel has missed its ack deadline (set
-                   and cleared as `Order lifecycle`_ gives)
+cancel_expired     The newest cancel missed its ack deadline, set and cleared
+                   as `Order lifecycle`_ gives
 cancel_gate        A gate cancel was written since ``cancels`` was last 0
 price_tracked      *p* is tracked for self-match prevention
 new_price_tracked  *p'* is tracked for self-match prevention
