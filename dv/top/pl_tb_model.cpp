@@ -38,6 +38,9 @@ constexpr uint64_t kStopGrace = 7;
 constexpr uint64_t kUnwindPassLatency = 8;
 constexpr uint64_t kUnwindOffer = 3;
 constexpr uint64_t kUnwindWait = 16;
+// A cancel's KILLED reject stamped this long after its last beat is taken to come from egress, after a lane pass.
+// Both kinds of KILLED reject are out 4 cycles after their stamp, so only the delay tells them apart.
+constexpr uint64_t kQueuedKill = 256;
 constexpr uint64_t kLaneDecision = 6;
 
 // A free-list word's RAM address is the block's own, so a MEMORY_ERROR record of the free list is matched without
@@ -98,6 +101,8 @@ void Model::reset(uint64_t cycle) {
   // Messages cut by the reset are never decided
   hidden_passes.clear();
   unwind_ghosts.clear();
+  egress_killed_cancels.clear();
+  hidden_cancels.clear();
 
   // Timers die with the reset, so nothing waits for their reports
   timers.clear();
@@ -549,6 +554,7 @@ Model::PairSnapshot Model::pair_save(const std::vector<Event>& group, uint64_t c
   snap.smp = smp;
   snap.hidden_passes = hidden_passes;
   snap.unwind_ghosts = unwind_ghosts;
+  snap.hidden_cancels = hidden_cancels;
   snap.smp_doubts = smp_doubts;
   snap.smp_killed = smp_killed;
   uint64_t counters[12] = {decisions,         mismatches,        dropcopy_applied,   handles_freed,
@@ -628,6 +634,7 @@ void Model::pair_restore(const PairSnapshot& snap) {
   smp = snap.smp;
   hidden_passes = snap.hidden_passes;
   unwind_ghosts = snap.unwind_ghosts;
+  hidden_cancels = snap.hidden_cancels;
   smp_doubts = snap.smp_doubts;
   smp_killed = snap.smp_killed;
   uint64_t* counters[12] = {&decisions,         &mismatches,        &dropcopy_applied,   &handles_freed,
@@ -933,6 +940,7 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
   }
   if (r.kind == RSP_REJECT && r.reason == RSN_KILLED && (s.intent.type == MSG_NEW || s.intent.type == MSG_REPLACE))
     smp_killed.push_back(s.id);
+  if (killed && s.intent.type == MSG_CANCEL && decision > s.last_cycle + kQueuedKill) egress_killed_cancels.push_back(s.id);
   Event e;
   e.id = s.id;
   push_event(decision, EV_DECISION, e);
@@ -2123,6 +2131,19 @@ void Model::decide(Sent& s, uint64_t cycle) {
     if (s.rsp.token != want)
       report.fail(cycle, "response %d: reject of %s seq %u carries token 0x%llx, expected 0x%llx", s.port,
                   type_name(m.type), m.seq, (unsigned long long)s.rsp.token, (unsigned long long)want);
+
+    // Unwind a killed cancel that the model counted from its lane pass
+    auto hidden = std::find(hidden_cancels.begin(), hidden_cancels.end(), s.id);
+    if (hidden != hidden_cancels.end()) {
+      hidden_cancels.erase(hidden);
+      Order& o = orders[token_handle(m.token)];
+      if (o.allocated && o.state != ORDER_FREE && o.token == m.token) {
+        report.debug("[%8llu] model: unwind of the cancel of handle %u from %d cancels", (unsigned long long)cycle,
+                     token_handle(m.token), o.cancels);
+        o.unwind_cancel();
+        free_if_done(o, token_handle(m.token), cycle);
+      }
+    }
     return;
   }
 
@@ -2215,8 +2236,8 @@ void Model::decide(Sent& s, uint64_t cycle) {
                   (unsigned long long)s.rsp.token, (unsigned long long)m.token);
     Order& o = orders[token_handle(m.token)];
     if (m.type == MSG_CANCEL) {
-      if (o.cancels == 2)
-        report.fail(cycle, "cancel of handle %u admitted with two cancels outstanding (Order checks)",
+      if (o.cancels == 3)
+        report.fail(cycle, "cancel of handle %u admitted with three cancels outstanding (Order checks)",
                     token_handle(m.token));
       else
         o.cancels++;
@@ -2699,6 +2720,7 @@ void Model::check_report_slot(const Timer& t, uint64_t cycle) {
 // A drop-copy record that clears an unexpired request or cancel unlinks its timer two cycles after its decision
 void Model::dropcopy_unlinks(const std::vector<uint64_t>& beats, uint64_t cycle) {
   uint32_t handle = token_handle(beats.size() > 1 ? beats[1] : 0);
+  if (beats.size() > 1) count_hidden_cancels(beats[1] & kTokenMask, cycle);
   const Order& o = orders[handle];
   auto open = [&](bool cancel) {
     if (!o.allocated || o.state == ORDER_FREE) return false;
@@ -2712,6 +2734,34 @@ void Model::dropcopy_unlinks(const std::vector<uint64_t>& beats, uint64_t cycle)
     wheel_of(handle).unlink(cycle + 2, handle, false);
   if (cancel_before && (!open(true) || o.cancel_start != cancel_start))
     wheel_of(handle).unlink(cycle + 2, handle, true);
+}
+
+// The model decides a cancel killed on egress at its KILLED stamp, as if it had never passed its lane. That holds
+// unless a drop-copy record of its order comes between the pass and the kill, so such a record first counts the
+// cancel from its earliest pass, and the KILLED decision then unwinds it. The cancel never started, so it has no
+// timer of its own.
+void Model::count_hidden_cancels(uint64_t token, uint64_t cycle) {
+  while (!egress_killed_cancels.empty() && sent[egress_killed_cancels.front()].decision_cycle + 1024 < cycle)
+    egress_killed_cancels.erase(egress_killed_cancels.begin());
+  Order& o = orders[token_handle(token)];
+  if (!o.allocated || o.state == ORDER_FREE || o.token != token) return;
+  for (int id : egress_killed_cancels) {
+    const Sent& s = sent[id];
+    if (s.intent.token != token || s.decision_cycle <= cycle || s.last_cycle + kUnwindPassLatency > cycle) continue;
+    if (std::find(hidden_cancels.begin(), hidden_cancels.end(), id) != hidden_cancels.end()) continue;
+    if (o.cancel_blocked()) {
+      report.fail(cycle, "port %d cancel seq %u of handle %u was killed on egress, so it passed its lane, but the "
+                  "model's entry refuses it (Order checks)", s.port, s.intent.seq, token_handle(token));
+      continue;
+    }
+    report.debug("[%8llu] model: cancel seq %u of handle %u passed its lane before this record and is killed on "
+                 "egress in cycle %llu", (unsigned long long)cycle, s.intent.seq, token_handle(token),
+                 (unsigned long long)s.decision_cycle);
+    hidden_cancels.push_back(id);
+    o.cancels++;
+    o.cancel_expired = false;
+    o.cancel_start = 0;
+  }
 }
 
 // A due timer whose window has closed without a report

@@ -117,16 +117,25 @@ struct Order {
   // The newest cancel is outstanding and has not expired
   bool cancel_running() const { return cancels && !cancel_expired; }
 
-  // A cancel is refused ORDER_STATE
-  bool cancel_blocked() const { return cancels == 2 || cancel_running(); }
+  // A strategy cancel is refused ORDER_STATE. Without a gate cancel the strategy fills two places only, so that
+  // the walk keeps the third
+  bool cancel_blocked() const { return cancel_running() || cancels == 3 || (cancels == 2 && !cancel_gate); }
 
   // The walk writes a gate cancel for this order when it is live in a walked scope
-  bool walk_cancels() const { return !cancel_gate && (cancels == 0 || (cancels == 1 && cancel_expired)); }
+  bool walk_cancels() const { return !cancel_gate && (cancels == 0 || cancel_expired); }
 
-  // One cancel answered or unwound. The last one clears the expired bit and the gate mark
+  // One cancel answered. Above 0 the timer and both bits stay, and the last one clears them
   void lower_cancels() {
     if (cancels) cancels--;
     if (!cancels) cancel_expired = cancel_gate = false;
+  }
+
+  // The newest cancel unwound. The older ones left have all expired, and with none outstanding nothing changes
+  void unwind_cancel() {
+    if (!cancels) return;
+    cancels--;
+    cancel_expired = cancels != 0;
+    if (!cancels) cancel_gate = false;
   }
 };
 
@@ -496,6 +505,12 @@ class Model {
     uint64_t to = 0;
   };
   std::vector<UnwindGhost> unwind_ghosts;
+
+  // Cancels killed on egress, whose lane pass the model does not see, and those of them it counted at an answer
+  // that came between the pass and the kill
+  std::vector<int> egress_killed_cancels;
+  std::vector<int> hidden_cancels;
+  void count_hidden_cancels(uint64_t token, uint64_t cycle);
   void add_unwind_ghost(const Sent& s, uint64_t stamp);
   bool unwind_ghost_explains(const Sent& s, uint64_t cycle, int observed);
   void resolve_hidden_pass(const Sent& s, uint64_t cycle);
@@ -768,6 +783,7 @@ class Model {
     SmpCounts smp;
     std::vector<HiddenPass> hidden_passes;
     std::vector<UnwindGhost> unwind_ghosts;
+    std::vector<int> hidden_cancels;
     std::vector<SmpDoubt> smp_doubts;
     std::vector<int> smp_killed;
     uint64_t counters[12] = {};

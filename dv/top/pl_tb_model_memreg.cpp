@@ -220,6 +220,29 @@ void Model::on_table_repair(int port, int table, uint32_t index, const uint32_t 
   push_event(cycle, EV_TABLE, e);
 }
 
+namespace {
+
+// Encodings of an order entry that some sequence of operations can leave
+bool order_entry_reachable(const uint32_t* data) {
+  uint32_t state = bits_of(data, 216, 2), request = bits_of(data, 218, 2), cancels = bits_of(data, 234, 2);
+  bool request_expired = bits_of(data, 221, 1), cancel_expired = bits_of(data, 222, 1);
+  bool cancel_gate = bits_of(data, 223, 1);
+  if (state == 3 || request == 3 || (request_expired && request == 0)) return false;
+  if (cancels == 0 && (cancel_expired || cancel_gate)) return false;
+  if (cancels == 3 && !cancel_gate) return false;
+  if (state != ORDER_FREE) return true;
+
+  // A free entry holds its generation and nothing else
+  static const int fields[][2] = {{0, 173},  {176, 12}, {192, 5}, {200, 4}, {208, 2},
+                                  {212, 3},  {218, 2},  {221, 3}, {234, 2}};
+  for (const auto& f : fields)
+    for (int b = f[0]; b < f[0] + f[1]; b++)
+      if (bits_of(data, b, 1)) return false;
+  return true;
+}
+
+}  // namespace
+
 void Model::apply_repair(int table, uint32_t index, const uint32_t* data, int flags, uint64_t cycle,
                          uint64_t decided) {
   bool error = flags & 1;
@@ -227,11 +250,8 @@ void Model::apply_repair(int table, uint32_t index, const uint32_t* data, int fl
   uint32_t local = lane_index(index);
   bool want_error = table == TABLE_ORDER && local >= fresh[lane];
 
-  // Refuse a cancel count of 3, and a count of 0 with either cancel bit set
-  if (table == TABLE_ORDER) {
-    uint32_t cancels = bits_of(data, 234, 2);
-    want_error |= cancels == 3 || (cancels == 0 && (bits_of(data, 222, 1) || bits_of(data, 223, 1)));
-  }
+  // Refuse an entry that no operation can leave
+  if (table == TABLE_ORDER) want_error |= !order_entry_reachable(data);
   if (error != want_error)
     report.fail(cycle, "repair write of table %d entry %u ended with error %d, model expects %d (Repair)", table, index,
                 error, want_error);
