@@ -238,6 +238,102 @@ void reset_and_arm(Env& env, int scope) {
   expect_scope(env, scope, SCOPE_ARMED, "after ARM");
 }
 
+// Places and acknowledges a second order of the case's session on another slot and account
+Case other_order(Env& env, const Case& c, int slot, const char* what) {
+  Case other = c;
+  other.slot = slot;
+  other.scope = scope_of_account(slot_account(slot));
+  other.order = new_order(slot, 0, 30, c.session);
+  env.write(DESK, reg::ACK_TIMEOUT, 0);
+  const Sent& placed = transact(env, other.port, other.order);
+  expect_reason(env, placed, RSN_NONE, what);
+  env.wait_quiet(4000);
+  other.token = placed.rsp.token;
+  send(env, DC_ACK, other, 0);
+  env.wait_quiet(4000);
+  env.write(DESK, reg::ACK_TIMEOUT, c.timeout);
+  env.model->settle(env.cycle);
+  other.held = env.model->held_by_port(other.port);
+  return other;
+}
+
+void set_kill_action(Env& env, int scope, bool walk) {
+  uint32_t addr = reg::KILL_ACTION + (scope >= 32 ? 4 : 0);
+  uint32_t value = env.read(DESK, addr);
+  uint32_t bit = 1u << (scope % 32);
+  env.write(DESK, addr, walk ? value | bit : value & ~bit);
+}
+
+// A strategy cancel that must be refused ORDER_STATE
+void refused_cancel(Env& env, const Case& c, const char* what) {
+  const Sent& s = transact(env, c.port, cancel_of(c.token, c.session));
+  expect_reason(env, s, RSN_ORDER_STATE, what);
+}
+
+// Waits out a gate cancel's deadline while its account is already tripped, and checks its report in the ring
+void gate_expires(Env& env, const Case& c, int reports, const char* what) {
+  std::vector<uint64_t> gates = gate_starts(env, c, c.token);
+  uint64_t due = gates.empty() ? env.cycle : gates.back() + c.timeout;
+  if (env.cycle < due + 200) env.run(due + 200 - env.cycle);
+  wait_walk(env, 20000);
+  expect_ring(env, c, reports, what);
+}
+
+// Order entry encodings that no operation leaves, each refused by a repair. Word 6 holds bits [223:192], and word
+// 7 the generation and cancels. A bare word keeps only the generation of the entry
+struct BadEntry {
+  uint32_t set6;
+  uint32_t clear6;
+  int cancels;
+  bool bare;
+  const char* what;
+};
+
+const BadEntry kBadEntries[] = {
+    {3u << 24, 0, -1, false, "state 3"},
+    {3u << 26, 0, -1, false, "request 3"},
+    {1u << 29, 3u << 26, -1, false, "request_expired with request 0"},
+    {1u << 30, 3u << 30, 0, false, "cancel_expired with cancels 0"},
+    {1u << 31, 3u << 30, 0, false, "cancel_gate with cancels 0"},
+    {0, 1u << 31, 3, false, "cancels 3 with cancel_gate clear"},
+    {0, 3u << 24, -1, false, "state free with the order's fields"},
+    {0, 0, 1, true, "state free with cancels 1"},
+};
+
+// The entry of the model as a repair word
+void repair_word(Env& env, uint32_t h, uint32_t word[8]) {
+  env.model->settle(env.cycle);
+  Order o = env.model->order_entry(h);
+  word[0] = o.price;
+  word[1] = o.qty;
+  word[2] = o.filled;
+  word[3] = o.new_price;
+  word[4] = o.new_qty;
+  word[5] = uint32_t(o.slot) | uint32_t(o.symbol) << 16;
+  word[6] = uint32_t(o.account) | uint32_t(o.port) << 8 | uint32_t(o.session) << 16 | uint32_t(o.side) << 20 |
+            uint32_t(o.price_tracked) << 21 | uint32_t(o.new_price_tracked) << 22 | uint32_t(o.state) << 24 |
+            uint32_t(o.request) << 26 | uint32_t(o.request_expired) << 29 | uint32_t(o.cancel_expired) << 30 |
+            uint32_t(o.cancel_gate) << 31;
+  word[7] = o.generation | uint32_t(o.cancels) << 10;
+}
+
+// Sends every refused repair of the entry and checks the error bit of each
+void refused_repairs(Env& env, uint32_t h) {
+  uint32_t word[8];
+  repair_word(env, h, word);
+  for (const BadEntry& b : kBadEntries) {
+    uint32_t repair[8];
+    std::copy(word, word + 8, repair);
+    if (b.bare) std::fill(repair, repair + 7, 0u), repair[7] &= 0x3FF;
+    repair[6] = (repair[6] & ~b.clear6) | b.set6;
+    if (b.cancels >= 0) repair[7] = (repair[7] & ~(3u << 10)) | uint32_t(b.cancels) << 10;
+    uint32_t cmd = repair_write(env, DESK, TABLE_ORDER, h, repair);
+    report.info("[%8llu] repair of handle %u with %s: TABLE_CMD 0x%03x", (unsigned long long)env.cycle, h, b.what,
+                cmd);
+    if (!(cmd & reg::CMD_ERROR)) report.fail(env.cycle, "repair with %s ended without its error bit (Repair)", b.what);
+  }
+}
+
 // A strategy cancel lost, the walk's gate cancel over it, and both answered 40 cycles apart
 
 void scenario_cancel_over_walk(Env& env) {
@@ -336,7 +432,8 @@ void scenario_cancel_two_rejects(Env& env) {
   finish(env);
 }
 
-// A third cancel is refused while two are outstanding, the newer running or expired
+// Without a gate cancel a third cancel is refused while two are outstanding, the newer running or expired. Over
+// an expired gate cancel and an expired strategy cancel a third is admitted, and a fourth refused
 
 void scenario_cancel_third(Env& env) {
   Case c;
@@ -366,6 +463,44 @@ void scenario_cancel_third(Env& env) {
   expect_held(env, c, c.held - 1, "after both answers");
   expect_ring(env, c, 2, "after both answers");
   arm(env, c.scope);
+
+  report.info("order K of account %d: a gate cancel first, then the strategy fills the third place",
+              slot_account(10));
+  Case k = other_order(env, c, 10, "order K");
+  set_kill_action(env, k.scope, true);
+  env.write(DESK, reg::TRIP, uint32_t(k.scope));
+  env.run_until([&] { return !gate_starts(env, k, k.token).empty(); }, 20000, "gate cancel of K");
+  wait_walk(env, 20000);
+  set_kill_action(env, k.scope, false);
+  expect_entry(env, k, ORDER_LIVE, 1, 0, 1, "K after the walk");
+  gate_expires(env, k, 1, "K after the gate cancel's deadline");
+  expect_entry(env, k, ORDER_LIVE, 1, 1, 1, "K after the gate cancel's deadline");
+  two_key_reset(env, k.scope);
+  expect_scope(env, k.scope, SCOPE_CANCEL_ONLY, "K's account after the two-key reset");
+  lost_cancel(env, k, "strategy cancel of K over the expired gate cancel");
+  refused_cancel(env, k, "third cancel of K, the second running");
+  expect_entry(env, k, ORDER_LIVE, 2, 0, 1, "K after the second cancel");
+  wait_trip(env, k.scope, k.timeout + 2000, "missed deadline of K's strategy cancel");
+  expect_entry(env, k, ORDER_LIVE, 2, 1, 1, "K after the second missed deadline");
+  two_key_reset(env, k.scope);
+  lost_cancel(env, k, "third cancel of K, both expired and one a gate cancel");
+  expect_entry(env, k, ORDER_LIVE, 3, 0, 1, "K after the third cancel");
+  refused_cancel(env, k, "fourth cancel of K");
+  wait_trip(env, k.scope, k.timeout + 2000, "missed deadline of K's third cancel");
+  two_key_reset(env, k.scope);
+  refused_cancel(env, k, "fourth cancel of K, all three expired");
+  expect_entry(env, k, ORDER_LIVE, 3, 1, 1, "K after the refused fourth cancel");
+  expect_gates(env, k, k.token, 1, "K after the third missed deadline");
+
+  answer(env, DC_CANCEL_REJECT, k);
+  answer(env, DC_CANCELLED, k);
+  expect_entry(env, k, ORDER_FINISHED, 1, 1, 1, "K after two answers");
+  expect_held(env, k, k.held, "K after two answers");
+  answer(env, DC_CANCEL_REJECT, k);
+  expect_entry(env, k, ORDER_FREE, 0, 0, 0, "K after three answers");
+  expect_held(env, k, k.held - 1, "K after three answers");
+  expect_ring(env, k, 3, "K after three answers");
+  arm(env, k.scope);
   expect_reuse(env, c);
   finish(env);
 }
@@ -449,31 +584,9 @@ void scenario_cancel_release(Env& env) {
   wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the second cancel");
   expect_entry(env, c, ORDER_FINISHED, 2, 1, 0, "after the second missed deadline");
 
-  // Refuse repairs with the count out of range or a cancel bit set at a count of 0
-  report.info("repairs with a bad cancel count are refused");
-  env.model->settle(env.cycle);
-  Order o = env.model->order_entry(h);
-  uint32_t word[8] = {o.price, o.qty, o.filled, o.new_price, o.new_qty,
-                      uint32_t(o.slot) | uint32_t(o.symbol) << 16,
-                      uint32_t(o.account) | uint32_t(o.port) << 8 | uint32_t(o.session) << 16 |
-                          uint32_t(o.side) << 20 | uint32_t(o.state) << 24,
-                      o.generation};
-  struct Bad {
-    uint32_t word6;
-    uint32_t word7;
-    const char* what;
-  } bad[] = {{0, 3u << 10, "cancels 3"},
-             {1u << (kCancelExpiredBit - 192), 0, "cancels 0 with cancel_expired"},
-             {1u << (kCancelGateBit - 192), 0, "cancels 0 with cancel_gate"}};
-  for (const Bad& b : bad) {
-    uint32_t repair[8];
-    std::copy(word, word + 8, repair);
-    repair[6] |= b.word6;
-    repair[7] |= b.word7;
-    uint32_t cmd = repair_write(env, DESK, TABLE_ORDER, h, repair);
-    report.info("[%8llu] repair with %s: TABLE_CMD 0x%03x", (unsigned long long)env.cycle, b.what, cmd);
-    if (!(cmd & reg::CMD_ERROR)) report.fail(env.cycle, "repair with %s ended without its error bit (Repair)", b.what);
-  }
+  // Refuse every repair of an encoding that no operation leaves
+  report.info("repairs of unreachable encodings are refused");
+  refused_repairs(env, h);
   expect_entry(env, c, ORDER_FINISHED, 2, 1, 0, "after the refused repairs");
 
   report.info("the release frees the handle with both cancels expired");
@@ -576,6 +689,258 @@ void scenario_cancel_answer_order(Env& env) {
   finish(env);
 }
 
+// Two strategy cancels lost, then a cancel-on-kill trip: the walk still has the third place
+
+void scenario_cancel_lost_twice(Env& env) {
+  Case c;
+  if (!begin(env, c, {})) return;
+
+  lost_cancel(env, c, "first cancel");
+  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the first cancel");
+  two_key_reset(env, c.scope);
+  lost_cancel(env, c, "second cancel");
+  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the second cancel");
+  expect_entry(env, c, ORDER_LIVE, 2, 1, 0, "after two lost cancels");
+  two_key_reset(env, c.scope);
+  refused_cancel(env, c, "third strategy cancel, no gate cancel written");
+
+  report.info("desk sets cancel-on-kill and trips account %d", c.order.account);
+  set_kill_action(env, c.scope, true);
+  env.write(DESK, reg::TRIP, uint32_t(c.scope));
+  env.run_until([&] { return !gate_starts(env, c, c.token).empty(); }, 20000, "gate cancel of the walk");
+  wait_walk(env, 20000);
+  expect_gates(env, c, c.token, 1, "walk over two lost strategy cancels");
+  expect_entry(env, c, ORDER_LIVE, 3, 0, 1, "after the gate cancel");
+  gate_expires(env, c, 3, "after the gate cancel's deadline");
+  expect_entry(env, c, ORDER_LIVE, 3, 1, 1, "after the gate cancel's deadline");
+  set_kill_action(env, c.scope, false);
+  two_key_reset(env, c.scope);
+  refused_cancel(env, c, "fourth cancel, three expired");
+
+  report.info("exchange answers all three cancels");
+  answer(env, DC_CANCELLED, c);
+  expect_entry(env, c, ORDER_FINISHED, 2, 1, 1, "after CANCELLED");
+  answer(env, DC_CANCEL_REJECT, c);
+  expect_entry(env, c, ORDER_FINISHED, 1, 1, 1, "after the first CANCEL_REJECT");
+  answer(env, DC_CANCEL_REJECT, c);
+  expect_entry(env, c, ORDER_FREE, 0, 0, 0, "after the second CANCEL_REJECT");
+  expect_held(env, c, c.held - 1, "after three answers");
+  expect_ring(env, c, 3, "after three answers");
+  arm(env, c.scope);
+  expect_reuse(env, c);
+  finish(env);
+}
+
+// A strategy cancel and the walk's gate cancel both lost. The strategy may send the third cancel, and no later
+// walk repeats the gate cancel
+
+void scenario_cancel_gate_lost(Env& env) {
+  Case c;
+  if (!begin(env, c, {scope_of_account(slot_account(9))})) return;
+
+  lost_cancel(env, c, "strategy cancel");
+  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the strategy cancel");
+  env.run_until([&] { return !gate_starts(env, c, c.token).empty(); }, 20000, "gate cancel of the walk");
+  wait_walk(env, 20000);
+  expect_entry(env, c, ORDER_LIVE, 2, 0, 1, "after the gate cancel");
+  gate_expires(env, c, 2, "after the gate cancel's deadline");
+  expect_entry(env, c, ORDER_LIVE, 2, 1, 1, "after the gate cancel's deadline");
+
+  report.info("account reset to cancel-only, and the strategy cancels again");
+  two_key_reset(env, c.scope);
+  expect_scope(env, c.scope, SCOPE_CANCEL_ONLY, "after the two-key reset");
+  lost_cancel(env, c, "third cancel, over an expired gate cancel");
+  expect_entry(env, c, ORDER_LIVE, 3, 0, 1, "after the third cancel");
+  refused_cancel(env, c, "fourth cancel, the third running");
+
+  // The third cancel's report trips the account again, and its walk leaves the order
+  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the third cancel");
+  wait_walk(env, 20000);
+  expect_gates(env, c, c.token, 1, "after the second walk");
+  expect_entry(env, c, ORDER_LIVE, 3, 1, 1, "after the third cancel's deadline");
+  two_key_reset(env, c.scope);
+  refused_cancel(env, c, "fourth cancel, all three expired");
+
+  answer(env, DC_CANCEL_REJECT, c);
+  answer(env, DC_CANCEL_REJECT, c);
+  expect_entry(env, c, ORDER_LIVE, 1, 1, 1, "after two CANCEL_REJECTs");
+  answer(env, DC_CANCELLED, c);
+  expect_entry(env, c, ORDER_FREE, 0, 0, 0, "after CANCELLED");
+  expect_held(env, c, c.held - 1, "after three answers");
+  expect_ring(env, c, 3, "after three answers");
+  arm(env, c.scope);
+  expect_reuse(env, c);
+  finish(env);
+}
+
+// A queued cancel answered before it is sent, then killed on egress: its unwind finds no cancel and changes
+// nothing
+
+void scenario_cancel_unwind_zero(Env& env) {
+  Case c;
+  if (!begin(env, c, {})) return;
+
+  // Hold the session behind an order of account 10, which starts and so keeps the cancel queued. The model runs
+  // late, so that it sees the cancel's KILLED reject before the answer that came ahead of it
+  report.info("session %d held, cancel queued behind an order of account 10", c.session);
+  uint64_t model_lag = env.model->lag;
+  env.model->lag = ~0ULL >> 2;
+  env.sessions[c.session].egress.hold = true;
+  Case blocker = c;
+  blocker.port = c.port + 1;
+  blocker.order = new_order(10, 0, 20, c.session);
+  int first = env.send(blocker.port, blocker.order);
+  env.run_until([&] { return env.model->sent[first].responded; }, 4000, "ack of the order ahead");
+  expect_reason(env, env.model->sent[first], RSN_NONE, "order ahead of the cancel");
+  blocker.token = env.model->sent[first].rsp.token;
+  send(env, DC_ACK, blocker, 0);
+  int cancel = env.send(c.port, cancel_of(c.token, c.session));
+  env.run(200);
+
+  report.info("[%8llu] exchange rejects the queued cancel before it is sent", (unsigned long long)env.cycle);
+  send(env, DC_CANCEL_REJECT, c, 0);
+  env.run(400);
+  report.info("[%8llu] desk trips account %d, which kills the queued cancel", (unsigned long long)env.cycle,
+              c.order.account);
+  env.write(DESK, reg::TRIP, uint32_t(c.scope));
+  env.run_until([&] { return env.model->sent[cancel].responded; }, 4000, "KILLED reject of the cancel");
+  expect_reason(env, env.model->sent[cancel], RSN_KILLED, "cancel killed on egress");
+  env.run(2000);
+  env.sessions[c.session].egress.hold = false;
+  env.wait_quiet(40000);
+  env.model->lag = model_lag;
+  if (env.model->sent[cancel].egressed) report.fail(env.cycle, "the killed cancel was sent");
+  expect_entry(env, c, ORDER_LIVE, 0, 0, 0, "after the unwind");
+  expect_held(env, c, c.held, "after the unwind");
+  expect_ring(env, c, 0, "after the unwind");
+
+  report.info("the order is cancelled again and freed once");
+  two_key_reset(env, c.scope);
+  lost_cancel(env, c, "cancel after the reset");
+  expect_entry(env, c, ORDER_LIVE, 1, 0, 0, "after the new cancel");
+  answer(env, DC_CANCELLED, c);
+  expect_entry(env, c, ORDER_FREE, 0, 0, 0, "after CANCELLED");
+  expect_held(env, c, c.held - 1, "after CANCELLED");
+  expect_ring(env, c, 0, "after CANCELLED");
+  arm(env, c.scope);
+  expect_reuse(env, c);
+  finish(env);
+}
+
+// Each unreachable encoding is refused by a repair and leaves the entry as it was
+
+void scenario_cancel_repair_refused(Env& env) {
+  Case c;
+  if (!begin(env, c, {})) return;
+  uint32_t h = token_handle(c.token);
+
+  lost_cancel(env, c, "first cancel");
+  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the first cancel");
+  two_key_reset(env, c.scope);
+  lost_cancel(env, c, "second cancel");
+  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the second cancel");
+  expect_entry(env, c, ORDER_LIVE, 2, 1, 0, "before the repairs");
+
+  report.info("repairs of unreachable encodings are refused");
+  uint32_t before[8], after[8];
+  bool read_before = env.table_read(DESK, TABLE_ORDER, h, before);
+  refused_repairs(env, h);
+  expect_entry(env, c, ORDER_LIVE, 2, 1, 0, "after the refused repairs");
+  bool read_after = env.table_read(DESK, TABLE_ORDER, h, after);
+  if (!read_before || !read_after || !std::equal(before, before + 8, after))
+    report.fail(env.cycle, "entry of handle %u changed under refused repairs (Repair)", h);
+
+  // A repair of the entry as it is, and one of three cancels with the gate mark, are taken
+  report.info("repairs of reachable encodings are taken");
+  uint32_t word[8];
+  repair_word(env, h, word);
+  uint32_t cmd = repair_write(env, DESK, TABLE_ORDER, h, word);
+  if (cmd & reg::CMD_ERROR) report.fail(env.cycle, "repair of the entry as it is ended with the error bit (Repair)");
+  word[6] |= 1u << 31;
+  word[7] = (word[7] & 0x3FF) | 3u << 10;
+  cmd = repair_write(env, DESK, TABLE_ORDER, h, word);
+  if (cmd & reg::CMD_ERROR)
+    report.fail(env.cycle, "repair with cancels 3 and cancel_gate set ended with the error bit (Repair)");
+  expect_entry(env, c, ORDER_LIVE, 3, 1, 1, "after the repair to three cancels");
+
+  answer(env, DC_CANCEL_REJECT, c);
+  answer(env, DC_CANCEL_REJECT, c);
+  answer(env, DC_CANCELLED, c);
+  expect_entry(env, c, ORDER_FREE, 0, 0, 0, "after three answers");
+  expect_held(env, c, c.held - 1, "after three answers");
+  expect_ring(env, c, 2, "after three answers");
+  two_key_reset(env, c.scope);
+  arm(env, c.scope);
+  expect_reuse(env, c);
+  finish(env);
+}
+
+// The release command frees an entry that still holds cancels, and the next new order on the handle reads every
+// cancel field 0
+
+void scenario_cancel_new_order_clear(Env& env) {
+  Case c;
+  if (!begin(env, c, {scope_of_account(slot_account(9))})) return;
+  uint32_t h = token_handle(c.token);
+
+  lost_cancel(env, c, "strategy cancel");
+  wait_trip(env, c.scope, c.timeout + 2000, "missed deadline of the strategy cancel");
+  env.run_until([&] { return !gate_starts(env, c, c.token).empty(); }, 20000, "gate cancel of the walk");
+  wait_walk(env, 20000);
+  gate_expires(env, c, 2, "after the gate cancel's deadline");
+  answer(env, DC_FILL, c, 0);
+  expect_entry(env, c, ORDER_FINISHED, 2, 1, 1, "after the fill of the whole quantity");
+
+  uint32_t data[8] = {};
+  data[7] = token_generation(c.token);
+  bool ok = env.table_write(DESK, TABLE_ORDER, h, data);
+  report.info("[%8llu] release with both cancels expired: %s", (unsigned long long)env.cycle, ok ? "done" : "error");
+  if (!ok) report.fail(env.cycle, "release of handle %u refused with both cancels expired (Releasing a handle)", h);
+  env.run(16);
+  expect_entry(env, c, ORDER_FREE, 0, 0, 0, "after the release");
+  expect_held(env, c, c.held - 1, "after the release");
+
+  report.info("a new order of account %d takes the handle again", slot_account(c.slot + 2));
+  env.write(DESK, reg::ACK_TIMEOUT, 0);
+  Case next = c;
+  next.port = c.port + 1;
+  next.slot = c.slot + 2;
+  next.scope = scope_of_account(slot_account(next.slot));
+  next.order = new_order(next.slot, 1, 40, c.session);
+  const Sent& placed = transact(env, next.port, next.order);
+  expect_reason(env, placed, RSN_NONE, "new order on the released handle");
+  env.wait_quiet(4000);
+  next.token = placed.rsp.token;
+  if (token_handle(next.token) != h)
+    report.fail(env.cycle, "the new order took handle %u, expected the released handle %u (Handles)",
+                token_handle(next.token), h);
+  expect_entry(env, next, ORDER_LIVE, 0, 0, 0, "new order on the released handle");
+  uint32_t read[8];
+  if (env.table_read(DESK, TABLE_ORDER, token_handle(next.token), read)) {
+    int request = field(read, 218, 2), request_expired = field(read, 221, 1);
+    report.info("[%8llu] new order reads request %d request_expired %d filled %u", (unsigned long long)env.cycle,
+                request, request_expired, read[2]);
+    if (request != 1 || request_expired || read[2] || read[3] || read[4])
+      report.fail(env.cycle, "new order on handle %u reads request %d request_expired %d filled %u new_price %u "
+                  "new_qty %u, expected a new order request and the rest 0 (Order lifecycle)",
+                  token_handle(next.token), request, request_expired, read[2], read[3], read[4]);
+  }
+
+  report.info("the new order is acknowledged, cancelled and freed");
+  send(env, DC_ACK, next, 0);
+  env.wait_quiet(4000);
+  const Sent& cancel = transact(env, next.port, cancel_of(next.token, next.session));
+  expect_reason(env, cancel, RSN_NONE, "cancel of the new order");
+  env.wait_quiet(4000);
+  expect_entry(env, next, ORDER_LIVE, 1, 0, 0, "after the cancel of the new order");
+  answer(env, DC_CANCELLED, next);
+  expect_entry(env, next, ORDER_FREE, 0, 0, 0, "after CANCELLED");
+  expect_ring(env, c, 2, "after the new order's answers");
+  two_key_reset(env, c.scope);
+  arm(env, c.scope);
+  finish(env);
+}
+
 }  // namespace
 
 void cancel_scenarios(std::vector<ScenarioEntry>& list) {
@@ -587,6 +952,11 @@ void cancel_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"cancel-release", scenario_cancel_release});
   list.push_back({"cancel-unwind-second", scenario_cancel_unwind_second});
   list.push_back({"cancel-answer-order", scenario_cancel_answer_order});
+  list.push_back({"cancel-lost-twice", scenario_cancel_lost_twice});
+  list.push_back({"cancel-gate-lost", scenario_cancel_gate_lost});
+  list.push_back({"cancel-unwind-zero", scenario_cancel_unwind_zero});
+  list.push_back({"cancel-repair-refused", scenario_cancel_repair_refused});
+  list.push_back({"cancel-new-order-clear", scenario_cancel_new_order_clear});
 }
 
 }  // namespace pl

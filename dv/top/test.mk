@@ -203,7 +203,12 @@ TOP_TESTS := \
   cancel-walk-own@--scenario=cancel-walk-own~--seed=225~+verilator+seed+225 \
   cancel-release@--scenario=cancel-release~--seed=226~+verilator+seed+226 \
   cancel-unwind-second@--scenario=cancel-unwind-second~--seed=227~+verilator+seed+227 \
-  cancel-answer-order@--scenario=cancel-answer-order~--seed=228~+verilator+seed+228
+  cancel-answer-order@--scenario=cancel-answer-order~--seed=228~+verilator+seed+228 \
+  cancel-lost-twice@--scenario=cancel-lost-twice~--seed=229~+verilator+seed+229 \
+  cancel-gate-lost@--scenario=cancel-gate-lost~--seed=230~+verilator+seed+230 \
+  cancel-unwind-zero@--scenario=cancel-unwind-zero~--seed=231~+verilator+seed+231 \
+  cancel-repair-refused@--scenario=cancel-repair-refused~--seed=232~+verilator+seed+232 \
+  cancel-new-order-clear@--scenario=cancel-new-order-clear~--seed=233~+verilator+seed+233
 
 # Tests on the harness at the layout sizes
 TOP_LAYOUT_TESTS := \
