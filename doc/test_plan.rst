@@ -554,19 +554,34 @@ A cancel re-sent over an expired one, answered  test-top-cancel-over-resent
 CANCELLED then CANCEL_REJECT
 Both of two cancels rejected, the order live    test-top-cancel-two-rejects
 with no cancel and cancelled again
-A third cancel, and a replace, refused          test-top-cancel-third
-ORDER_STATE with two cancels outstanding, the
-newer running or expired
+A third strategy cancel refused ORDER_STATE     test-top-cancel-third
+with two outstanding and no gate cancel, the
+newer running or expired, and admitted over an
+expired gate cancel, then a fourth refused
 No gate cancel over the walk's own expired      test-top-cancel-walk-own
 gate cancel, while a later walk cancels others
 Release with two cancels outstanding, refused   test-top-cancel-release
 until the newer expires, and order repairs
-refused for a bad cancel count
+refused for unreachable encodings
 A second cancel killed on egress unwound from   test-top-cancel-unwind-second
 2 with cancel_expired set, then the walk's gate
 cancel over the first
 The newer of two cancels answered first, and    test-top-cancel-answer-order
 the older one's deadline reported again
+Two strategy cancels lost, then a gate cancel   test-top-cancel-lost-twice
+in the third place, and all three answered
+A strategy cancel and a gate cancel lost, a     test-top-cancel-gate-lost
+third from the strategy after a reset to
+cancel-only, a fourth refused, and no second
+gate cancel from a later walk
+A queued cancel answered before it is sent,     test-top-cancel-unwind-zero
+then killed on egress, its unwind changing
+nothing, and the handle freed once
+Every unreachable order entry encoding refused  test-top-cancel-repair-refused
+by a repair with the entry unchanged, and
+reachable ones taken
+A new order on a handle released with cancels   test-top-cancel-new-order-clear
+outstanding reads every other field 0
 Statistics counters                             test-top-reasons, test-top-watchdogs
 Reference prices and feed gaps                  test-top-price-gap
 Drop-copy record timing                         test-top-dc-timing
