@@ -1158,6 +1158,7 @@ module pl_lane_tb;
     gap_flood_dropcopy = $test$plusargs("gap-flood-dropcopy");
     gap_mode = gap_flood || $test$plusargs("gap-cases");
     reuse_mode = $test$plusargs("reuse");
+    cancels_mode = $test$plusargs("cancels");
     flips_mode = $test$plusargs("flips");
     if ($value$plusargs("scrub=%d", scrub_interval)) cfg.scrub_interval = scrub_interval;
     for (int p = 0; p < 16; p++) begin
@@ -1209,7 +1210,7 @@ module pl_lane_tb;
         if (lane_arb_pop[s]) void'(queue_msgs[s].pop_front());
       end
       // Random stimulus, unless a directed case drives its own
-      if (!gap_mode && !reuse_mode) begin
+      if (!gap_mode && !reuse_mode && !cancels_mode) begin
         if ($urandom_range(0, 99) < 60 && cycle > 400) make_message();
         if ($urandom_range(0, 99) < (full_mode ? 3 : 20) && dc_beats.size() < 8) exchange_step();
         if ($urandom_range(0, 999) < 3 && dc_beats.size() < 8) begin
@@ -1579,7 +1580,7 @@ module pl_lane_tb;
             n_new_tokens++;
             // The exchange sees it, unless egress drops it
             m_alloc_cycle[h] = cycle - 2;
-            if (!gap_mode && !reuse_mode && $urandom_range(0, 99) < 5) begin
+            if (!gap_mode && !reuse_mode && !cancels_mode && $urandom_range(0, 99) < 5) begin
               pl_unwind_t u;
               u.mtype = MSG_NEW;
               u.handle = t.handle;
@@ -1601,7 +1602,7 @@ module pl_lane_tb;
             end
           end else begin
             if (lane_egr_entry[l] !== x.egress) fail("egress entry");
-            if (exch.exists(
+            if (!cancels_mode && exch.exists(
                     int'(x.egress.handle)
                 ) && exch[int'(x.egress.handle)].token == x.egress.msg.token) begin
               if ($urandom_range(0, 99) < 5) begin
@@ -2361,6 +2362,344 @@ module pl_lane_tb;
     if (n_reuse_latest == 0) fail("no report selected in the unlink's cycle met the earliest reuse");
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Second cancels over expired ones, their answers, unwinds, walks, releases and repairs
+  // ---------------------------------------------------------------------------
+
+  localparam int CX_PORT = 8;
+
+  bit         cancels_mode;
+  bit         cx_done = 0;
+  int         cx_trips_expected = 0;
+  pl_trip_t   cx_trips[$];
+  int         cx_gates[$];
+  logic [255:0] cx_rdata;
+  bit         cx_error;
+
+  // Trips and gate cancels as the lane sends them
+  always @(posedge clk) begin
+    if (cancels_mode && rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_kill_trip_valid[l]) cx_trips.push_back(lane_kill_trip[l]);
+        if (lane_egr_valid[l] && lane_egr_entry[l].gate) cx_gates.push_back(int'(lane_egr_entry[l].handle));
+      end
+    end
+  end
+
+  // Place a new order of a slot and have the exchange ack it
+  task automatic cx_order(int slot, output pl_token_t t);
+    int tokens;
+    pl_dc_rec_t r;
+    tokens = n_new_tokens;
+    queue_msgs[0].push_back(gap_new_order(CX_PORT, 0, slot));
+    while (n_new_tokens == tokens) @(posedge clk);
+    t = last_new_token;
+    repeat (4) @(posedge clk);
+    r = '0;
+    r.rtype = DC_ACK;
+    r.token = t;
+    r.session = 2'(exch[int'(t.handle)].session);
+    r.side = 1'(exch[int'(t.handle)].side);
+    r.symbol = 12'(exch[int'(t.handle)].symbol);
+    r.price = 32'(exch[int'(t.handle)].p);
+    r.quantity = 32'(exch[int'(t.handle)].q);
+    push_dc(r, 0);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Send a strategy cancel and check that it egresses or is refused with the reason given
+  task automatic cx_cancel(pl_token_t t, pl_reason_e want, string what);
+    pl_msg_t m;
+    bit seen;
+    m = '0;
+    m.mtype = MSG_CANCEL;
+    m.port = 4'(CX_PORT);
+    m.session = 2'(m_entry[int'(t.handle)].session);
+    m.seq = 16'($urandom);
+    m.token = t;
+    queue_msgs[m.session].push_back(m);
+    seen = 0;
+    for (int c = 0; c < 40 && !seen; c++) begin
+      @(posedge clk);
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_egr_valid[l] && !lane_egr_entry[l].gate && lane_egr_entry[l].msg.mtype == MSG_CANCEL &&
+            lane_egr_entry[l].msg.token == t) begin
+          seen = 1;
+          if (want != RSN_NONE) fail($sformatf("%s: cancel sent, expected %s", what, want.name()));
+        end
+        if (lane_rsp_valid[l] && lane_rsp[l].rsp.token == t) begin
+          seen = 1;
+          if (lane_rsp[l].rsp.reason != want)
+            fail($sformatf("%s: cancel refused %s, expected %s", what, lane_rsp[l].rsp.reason.name(),
+                           want == RSN_NONE ? "sent" : want.name()));
+        end
+      end
+    end
+    if (!seen) fail($sformatf("%s: cancel neither sent nor refused", what));
+    repeat (12) @(posedge clk);
+  endtask
+
+  // Report the missed deadline of the order's newest cancel, as the wheel would
+  task automatic cx_report(pl_token_t t, bit trips);
+    @(negedge clk);
+    report_pending = 1;
+    report_handle = int'(t.handle);
+    report_is_cancel = 1;
+    n_report_offered++;
+    while (report_pending) @(posedge clk);
+    if (trips) cx_trips_expected++;
+    repeat (16) @(posedge clk);
+  endtask
+
+  // Offer one walk read of the handle and check whether it writes a gate cancel
+  task automatic cx_walk(pl_token_t t, bit writes, string what);
+    int gates_before;
+    gates_before = cx_gates.size();
+    @(negedge clk);
+    walk_valid = 1;
+    walk_handle = t.handle;
+    do @(posedge clk); while (!lane_kill_walk_ready);
+    @(negedge clk);
+    walk_valid = 0;
+    repeat (16) @(posedge clk);
+    if (cx_gates.size() != gates_before + int'(writes))
+      fail($sformatf("%s: walk wrote %0d gate cancels, expected %0d", what, cx_gates.size() - gates_before,
+                     writes));
+  endtask
+
+  // Answer a cancel: a solicited CANCELLED or a CANCEL_REJECT
+  task automatic cx_answer(pl_token_t t, pl_dc_type_e rtype, bit solicited);
+    pl_dc_rec_t r;
+    r = '0;
+    r.rtype = rtype;
+    r.solicited = solicited;
+    r.token = t;
+    r.session = 2'(exch[int'(t.handle)].session);
+    r.side = 1'(exch[int'(t.handle)].side);
+    r.symbol = 12'(exch[int'(t.handle)].symbol);
+    push_dc(r, 0);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Egress kills the order's newest strategy cancel
+  task automatic cx_unwind(pl_token_t t);
+    pl_unwind_t u;
+    u = '0;
+    u.mtype = MSG_CANCEL;
+    u.handle = t.handle;
+    u.port = 4'(CX_PORT);
+    u.session = 2'(m_entry[int'(t.handle)].session);
+    u.account = 5'(m_entry[int'(t.handle)].account);
+    unwinds.push_back(u);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Run one order table command and keep its response
+  task automatic cx_command(bit write, bit repair, int handle, logic [255:0] data);
+    if (repair) push_repair(handle, data);
+    else push_table(0, TABLE_ORDER, write, handle, data);
+    do @(posedge clk); while (!lane_reg_rsp_valid);
+    cx_rdata = lane_reg_rsp.rdata;
+    cx_error = lane_reg_rsp.error;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Read the entry and check the fields the cancel count keeps
+  task automatic cx_expect(pl_token_t t, int state, int cancels, bit expired, bit gate, string what);
+    cx_command(0, 0, int'(t.handle), '0);
+    if (int'(cx_rdata[217:216]) != state || int'(cx_rdata[235:234]) != cancels ||
+        cx_rdata[222] != expired || cx_rdata[223] != gate || cx_rdata[220] != 1'b0)
+      fail($sformatf("%s: entry %0d reads state %0d cancels %0d expired %0d gate %0d bit 220 %0d, expected %0d %0d %0d %0d 0",
+                     what, t.handle, cx_rdata[217:216], cx_rdata[235:234], cx_rdata[222], cx_rdata[223],
+                     cx_rdata[220], state, cancels, expired, gate));
+    if (state == 0 && int'(cx_rdata[233:224]) != (int'(t.generation) + 1) % 1024)
+      fail($sformatf("%s: freed entry %0d reads generation %0d, expected %0d", what, t.handle,
+                     cx_rdata[233:224], (int'(t.generation) + 1) % 1024));
+  endtask
+
+  task automatic cx_release(pl_token_t t, int generation, bit refused, string what);
+    logic [255:0] d;
+    d = '0;
+    d[233:224] = 10'(generation);
+    cx_command(1, 0, int'(t.handle), d);
+    if (cx_error != refused)
+      fail($sformatf("%s: release error bit %0d, expected %0d", what, cx_error, refused));
+  endtask
+
+  task automatic cx_repair(pl_token_t t, logic [255:0] d, bit refused, string what);
+    cx_command(1, 1, int'(t.handle), d);
+    if (cx_error != refused)
+      fail($sformatf("%s: repair error bit %0d, expected %0d", what, cx_error, refused));
+  endtask
+
+  task automatic cx_check_trips(string what);
+    int deadline_trips;
+    deadline_trips = 0;
+    foreach (cx_trips[i]) begin
+      if (cx_trips[i].cause != CAUSE_DC_ACK_DEADLINE)
+        fail($sformatf("%s: trip %s on handle %0d", what, cx_trips[i].cause.name(),
+                       cx_trips[i].detail[HANDLE_W-1:0]));
+      else deadline_trips++;
+    end
+    if (deadline_trips != cx_trips_expected)
+      fail($sformatf("%s: %0d missed-deadline trips, expected %0d", what, deadline_trips,
+                     cx_trips_expected));
+    $display("pl_lane_tb: cycle %0d: %s done, %0d trips", cycle, what, cx_trips.size());
+  endtask
+
+  initial begin
+    pl_token_t t;
+    logic [255:0] d;
+    if (cancels_mode) begin
+      wait (init_done);
+      wait (cycle >= 400 && table_reqs.size() == 0);
+      repeat (100) @(posedge clk);
+
+      // Walk over an expired strategy cancel: CANCELLED, then CANCEL_REJECT 40 cycles later
+      cx_order(0, t);
+      walked[SCOPE_ACCOUNT_BASE+m_entry[int'(t.handle)].account] = 1'b1;
+      cx_cancel(t, RSN_NONE, "walk case");
+      cx_report(t, 1);
+      cx_expect(t, 1, 1, 1, 0, "walk case, cancel expired");
+      cx_walk(t, 1, "walk case");
+      cx_expect(t, 1, 2, 0, 1, "walk case, gate cancel written");
+      cx_walk(t, 0, "walk case, second pass");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 2, 1, 0, 1, "walk case, first answer");
+      repeat (20) @(posedge clk);
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "walk case, second answer");
+      walked = '0;
+      cx_check_trips("walk case");
+
+      // Re-send over an expired cancel under cancel-only, a third cancel refused, then both answered
+      cx_order(1, t);
+      kill_state.account_cancel_only[m_entry[int'(t.handle)].account] <= 1'b1;
+      cx_cancel(t, RSN_NONE, "re-send case");
+      cx_cancel(t, RSN_ORDER_STATE, "re-send case, cancel over an outstanding one");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "re-send case, cancel over the expired one");
+      cx_expect(t, 1, 2, 0, 0, "re-send case, second cancel");
+      cx_cancel(t, RSN_ORDER_STATE, "re-send case, third cancel");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 2, 1, 0, 0, "re-send case, first answer");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "re-send case, second answer");
+      kill_state <= '0;
+      cx_check_trips("re-send case");
+
+      // Two CANCEL_REJECTs, with the newer cancel expired too
+      cx_order(2, t);
+      cx_cancel(t, RSN_NONE, "two rejects case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "two rejects case, second cancel");
+      cx_report(t, 1);
+      cx_expect(t, 1, 2, 1, 0, "two rejects case, both expired");
+      cx_cancel(t, RSN_ORDER_STATE, "two rejects case, third cancel");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 1, 1, 0, "two rejects case, first reject");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 0, 0, 0, "two rejects case, second reject");
+      cx_answer(t, DC_CANCELLED, 0);
+      cx_expect(t, 0, 0, 0, 0, "two rejects case, unsolicited CANCELLED");
+      cx_check_trips("two rejects case");
+
+      // Release with two cancels outstanding, the newer not yet expired and then expired
+      cx_order(3, t);
+      cx_cancel(t, RSN_NONE, "release case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "release case, second cancel");
+      cx_answer(t, DC_CANCELLED, 0);
+      cx_expect(t, 2, 2, 0, 0, "release case, unsolicited CANCELLED");
+      cx_release(t, int'(t.generation), 1, "release case, newer cancel not expired");
+      cx_report(t, 1);
+      cx_release(t, (int'(t.generation) + 1) % 1024, 1, "release case, wrong generation");
+      cx_release(t, int'(t.generation), 0, "release case, both expired");
+      cx_expect(t, 0, 0, 0, 0, "release case, released");
+      cx_check_trips("release case");
+
+      // A second strategy cancel killed on egress, then the walk
+      cx_order(4, t);
+      walked[SCOPE_ACCOUNT_BASE+m_entry[int'(t.handle)].account] = 1'b1;
+      cx_cancel(t, RSN_NONE, "unwind case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "unwind case, second cancel");
+      cx_unwind(t);
+      cx_expect(t, 1, 1, 1, 0, "unwind case, second cancel unwound");
+      cx_walk(t, 1, "unwind case");
+      cx_expect(t, 1, 2, 0, 1, "unwind case, gate cancel written");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 0, 0, 0, 0, "unwind case, both answered");
+      walked = '0;
+      cx_check_trips("unwind case");
+
+      // The walk never goes over its own expired gate cancel; a strategy cancel may
+      cx_order(5, t);
+      walked[SCOPE_SESSION_BASE+m_entry[int'(t.handle)].session] = 1'b1;
+      cx_walk(t, 1, "gate case");
+      cx_report(t, 1);
+      cx_expect(t, 1, 1, 1, 1, "gate case, gate cancel expired");
+      cx_walk(t, 0, "gate case, over the expired gate cancel");
+      cx_cancel(t, RSN_NONE, "gate case, strategy cancel over the expired gate cancel");
+      cx_expect(t, 1, 2, 0, 1, "gate case, strategy cancel");
+      cx_unwind(t);
+      cx_expect(t, 1, 1, 1, 1, "gate case, strategy cancel unwound");
+      cx_walk(t, 0, "gate case, after the unwind");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 0, 0, 0, "gate case, gate cancel answered");
+      cx_walk(t, 1, "gate case, next pass");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 0, 0, 0, 0, "gate case, freed");
+      walked = '0;
+      cx_check_trips("gate case");
+
+      // The newer cancel answered first: the older one's deadline is reported again
+      cx_order(8, t);
+      cx_cancel(t, RSN_NONE, "answer order case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "answer order case, second cancel");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 1, 0, 0, "answer order case, newer answered");
+      cx_report(t, 1);
+      cx_expect(t, 1, 1, 1, 0, "answer order case, older reported again");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 0, 0, 0, 0, "answer order case, freed");
+      cx_check_trips("answer order case");
+
+      // Repairs with impossible cancel fields are refused, a repair of the entry as read is not
+      cx_order(9, t);
+      cx_command(0, 0, int'(t.handle), '0);
+      d = cx_rdata;
+      d[235:234] = 2'd3;
+      cx_repair(t, d, 1, "repair of three cancels");
+      d[235:234] = 2'd0;
+      d[222] = 1'b1;
+      cx_repair(t, d, 1, "repair of no cancel, expired");
+      d[222] = 1'b0;
+      d[223] = 1'b1;
+      cx_repair(t, d, 1, "repair of no cancel, gate");
+      d[223] = 1'b0;
+      cx_repair(t, d, 0, "repair of the entry as read");
+      d[235:234] = 2'd2;
+      d[222] = 1'b1;
+      d[223] = 1'b1;
+      cx_repair(t, d, 0, "repair of two cancels");
+      cx_expect(t, 1, 2, 1, 1, "repair of two cancels");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "repair case, both answered");
+      cx_check_trips("repair case");
+      cx_done = 1;
+    end
+  end
+
+  function automatic void cancels_report();
+    $display("pl_lane_tb: %0d missed-deadline trips, %0d walk reads, %0d gate cancels, %0d releases",
+             n_deadline_trips, n_walk_reads, n_gate_cancels, n_releases);
+    if (!cx_done) fail("the cancel cases did not finish");
+  endfunction
+
   // Progress
   always @(posedge clk) begin
     if (cycle != 0 && cycle % 25000 == 0) begin
@@ -2385,6 +2724,7 @@ module pl_lane_tb;
     if (readback_freed && n_order_gap_held == 0) fail("no order command met a new order within the gap");
     if (gap_mode) gap_report();
     if (reuse_mode) reuse_report();
+    if (cancels_mode) cancels_report();
     if (reports_mode) begin
       $display("pl_lane_tb: %0d answered timers reported, %0d withdrawn by an unlink, %0d taken, %0d discarded",
                n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded);
