@@ -35,7 +35,7 @@ Target                             What it runs
 ``make formal-pair_sequencer``     Pair sequencer proof, then its covers
 ``make formal-wheel``              Wheel walk proof at 4 timers, then at 8
                                    timers, then its covers
-``make formal-secded``             SECDED codec proof at 247, 216 and 23 data
+``make formal-secded``             SECDED codec proof at 247, 218 and 23 data
                                    bits, then its covers
 ``make formal-sim-kill``           The kill harness in simulation, 20,000 cycles
 ``make formal-sim-arb_grant``      The grant harness in simulation, 20,000 cycles
@@ -101,8 +101,7 @@ covers
 ``wheel`` covers   BMC, yices                   14       7 of 7     5 to 6 s
 ``secded`` 247     BMC, bitwuzla                1        Complete   77 to 78 s,
                                                                     5 to 8 s
-``secded`` 216     BMC, bitwuzla                1        Complete   95 to 117 s,
-                                                                    6 to 7 s
+``secded`` 218     BMC, bitwuzla                1        Complete   122 s, 5 s
 ``secded`` 23      BMC, bitwuzla                1        Complete   1 s, 1 s
 ``secded`` covers  BMC, bitwuzla                1        8 of 8     4 to 8 s
 ================== ============================ ======== ========== ==============
@@ -785,7 +784,7 @@ SECDED codec
 ============
 
 Two harnesses check ``pl_secded_enc`` and ``pl_secded_dec`` at each data width
-of the protected RAMs (247, 216 and 23 bits), over every data value. Their
+of the protected RAMs (247, 218 and 23 bits), over every data value. Their
 inputs are free: the data, two codeword bit positions, and a word of codeword
 width. Assumptions keep both positions below the codeword width and apart.
 
@@ -821,7 +820,8 @@ The syndrome step
 
 A single flip changes one leaf of a parity tree, and the solver must find that
 the data terms of the two trees cancel. With both flips in one harness this
-took 22 minutes at 247 bits and 9 minutes at 216. The proof is therefore split.
+took 22 minutes at 247 bits and 9 minutes at 216, the order entry's earlier width.
+The proof is therefore split.
 ``pl_secded_formal_step`` decodes a free word and the same word with one free
 position flipped, and proves ``ast_syndrome_step``: the second syndrome is the
 first plus the column of the flipped bit. This holds for every word and every
@@ -957,7 +957,9 @@ rather than through a wrapper.
 The codec proof was run against the faults below, each planted in a copy of
 the tree. The first was run through ``make formal-secded``, which stopped with
 an error at ``prove_247``, and through ``make formal-sim-secded``, which failed
-on the same property. The others were run task by task.
+on the same property. The others were run task by task. They were run while the
+order entry had 216 data bits, so its tasks were then named ``step_216`` and
+``prove_216``.
 
 ================================== ============================================
 Fault in the copy                  Result

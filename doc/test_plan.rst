@@ -401,6 +401,14 @@ A tripped scope tripped again                   test-top-kill-bound           pl
 A cancel-only scope tripped                     test-top-same-cycle           pl_control_cover.cover_trip_cancel_only_scope
 Missed-deadline report found answered           test-lane-deadline-discard    pl_lane_cover.cover_deadline_report_discarded
 Answered report meets its handle taken again    test-lane-deadline-reuse      pl_lane_cover.cover_deadline_report_reused
+Second cancel over an expired strategy cancel   test-lane-cancels             pl_lane_cover.cover_cancel_over_expired_cancel
+Gate cancel over an expired strategy cancel     test-lane-cancels             pl_lane_cover.cover_gate_over_expired_cancel
+Strategy cancel over an expired gate cancel     test-lane-cancels             pl_lane_cover.cover_cancel_over_expired_gate
+An answer lowers two cancels to one             test-lane-cancels             pl_lane_cover.cover_cancel_answer_two_to_one
+The newer of two cancels unwound                test-lane-cancels             pl_lane_cover.cover_cancel_unwind_from_two
+Walk passes over its own expired gate cancel    test-lane-cancels             pl_lane_cover.cover_walk_refused_by_gate
+Release command with two cancels outstanding    test-lane-cancels             pl_lane_cover.cover_release_two_cancels
+Order repair refused for its cancel fields      test-lane-cancels             pl_lane_cover.cover_repair_cancels_refused
 =============================================== ============================= ==========================================
 
 The slot forwarding distance counts operations of one lane between an
@@ -742,8 +750,13 @@ new orders coming, so that the freed handle is taken again 4 cycles after the
 record's decision and before the report's. The test fails on any trip, and
 unless every report is decided after that new order, one of them is selected
 in the unlink's cycle, and the new order's entry reads back with its request
-pending and not expired. At the top level no test aims an answer at the few cycles between the
-wheel's report and its lane slot.
+pending and not expired. The rows that name test-lane-cancels were read from
+its coverage data. There the testbench also stands in for the kill controller,
+offers missed-deadline reports and walk reads of chosen handles, grants every
+gate credit, and reads the entry back after each step of a case. Each case
+fails on a trip other than its own missed deadlines. At the top level no
+test aims an answer at the few cycles between the wheel's report and its lane
+slot.
 
 test-top-echo-extra sends its extra echo only once the session's statistics
 show as many echoes matched as messages sent, with no echo trip, so nothing is

@@ -193,7 +193,9 @@ Release 1.3 adds ECC with scrubbing to each lane's slot table, order entries and
 list. The slot RAM word grows from 247 to 256 bits, the entry word from 216 to 225 and
 the free-list word from 23 to 29, which fit the same macros, so the full design still
 holds 2,208 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros. The runs below were
-made on commit ``2856e89`` with a clean tree, whose RTL is this tree's.
+made on commit ``2856e89`` with a clean tree. The entry word has since grown to 218 data
+bits (a 227-bit codeword), which still fits the same macros, and the runs were not
+repeated at that width.
 
 ======================================  =====  ==========  =======  =========  =================================
 Make target                             Slack  Unrepaired  Cells    Registers  Worst path by the estimate
@@ -305,7 +307,8 @@ The encoder and decoder of the protected RAMs are combinational, so each is time
 wrapper that registers its inputs and outputs (``pl_secded_enc_timing`` and
 ``pl_secded_dec_timing``), at each data width. The wrapper's registers have enables, as
 a pipeline register of the lane has. The runs below were made on commit ``f766386``
-with a clean tree. The delay is the arrival of the worst path at the output register by
+with a clean tree, when the order entry had 216 data bits. The codec has not been timed
+at the entry's present 218 bits. The delay is the arrival of the worst path at the output register by
 the layout estimate, counted from the clock edge at the input register, so it includes
 the clock-to-output time of that register.
 
