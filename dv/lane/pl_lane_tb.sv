@@ -1142,6 +1142,7 @@ module pl_lane_tb;
   end
 
   bit full_mode;
+  bit cancels_mode;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2368,7 +2369,6 @@ module pl_lane_tb;
 
   localparam int CX_PORT = 8;
 
-  bit         cancels_mode;
   bit         cx_done = 0;
   int         cx_trips_expected = 0;
   pl_trip_t   cx_trips[$];
@@ -2617,6 +2617,17 @@ module pl_lane_tb;
       cx_release(t, int'(t.generation), 0, "release case, both expired");
       cx_expect(t, 0, 0, 0, 0, "release case, released");
       cx_check_trips("release case");
+
+      // Release with one cancel outstanding, not yet expired and then expired
+      cx_order(6, t);
+      cx_cancel(t, RSN_NONE, "one cancel release case");
+      cx_answer(t, DC_CANCELLED, 0);
+      cx_expect(t, 2, 1, 0, 0, "one cancel release case, unsolicited CANCELLED");
+      cx_release(t, int'(t.generation), 1, "one cancel release case, cancel not expired");
+      cx_report(t, 1);
+      cx_release(t, int'(t.generation), 0, "one cancel release case, cancel expired");
+      cx_expect(t, 0, 0, 0, 0, "one cancel release case, released");
+      cx_check_trips("one cancel release case");
 
       // A second strategy cancel killed on egress, then the walk
       cx_order(4, t);
