@@ -44,8 +44,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_memory.sv" -match "*'token'
 // the drop, which the decision makes from it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_memory.sv" -match "*'ord_mem_free_status_s6'*"
 
-// A repair writes the order table layout, whose unnamed bits are ignored.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_commit.sv" -match "*'lane_repair_data'*"
+// A repair writes the order table layout, whose unnamed bits are ignored, and its refusal reads
+// only the state, request and cancel fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_pkg.sv" -match "*'data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_pkg.sv" -match "*'entry'*"
 
 // Response stamps take the low 32 bits of the time of day.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_commit.sv" -match "*'tod'*"

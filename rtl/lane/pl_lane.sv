@@ -157,10 +157,12 @@ module pl_lane
   assign lane_kill_walk_ready = seq_walk_take;
 
   // Decode a table command; bad indexes, ladder writes, safety-port writes, repairs of the
-  // symbol table and order repairs with an impossible cancel count fail
+  // symbol table and order repairs of an entry no operation leaves fail
   always_comb begin
-    logic index_bad;
-    logic cancels_bad;
+    logic            index_bad;
+    pl_order_entry_t repair_entry;
+    pl_order_entry_t free_fields;
+    logic            entry_bad;
     case (reg_lane_req.table_id)
       TABLE_SLOT:   index_bad = 32'(reg_lane_req.index) >= SLOT_DEPTH;
       TABLE_SYMBOL: index_bad = 32'(reg_lane_req.index) >= SYMBOL_DEPTH;
@@ -169,15 +171,21 @@ module pl_lane
         index_bad = 32'(reg_lane_req.index[SYMBOL_W-1:0]) >= SYMBOL_DEPTH || reg_lane_req.write;
       end
     endcase
-    cancels_bad = reg_lane_req.table_id == TABLE_ORDER && (reg_lane_req.wdata[235:234] == 2'd3 ||
-        (reg_lane_req.wdata[235:234] == 2'd0 && (reg_lane_req.wdata[222] || reg_lane_req.wdata[223])));
+
+    // Refuse a free entry with any field but its generation set
+    repair_entry = order_entry_of(reg_lane_req.wdata);
+    free_fields = repair_entry;
+    free_fields.generation = '0;
+    entry_bad = reg_lane_req.table_id == TABLE_ORDER && (order_flags_unreachable(repair_entry) ||
+        (repair_entry.state == ORDER_FREE && free_fields != '0));
+
     table_command = '0;
     table_command.requester = reg_lane_req.requester;
     table_command.table_id = reg_lane_req.table_id;
     table_command.write = reg_lane_req.write;
     table_command.repair = reg_lane_req.write && reg_lane_req.repair;
     table_command.error = index_bad || (reg_lane_req.write && reg_lane_req.requester) ||
-        (table_command.repair && (reg_lane_req.table_id == TABLE_SYMBOL || cancels_bad));
+        (table_command.repair && (reg_lane_req.table_id == TABLE_SYMBOL || entry_bad));
     table_command.index = reg_lane_req.index;
     table_command.long_limit = reg_lane_req.wdata[31:0];
     table_command.short_limit = reg_lane_req.wdata[63:32];

@@ -287,30 +287,8 @@ module pl_lane_commit
     end
   end
 
-  // Entry of a repair write, every field from the order table layout
-  always_comb begin
-    repair_entry_s7 = '0;
-    repair_entry_s7.price = lane_repair_data[31:0];
-    repair_entry_s7.quantity = lane_repair_data[63:32];
-    repair_entry_s7.filled = lane_repair_data[95:64];
-    repair_entry_s7.new_price = lane_repair_data[127:96];
-    repair_entry_s7.new_qty = lane_repair_data[159:128];
-    repair_entry_s7.slot = lane_repair_data[160+:SLOT_W];
-    repair_entry_s7.symbol = lane_repair_data[176+:SYMBOL_W];
-    repair_entry_s7.account = lane_repair_data[192+:ACCOUNT_W];
-    repair_entry_s7.port = lane_repair_data[200+:PORT_W];
-    repair_entry_s7.session = lane_repair_data[208+:SESSION_W];
-    repair_entry_s7.side = lane_repair_data[212];
-    repair_entry_s7.price_tracked = lane_repair_data[213];
-    repair_entry_s7.new_price_tracked = lane_repair_data[214];
-    repair_entry_s7.state = pl_order_state_e'(lane_repair_data[217:216]);
-    repair_entry_s7.request = pl_request_e'(lane_repair_data[219:218]);
-    repair_entry_s7.request_expired = lane_repair_data[221];
-    repair_entry_s7.cancel_expired = lane_repair_data[222];
-    repair_entry_s7.cancel_gate = lane_repair_data[223];
-    repair_entry_s7.generation = lane_repair_data[224+:GEN_W];
-    repair_entry_s7.cancels = lane_repair_data[235:234];
-  end
+  // Entry of a repair write
+  assign repair_entry_s7 = order_entry_of(lane_repair_data);
 
   assign commit_allocate_s7 = allocate_s7_q;
 

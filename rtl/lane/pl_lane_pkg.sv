@@ -197,6 +197,42 @@ package pl_lane_pkg;
     return index[0];
   endfunction
 
+  // Order entry from the order table layout, every field as a repair writes it
+  function automatic pl_order_entry_t order_entry_of(logic [TABLE_DATA_W-1:0] data);
+    pl_order_entry_t entry;
+    entry = '0;
+    entry.price = data[31:0];
+    entry.quantity = data[63:32];
+    entry.filled = data[95:64];
+    entry.new_price = data[127:96];
+    entry.new_qty = data[159:128];
+    entry.slot = data[160+:SLOT_W];
+    entry.symbol = data[176+:SYMBOL_W];
+    entry.account = data[192+:ACCOUNT_W];
+    entry.port = data[200+:PORT_W];
+    entry.session = data[208+:SESSION_W];
+    entry.side = data[212];
+    entry.price_tracked = data[213];
+    entry.new_price_tracked = data[214];
+    entry.state = pl_order_state_e'(data[217:216]);
+    entry.request = pl_request_e'(data[219:218]);
+    entry.request_expired = data[221];
+    entry.cancel_expired = data[222];
+    entry.cancel_gate = data[223];
+    entry.generation = data[224+:GEN_W];
+    entry.cancels = data[235:234];
+    return entry;
+  endfunction
+
+  // State, request and cancel fields that no operation leaves together. A strategy cancel
+  // takes the third place only after a gate cancel.
+  function automatic logic order_flags_unreachable(pl_order_entry_t entry);
+    return 2'(entry.state) == 2'd3 || 2'(entry.request) == 2'd3 ||
+        (entry.request == REQUEST_NONE && entry.request_expired) ||
+        (entry.cancels == 2'd0 && (entry.cancel_expired || entry.cancel_gate)) ||
+        (entry.cancels == 2'd3 && !entry.cancel_gate);
+  endfunction
+
   // Operation as it travels down the lane; participation is sampled at select
   typedef struct packed {
     pl_source_e          source;

@@ -41,15 +41,14 @@ module pl_lane_walk
     end
   end
 
-  // Decide whether the entry needs a gate cancel: none outstanding, or one expired strategy
-  // cancel. An entry of a handle its lane has not allocated since reset is stale.
+  // Decide whether the entry needs a gate cancel: none outstanding, or only expired strategy
+  // cancels. An entry of a handle its lane has not allocated since reset is stale.
   assign walked_scope_s2 = walked_q[SCOPE_PORT_BASE+32'(lane_walk_entry_s2.port)] ||
       walked_q[SCOPE_ACCOUNT_BASE+32'(lane_walk_entry_s2.account)] ||
       walked_q[SCOPE_SESSION_BASE+32'(lane_walk_entry_s2.session)] || walked_q[SCOPE_GLOBAL];
   assign want_s2 = lane_walk_current_s2 && lane_walk_entry_s2.state == ORDER_LIVE &&
       walked_scope_s2 && !lane_walk_entry_s2.cancel_gate &&
-      (lane_walk_entry_s2.cancels == 2'd0 ||
-      (lane_walk_entry_s2.cancels == 2'd1 && lane_walk_entry_s2.cancel_expired));
+      (lane_walk_entry_s2.cancels == 2'd0 || lane_walk_entry_s2.cancel_expired);
 
   // Ask for the session credit from a register, because the grant comes back at once
   always_comb begin

@@ -132,9 +132,9 @@ module pl_order_match
       (entry.cancels != 2'd0 && !entry.cancel_expired) :
       (entry.request != REQUEST_NONE && !entry.request_expired));
 
-  // Cancel count after an answer or unwind: the expired bit and the gate mark belong to the
-  // newest cancel, so only the one that ends the count clears them. The count holds at 0,
-  // which a desk repair can leave under a cancel still on its way to egress.
+  // Cancel count after an answer or unwind; only the one that ends the count clears the
+  // expired bit and the gate mark. The count holds at 0, because an exchange can answer a
+  // cancel that egress then kills, and a desk repair can lower the count.
   pl_order_entry_t cancel_answered;
 
   always_comb begin
@@ -311,11 +311,11 @@ module pl_order_match
             qty_after   = live ? open_old_floor : '0;
             exp_valid   = 1'b1;
           end
-          // Only a strategy cancel is unwound. From two it is the newer, so the older one,
-          // which had expired, is left.
+          // Only a strategy cancel is unwound, and it is always the newest, so the ones left
+          // have expired
           default: begin
             after = cancel_answered;
-            if (entry.cancels == 2'd2) begin
+            if (entry.cancels[1]) begin
               after.cancel_expired = 1'b1;
             end
           end
@@ -501,10 +501,11 @@ module pl_order_match
   assign fields_differ = entry_s3_q.session != msg_s3.session || (is_replace_s3 && (
       entry_s3_q.account != msg_s3.account || entry_s3_q.slot != msg_s3.slot ||
       entry_s3_q.symbol != msg_s3.symbol || entry_s3_q.side != msg_s3.side));
-  // A second cancel goes only over an expired one, and never a third
+  // A further cancel goes only over expired ones, and the third only after a gate cancel
   assign state_blocks = entry_s3_q.state != ORDER_LIVE || (is_replace_s3 ?
       (entry_s3_q.request != REQUEST_NONE || entry_s3_q.cancels != 2'd0) :
-      (entry_s3_q.cancels[1] || (entry_s3_q.cancels != 2'd0 && !entry_s3_q.cancel_expired)));
+      ((entry_s3_q.cancels != 2'd0 && !entry_s3_q.cancel_expired) ||
+      (entry_s3_q.cancels[1] && (entry_s3_q.cancels[0] || !entry_s3_q.cancel_gate))));
 
   always_comb begin
     reason = RSN_NONE;

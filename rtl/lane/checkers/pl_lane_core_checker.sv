@@ -138,22 +138,23 @@ module pl_lane_core_checker
   ))
   else $error("pl_lane_core_checker: record forwarded a write it does not make");
 
-  // Cancel count: at most two, the expired bit and gate mark only while one is outstanding,
-  // and no handle freed while one is
+  // Entry fields: no combination that repair refuses, a new order with nothing of the order before,
+  // and no handle freed while a cancel is outstanding
   assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 |->
-      entry_final_s7.cancels != 2'd3)
-  else $error("pl_lane_core_checker: entry written with three cancels outstanding");
+      !order_flags_unreachable(entry_final_s7))
+  else $error("pl_lane_core_checker: entry written with state, request or cancel fields no operation leaves");
 
-  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 &&
-      entry_final_s7.cancels == 2'd0 |-> !entry_final_s7.cancel_expired && !entry_final_s7.cancel_gate)
-  else $error("pl_lane_core_checker: cancel bits written with no cancel outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 && allocate_s7_q |->
+      entry_final_s7.cancels == 2'd0 && !entry_final_s7.cancel_expired && !entry_final_s7.cancel_gate &&
+      !entry_final_s7.request_expired && !entry_final_s7.new_price_tracked && entry_final_s7.filled == '0)
+  else $error("pl_lane_core_checker: new order written over fields of the order before");
 
   assert property (@(posedge clk) disable iff (!rst_n) entry_write_s7 && !repair_s7 &&
       entry_final_s7.state == ORDER_FREE |-> entry_final_s7.cancels == 2'd0)
   else $error("pl_lane_core_checker: handle freed with a cancel outstanding");
 
-  // A cancel or gate cancel goes only over none, or over one expired cancel that the walk
-  // did not write
+  // A strategy cancel goes only over expired cancels, and into the third place only after a
+  // gate cancel; the walk goes only over expired strategy cancels
   logic cancel_commit_s7;
   logic walk_commit_s7;
   logic cancel_open_s7;
@@ -161,10 +162,10 @@ module pl_lane_core_checker
   assign cancel_commit_s7 = valid_s7 && commit_s7_q && op_s7.source == SRC_MESSAGE &&
       op_s7.payload.msg.mtype == MSG_CANCEL;
   assign walk_commit_s7 = valid_s7 && commit_s7_q && op_s7.source == SRC_WALK;
-  assign cancel_open_s7 = entry_before_s7.cancels == 2'd0 ||
-      (entry_before_s7.cancels == 2'd1 && entry_before_s7.cancel_expired);
+  assign cancel_open_s7 = entry_before_s7.cancels == 2'd0 || entry_before_s7.cancel_expired;
 
   assert property (@(posedge clk) disable iff (!rst_n) cancel_commit_s7 |-> cancel_open_s7 &&
+      (entry_before_s7.cancels < 2'd2 || (entry_before_s7.cancels == 2'd2 && entry_before_s7.cancel_gate)) &&
       entry_final_s7.cancels == entry_before_s7.cancels + 2'd1 && !entry_final_s7.cancel_expired &&
       entry_final_s7.cancel_gate == entry_before_s7.cancel_gate)
   else $error("pl_lane_core_checker: cancel admitted over an outstanding cancel, or counted wrong");
@@ -174,7 +175,7 @@ module pl_lane_core_checker
       !entry_final_s7.cancel_expired && entry_final_s7.cancel_gate)
   else $error("pl_lane_core_checker: gate cancel over an outstanding cancel, or counted wrong");
 
-  // An answer to one of two cancels leaves the newer one's expired bit and gate mark
+  // An answer that leaves a cancel outstanding keeps the expired bit and gate mark
   logic answer_commit_s7;
   pl_dc_rec_t record_s7;
 
@@ -183,10 +184,25 @@ module pl_lane_core_checker
       (record_s7.rtype == DC_CANCEL_REJECT || (record_s7.rtype == DC_CANCELLED && record_s7.solicited));
 
   assert property (@(posedge clk) disable iff (!rst_n) answer_commit_s7 &&
-      entry_before_s7.cancels == 2'd2 |-> entry_final_s7.cancels == 2'd1 &&
+      entry_before_s7.cancels > 2'd1 |-> entry_final_s7.cancels == entry_before_s7.cancels - 2'd1 &&
       entry_final_s7.cancel_expired == entry_before_s7.cancel_expired &&
       entry_final_s7.cancel_gate == entry_before_s7.cancel_gate)
-  else $error("pl_lane_core_checker: answer to one of two cancels changed the newer one's bits");
+  else $error("pl_lane_core_checker: answer that leaves a cancel outstanding changed its bits");
+
+  // An unwound cancel leaves the ones before it expired, and changes nothing at a count of 0
+  logic unwind_commit_s7;
+
+  assign unwind_commit_s7 = valid_s7 && commit_s7_q && op_s7.source == SRC_UNWIND &&
+      op_s7.payload.unwind.unwind.mtype == MSG_CANCEL;
+
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_commit_s7 &&
+      entry_before_s7.cancels > 2'd1 |-> entry_final_s7.cancels == entry_before_s7.cancels - 2'd1 &&
+      entry_final_s7.cancel_expired && entry_final_s7.cancel_gate == entry_before_s7.cancel_gate)
+  else $error("pl_lane_core_checker: unwind that leaves a cancel outstanding did not mark it expired");
+
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_commit_s7 &&
+      entry_before_s7.cancels == 2'd0 |-> entry_final_s7 == entry_before_s7)
+  else $error("pl_lane_core_checker: unwind changed an entry with no cancel outstanding");
 
   // Handles taken by the last decisions
   logic [REUSE_DEPTH-2:0]               reuse_valid_q;

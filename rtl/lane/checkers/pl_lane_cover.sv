@@ -162,13 +162,21 @@ module pl_lane_cover
   cover_smp_participation_change: cover property (@(posedge clk) disable iff (!rst_n)
       order_s6 && decided_q[msg_s6.account] && participated_q[msg_s6.account] != participate_s6);
 
-  // Second cancels, their answers and the commands that meet them
+  // Further cancels, their answers and unwinds, and the commands that meet them
   logic          cancel_s6;
+  logic          cancel_refused_s6;
+  logic          answer_s6;
+  logic          cancel_unwind_s6;
   logic          one_expired_s6;
   pl_table_cmd_t command_s6;
   logic          order_command_s6;
 
   assign cancel_s6 = message_s6 && msg_s6.mtype == MSG_CANCEL && decide_commit_s6;
+  assign cancel_refused_s6 = message_s6 && msg_s6.mtype == MSG_CANCEL &&
+      decide_reason_s6 == RSN_ORDER_STATE && entry_before_s6.state == ORDER_LIVE;
+  assign answer_s6 = record_s6 && (record_type_s6 == DC_CANCEL_REJECT ||
+      (record_type_s6 == DC_CANCELLED && op_s6.payload.dropcopy.record.solicited));
+  assign cancel_unwind_s6 = unwind_s6 && unwind_type_s6 == MSG_CANCEL;
   assign one_expired_s6 = entry_before_s6.cancels == 2'd1 && entry_before_s6.cancel_expired;
   assign command_s6 = op_s6.payload.table_cmd.command;
   assign order_command_s6 = valid_s6 && op_s6.source == SRC_TABLE && command_s6.table_id == TABLE_ORDER;
@@ -177,21 +185,34 @@ module pl_lane_cover
       cancel_s6 && one_expired_s6 && !entry_before_s6.cancel_gate);
   cover_gate_over_expired_cancel: cover property (@(posedge clk) disable iff (!rst_n)
       walk_s6 && decide_commit_s6 && one_expired_s6);
+  cover_gate_over_two_expired: cover property (@(posedge clk) disable iff (!rst_n)
+      walk_s6 && decide_commit_s6 && entry_before_s6.cancels == 2'd2);
   cover_cancel_over_expired_gate: cover property (@(posedge clk) disable iff (!rst_n)
       cancel_s6 && one_expired_s6 && entry_before_s6.cancel_gate);
+  cover_cancel_third_after_gate: cover property (@(posedge clk) disable iff (!rst_n)
+      cancel_s6 && entry_before_s6.cancels == 2'd2);
+  cover_cancel_refused_two_without_gate: cover property (@(posedge clk) disable iff (!rst_n)
+      cancel_refused_s6 && entry_before_s6.cancels == 2'd2 && entry_before_s6.cancel_expired &&
+      !entry_before_s6.cancel_gate);
+  cover_cancel_refused_three: cover property (@(posedge clk) disable iff (!rst_n)
+      cancel_refused_s6 && entry_before_s6.cancels == 2'd3 && entry_before_s6.cancel_expired);
   cover_cancel_answer_two_to_one: cover property (@(posedge clk) disable iff (!rst_n)
-      record_s6 && (record_type_s6 == DC_CANCEL_REJECT ||
-      (record_type_s6 == DC_CANCELLED && op_s6.payload.dropcopy.record.solicited)) &&
-      entry_before_s6.cancels == 2'd2);
+      answer_s6 && entry_before_s6.cancels == 2'd2);
+  cover_cancel_answer_three_to_two: cover property (@(posedge clk) disable iff (!rst_n)
+      answer_s6 && entry_before_s6.cancels == 2'd3);
   cover_cancel_unwind_from_two: cover property (@(posedge clk) disable iff (!rst_n)
-      unwind_s6 && unwind_type_s6 == MSG_CANCEL && entry_before_s6.cancels == 2'd2);
+      cancel_unwind_s6 && entry_before_s6.cancels == 2'd2);
+  cover_cancel_unwind_from_three: cover property (@(posedge clk) disable iff (!rst_n)
+      cancel_unwind_s6 && entry_before_s6.cancels == 2'd3);
+  cover_cancel_unwind_at_zero: cover property (@(posedge clk) disable iff (!rst_n)
+      cancel_unwind_s6 && entry_before_s6.cancels == 2'd0 && entry_before_s6.state == ORDER_LIVE);
   cover_walk_refused_by_gate: cover property (@(posedge clk) disable iff (!rst_n)
-      walk_s6 && !decide_commit_s6 && entry_before_s6.state == ORDER_LIVE && one_expired_s6 &&
-      entry_before_s6.cancel_gate);
+      walk_s6 && !decide_commit_s6 && entry_before_s6.state == ORDER_LIVE &&
+      entry_before_s6.cancel_expired && entry_before_s6.cancel_gate);
   cover_release_two_cancels: cover property (@(posedge clk) disable iff (!rst_n)
       order_command_s6 && command_s6.write && !command_s6.repair && decide_commit_s6 &&
       entry_before_s6.cancels == 2'd2);
-  cover_repair_cancels_refused: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_repair_refused: cover property (@(posedge clk) disable iff (!rst_n)
       order_command_s6 && command_s6.repair && command_s6.error && !command_s6.requester &&
       table_index_ok_s6);
 

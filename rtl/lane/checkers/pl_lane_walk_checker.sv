@@ -39,14 +39,13 @@ module pl_lane_walk_checker
   end
 
   // A committed walk read must have found a live order of a walked scope with no cancel
-  // outstanding, or one expired strategy cancel
+  // outstanding, or only expired strategy cancels
   assign walked_scope_s7 = walked_q[SCOPE_PORT_BASE+32'(before_s7.port)] ||
       walked_q[SCOPE_ACCOUNT_BASE+32'(before_s7.account)] ||
       walked_q[SCOPE_SESSION_BASE+32'(before_s7.session)] || walked_q[SCOPE_GLOBAL];
   assign gate_write_s7 = valid_s7 && op_s7.source == SRC_WALK && commit_s7;
   assign gate_ok_s7 = before_s7.state == ORDER_LIVE && walked_scope_s7 &&
-      !before_s7.cancel_gate && (before_s7.cancels == 2'd0 ||
-      (before_s7.cancels == 2'd1 && before_s7.cancel_expired));
+      !before_s7.cancel_gate && (before_s7.cancels == 2'd0 || before_s7.cancel_expired);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
