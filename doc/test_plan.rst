@@ -403,12 +403,19 @@ Missed-deadline report found answered           test-lane-deadline-discard    pl
 Answered report meets its handle taken again    test-lane-deadline-reuse      pl_lane_cover.cover_deadline_report_reused
 Second cancel over an expired strategy cancel   test-lane-cancels             pl_lane_cover.cover_cancel_over_expired_cancel
 Gate cancel over an expired strategy cancel     test-lane-cancels             pl_lane_cover.cover_gate_over_expired_cancel
+Gate cancel over two expired strategy cancels   test-lane-cancels             pl_lane_cover.cover_gate_over_two_expired
 Strategy cancel over an expired gate cancel     test-lane-cancels             pl_lane_cover.cover_cancel_over_expired_gate
+Third cancel admitted after a gate cancel       test-lane-cancels             pl_lane_cover.cover_cancel_third_after_gate
+Cancel refused at two without a gate cancel     test-lane-cancels             pl_lane_cover.cover_cancel_refused_two_without_gate
+Cancel refused at three, all expired            test-lane-cancels             pl_lane_cover.cover_cancel_refused_three
 An answer lowers two cancels to one             test-lane-cancels             pl_lane_cover.cover_cancel_answer_two_to_one
-The newer of two cancels unwound                test-lane-cancels             pl_lane_cover.cover_cancel_unwind_from_two
+An answer lowers three cancels to two           test-lane-cancels             pl_lane_cover.cover_cancel_answer_three_to_two
+The newest of two cancels unwound               test-lane-cancels             pl_lane_cover.cover_cancel_unwind_from_two
+The newest of three cancels unwound             test-lane-cancels             pl_lane_cover.cover_cancel_unwind_from_three
+A cancel unwound after its answer               test-lane-cancels             pl_lane_cover.cover_cancel_unwind_at_zero
 Walk passes over its own expired gate cancel    test-lane-cancels             pl_lane_cover.cover_walk_refused_by_gate
 Release command with two cancels outstanding    test-lane-cancels             pl_lane_cover.cover_release_two_cancels
-Order repair refused for its cancel fields      test-lane-cancels             pl_lane_cover.cover_repair_cancels_refused
+Order repair refused for an unreachable entry   test-lane-cancels             pl_lane_cover.cover_repair_refused
 =============================================== ============================= ==========================================
 
 The slot forwarding distance counts operations of one lane between an
@@ -754,9 +761,10 @@ pending and not expired. The rows that name test-lane-cancels were read from
 its coverage data. There the testbench also stands in for the kill controller,
 offers missed-deadline reports and walk reads of chosen handles, grants every
 gate credit, and reads the entry back after each step of a case. Each case
-fails on a trip other than its own missed deadlines. At the top level no
-test aims an answer at the few cycles between the wheel's report and its lane
-slot.
+fails on a trip other than its own missed deadlines. Its repair case writes
+each refused encoding in turn, expects the error bit for each, and then reads
+the entry back unchanged. At the top level no test aims an answer at the few
+cycles between the wheel's report and its lane slot.
 
 test-top-echo-extra sends its extra echo only once the session's statistics
 show as many echoes matched as messages sent, with no echo trip, so nothing is

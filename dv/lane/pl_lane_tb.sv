@@ -332,6 +332,24 @@ module pl_lane_tb;
     return e;
   endfunction
 
+  // Order table word of an entry no operation leaves, which a repair must refuse
+  function automatic bit repair_unreachable(logic [255:0] d);
+    logic [255:0] fields;
+    fields = d;
+    fields[255:236] = '0;
+    fields[233:224] = '0;
+    fields[220] = 1'b0;
+    fields[215] = 1'b0;
+    fields[211:210] = '0;
+    fields[207:204] = '0;
+    fields[199:197] = '0;
+    fields[191:188] = '0;
+    fields[175:173] = '0;
+    return d[217:216] == 2'd3 || d[219:218] == 2'd3 || (d[219:218] == 2'd0 && d[221]) ||
+        (d[235:234] == 2'd0 && (d[222] || d[223])) || (d[235:234] == 2'd3 && !d[223]) ||
+        (d[217:216] == 2'd0 && fields != '0);
+  endfunction
+
   // Cycle of the decision that last took each handle
   longint unsigned m_alloc_cycle[int];
 
@@ -485,8 +503,8 @@ module pl_lane_tb;
                   e.side != msg.side))))
           reason = RSN_ORDER_MISMATCH;
         else if (msg.mtype != MSG_NEW && (e.state != 1 ||
-                 (msg.mtype == MSG_CANCEL &&
-                  (e.cancels >= 2 || (e.cancels == 1 && !e.cancel_expired))) ||
+                 (msg.mtype == MSG_CANCEL && ((e.cancels != 0 && !e.cancel_expired) ||
+                  e.cancels == 3 || (e.cancels == 2 && !e.cancel_gate))) ||
                  (msg.mtype == MSG_REPLACE && (e.request != 0 || e.cancels != 0))))
           reason = RSN_ORDER_STATE;
         else if (msg.mtype == MSG_REPLACE && msg.quantity <= e.f) reason = RSN_BELOW_FILLED;
@@ -685,10 +703,10 @@ module pl_lane_tb;
             a.request_expired = 0;
             if (e.f >= e.q) a.state = 2;
           end
-          // The newer of two cancels is unwound, so the older, expired one is left
+          // The newest cancel is unwound, so the ones left have expired
           default: begin
             a = cancel_lowered(e);
-            if (e.cancels == 2) a.cancel_expired = 1;
+            if (e.cancels >= 2) a.cancel_expired = 1;
           end
         endcase
         move_exposure(e, a, 0);
@@ -798,13 +816,10 @@ module pl_lane_tb;
             end
           end
           if (c.write && c.repair) begin
-            // A repair writes every field from its data; a cancel count of 3, or of 0 with a
-            // cancel bit set, is refused
+            // A repair writes every field from its data, unless no operation leaves that entry
             logic [255:0] d;
-            bit cancels_bad;
             d = repair_data[int'(c.index)];
-            cancels_bad = d[235:234] == 2'd3 || (d[235:234] == 2'd0 && (d[222] || d[223]));
-            x.table_rsp.error = cancels_bad || !current(h);
+            x.table_rsp.error = repair_unreachable(d) || !current(h);
             if (!x.table_rsp.error) begin
               a = '{default: 0};
               if (m_entry.exists(h)) a = m_entry[h];
@@ -854,13 +869,12 @@ module pl_lane_tb;
       end
       pl_lane_pkg::SRC_WALK: begin
         // A gate cancel goes to a live order of a walked scope with no cancel outstanding, or
-        // one expired strategy cancel; the testbench grants every gate credit asked for
+        // only expired strategy cancels; the testbench grants every gate credit asked for
         bit want;
         e = (m_entry.exists(h) && current(h)) ? m_entry[h] : '{default: 0};
         want = e.state == 1 && (walked_model[SCOPE_PORT_BASE+e.port] ||
             walked_model[SCOPE_ACCOUNT_BASE+e.account] || walked_model[SCOPE_SESSION_BASE+e.session] ||
-            walked_model[SCOPE_GLOBAL]) && !e.cancel_gate &&
-            (e.cancels == 0 || (e.cancels == 1 && e.cancel_expired));
+            walked_model[SCOPE_GLOBAL]) && !e.cancel_gate && (e.cancels == 0 || e.cancel_expired);
         n_walk_reads++;
         if (want) begin
           pl_token_t gate_token;
@@ -2364,7 +2378,7 @@ module pl_lane_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Second cancels over expired ones, their answers, unwinds, walks, releases and repairs
+  // Further cancels over expired ones, their answers, unwinds, walks, releases and repairs
   // ---------------------------------------------------------------------------
 
   localparam int CX_PORT = 8;
@@ -2550,6 +2564,7 @@ module pl_lane_tb;
   initial begin
     pl_token_t t;
     logic [255:0] d;
+    logic [255:0] read;
     if (cancels_mode) begin
       wait (init_done);
       wait (cycle >= 400 && table_reqs.size() == 0);
@@ -2678,20 +2693,108 @@ module pl_lane_tb;
       cx_expect(t, 0, 0, 0, 0, "answer order case, freed");
       cx_check_trips("answer order case");
 
-      // Repairs with impossible cancel fields are refused, a repair of the entry as read is not
+      // Two lost strategy cancels, then the walk takes the third place
+      cx_order(10, t);
+      cx_cancel(t, RSN_NONE, "two lost cancels case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "two lost cancels case, second cancel");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_ORDER_STATE, "two lost cancels case, third strategy cancel");
+      walked[SCOPE_PORT_BASE+CX_PORT] = 1'b1;
+      cx_walk(t, 1, "two lost cancels case");
+      cx_expect(t, 1, 3, 0, 1, "two lost cancels case, gate cancel written");
+      cx_report(t, 1);
+      cx_expect(t, 1, 3, 1, 1, "two lost cancels case, gate cancel expired");
+      cx_walk(t, 0, "two lost cancels case, over its own gate cancel");
+      walked = '0;
+      cx_cancel(t, RSN_ORDER_STATE, "two lost cancels case, cancel over three");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 2, 1, 1, "two lost cancels case, first answer");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 2, 1, 1, 1, "two lost cancels case, second answer");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "two lost cancels case, third answer");
+      cx_check_trips("two lost cancels case");
+
+      // A strategy cancel in the third place after a gate cancel, unwound and sent again
+      cx_order(11, t);
+      walked[SCOPE_SESSION_BASE+m_entry[int'(t.handle)].session] = 1'b1;
+      cx_cancel(t, RSN_NONE, "third cancel case");
+      cx_report(t, 1);
+      cx_walk(t, 1, "third cancel case");
+      walked = '0;
+      cx_report(t, 1);
+      cx_expect(t, 1, 2, 1, 1, "third cancel case, both expired");
+      cx_cancel(t, RSN_NONE, "third cancel case, third cancel");
+      cx_expect(t, 1, 3, 0, 1, "third cancel case, third cancel");
+      cx_cancel(t, RSN_ORDER_STATE, "third cancel case, cancel over an outstanding third");
+      cx_unwind(t);
+      cx_expect(t, 1, 2, 1, 1, "third cancel case, third cancel unwound");
+      cx_cancel(t, RSN_NONE, "third cancel case, third cancel sent again");
+      cx_report(t, 1);
+      cx_expect(t, 1, 3, 1, 1, "third cancel case, all expired");
+      cx_cancel(t, RSN_ORDER_STATE, "third cancel case, fourth cancel");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 2, 2, 1, 1, "third cancel case, first answer");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 2, 1, 1, 1, "third cancel case, second answer");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "third cancel case, third answer");
+      cx_check_trips("third cancel case");
+
+      // An unwind that finds no cancel outstanding, after the exchange answered the cancel
+      cx_order(12, t);
+      cx_cancel(t, RSN_NONE, "early answer case");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 0, 0, 0, "early answer case, answered");
+      cx_unwind(t);
+      cx_expect(t, 1, 0, 0, 0, "early answer case, unwound");
+      cx_cancel(t, RSN_NONE, "early answer case, next cancel");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 0, 0, 0, 0, "early answer case, freed");
+      cx_check_trips("early answer case");
+
+      // Repairs of an entry no operation leaves are refused, a repair of the entry as read is not
       cx_order(9, t);
       cx_command(0, 0, int'(t.handle), '0);
-      d = cx_rdata;
+      read = cx_rdata;
+      d = read;
       d[235:234] = 2'd3;
-      cx_repair(t, d, 1, "repair of three cancels");
-      d[235:234] = 2'd0;
+      cx_repair(t, d, 1, "repair of three cancels without a gate cancel");
+      d = read;
       d[222] = 1'b1;
       cx_repair(t, d, 1, "repair of no cancel, expired");
-      d[222] = 1'b0;
+      d = read;
       d[223] = 1'b1;
       cx_repair(t, d, 1, "repair of no cancel, gate");
-      d[223] = 1'b0;
+      d = read;
+      d[217:216] = 2'd3;
+      cx_repair(t, d, 1, "repair of state 3");
+      d = read;
+      d[219:218] = 2'd3;
+      cx_repair(t, d, 1, "repair of request 3");
+      d = read;
+      d[219:218] = 2'd0;
+      d[221] = 1'b1;
+      cx_repair(t, d, 1, "repair of no request, expired");
+      d = read;
+      d[217:216] = 2'd0;
+      cx_repair(t, d, 1, "repair of a free entry with fields");
+      cx_command(0, 0, int'(t.handle), '0);
+      if (cx_rdata != read) fail("repair case: a refused repair changed the entry");
+      d = '0;
+      d[233:224] = 10'(t.generation + 1);
+      cx_repair(t, d, 0, "repair of a free entry");
+      cx_expect(t, 0, 0, 0, 0, "repair of a free entry");
+      d = read;
       cx_repair(t, d, 0, "repair of the entry as read");
+      d[235:234] = 2'd3;
+      d[222] = 1'b1;
+      d[223] = 1'b1;
+      cx_repair(t, d, 0, "repair of three cancels after a gate cancel");
+      cx_expect(t, 1, 3, 1, 1, "repair of three cancels after a gate cancel");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 2, 1, 1, "repair case, answer from three");
       d[235:234] = 2'd2;
       d[222] = 1'b1;
       d[223] = 1'b1;

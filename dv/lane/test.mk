@@ -124,11 +124,11 @@ build-test-lane-scrub: $(LANE_BUILD)/Vtb
 test-lane-scrub: build-test-lane-scrub
 	$(LANE_BUILD)/Vtb +seed=13 +cycles=100000 +scrub=4 +flips +verilator+rand+reset+2 +verilator+seed+13
 
-# Second cancels over expired ones: answers in both orders, a third cancel, an unwind from two,
-# the walk over strategy and gate cancels, releases and repairs of the cancel count
+# Further cancels over expired ones: answers in both orders, the third place, unwinds from three,
+# two and zero, the walk over strategy and gate cancels, releases, and refused repairs
 TESTS += test-lane-cancels
 .PHONY: test-lane-cancels build-test-lane-cancels
 build-test-lane-cancels: $(LANE_BUILD)/Vtb
 
 test-lane-cancels: build-test-lane-cancels
-	$(LANE_BUILD)/Vtb +seed=14 +cycles=4000 +cancels +verilator+rand+reset+2 +verilator+seed+14
+	$(LANE_BUILD)/Vtb +seed=14 +cycles=5000 +cancels +verilator+rand+reset+2 +verilator+seed+14
