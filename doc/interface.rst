@@ -990,8 +990,9 @@ Code   Reason           Applies to   Rejected when
 0x21   NOT_OWNER        R C          The order belongs to another port
 0x22   ORDER_MISMATCH   R C          Session differs from the order's, or (R)
                                      account, slot, symbol or side differs
-0x23   ORDER_STATE      R C          The order is finished, or (C) a cancel is
-                                     pending, or (R) any request is pending
+0x23   ORDER_STATE      R C          The order is finished, or (C) no further
+                                     cancel is allowed (see `Order checks`_),
+                                     or (R) any request is pending
 0x24   BELOW_FILLED     R            New quantity not above the filled
                                      quantity
 0x25   SLOT_LIMIT       N R          Slot headroom exceeded
@@ -1093,9 +1094,10 @@ ORDER_MISMATCH
    token's entry is neither read nor changed.
 
 ORDER_STATE
-   The order is finished. For a cancel, also when a cancel is pending and has
-   not expired. For a replace, also when a new order or replace request or a
-   cancel is pending, expired or not.
+   The order is finished. For a cancel, also when a cancel is outstanding
+   and cancel_expired is clear, when ``cancels`` is 3, or when it is 2 and
+   cancel_gate is clear. For a replace, also when a new order or
+   replace request or a cancel is outstanding, expired or not.
 
 BELOW_FILLED
    A replace whose new quantity is not above the order's filled quantity. A
@@ -1153,7 +1155,7 @@ session's egress FIFO:
 * Replace: the new price and quantity are stored, a replace request is
   pending, one token is taken from each rate bucket, and the increases in held
   quantity and notional are added.
-* Cancel: a cancel request is pending.
+* Cancel: ``cancels`` rises by one and cancel_expired is cleared.
 
 A rejected message changes no state other than its port's sequence number,
 which the framer has already advanced. Its response is written by its lane
@@ -1187,18 +1189,36 @@ new_price          Price of a pending replace (*p'*)
 new_qty            Quantity of a pending replace (*q'*)
 request            Outstanding request: 0 none, 1 new order, 2 replace
 request_expired    The outstanding request missed its ack deadline
-cancel             A cancel is outstanding
-cancel_expired     The outstanding cancel missed its ack deadline
+cancels            Cancels outstanding, 0 to 3
+cancel_expired     The newest cancel missed its ack deadline, set and cleared
+                   as `Order lifecycle`_ gives
+cancel_gate        A gate cancel was written since ``cancels`` was last 0
 price_tracked      *p* is tracked for self-match prevention
 new_price_tracked  *p'* is tracked for self-match prevention
 generation         Generation of the handle
 ================== =============================================================
 
 A cancel is tracked apart from a new order or replace request, with its own
-pending bit and its own deadline timer, because both can be outstanding at
-once. An order is *live* from its admission until it is *finished*. A
-finished order can still have requests outstanding. An expired request is
-still outstanding: it waits for its answer like any other.
+count and its own deadline timer, because both can be outstanding at once. An
+order is *live* from its admission until it is *finished*. A finished order
+can still have requests outstanding. An expired request is still outstanding:
+it waits for its answer like any other.
+
+A further cancel can be sent only when every outstanding one has expired,
+so each cancel but the newest has always expired, and the one deadline timer
+times the newest. At most 3 cancels are outstanding. The strategy can fill
+two places, and the third only when the walk has written a gate cancel, so
+the walk always has a place for one gate cancel. The walk writes no gate
+cancel while cancel_gate is set (see `Mass-cancel walk`_).
+
+The gate cannot tell which cancel an answer is for. An answer that leaves
+cancels above 0 changes neither the timer nor cancel_expired, and only the
+answer that brings the count to 0 stops the timer. An exchange that answers
+every cancel before the newest one's deadline therefore trips nothing,
+whichever it answers first. When it answers the newest first and an older
+one after the newest one's deadline, the timer reports that deadline and the
+account trips once more, although the older cancel's own deadline was
+reported already.
 
 Exposure arithmetic
 -------------------
@@ -1256,19 +1276,31 @@ and their checks`_, and its two tracked flags as `Tracked prices`_ gives.
 Operation                 Effect on the entry
 ========================= ====================================================
 New order admitted        Handle allocated, state live, request new order,
-                          fields from the message
+                          fields from the message, every other field but the
+                          generation 0
 Replace admitted          ``p'``, ``q'`` stored, request replace
-Cancel admitted           cancel set
-Gate cancel written       cancel set, cancel_expired cleared
+Cancel admitted           ``cancels`` up by 1, cancel_expired cleared
+Gate cancel written       ``cancels`` up by 1, cancel_expired cleared,
+                          cancel_gate set
 Request starts on egress  The request's deadline timer starts (see
                           `Ack-deadline wheel`_)
 Missed deadline report    request_expired or cancel_expired set, trip cause
 New order unwound         Exposure released, handle freed at once
 Replace unwound           Request cleared, old values kept. Finished if
                           ``f >= q``
-Cancel unwound            cancel cleared
+Cancel unwound            ``cancels`` down by 1. Above 0, cancel_expired
+                          set. At 0, cancel_expired and cancel_gate cleared.
+                          With ``cancels`` already 0, nothing
 Release command           Handle freed (see `Releasing a handle`_)
 ========================= ====================================================
+
+Only strategy cancels are unwound, because gate cancels are never killed on
+egress (see `Killed messages`_). An unwound cancel is always the newest,
+because the older ones had expired and so had started. They are still
+outstanding and expired, which is why an unwind that leaves a cancel
+outstanding sets cancel_expired. An unwind can find ``cancels`` at 0 only
+when the exchange answered a cancel that had not yet been sent, and it then
+changes nothing.
 
 Handles
 -------
@@ -1290,7 +1322,7 @@ reads and for table reads, whatever its entry RAM still holds from before a
 reset, even when the other lane has allocated higher handles.
 
 A handle is freed exactly when its order is finished, no new order or replace
-request is outstanding, and no cancel is outstanding. Freeing increments the
+request is outstanding, and ``cancels`` is 0. Freeing increments the
 generation, returns the handle to its lane's free list and lowers the port's
 handle count in that lane by one, as timed under `Handle quota`_. Each handle
 is freed once per allocation. In particular:
@@ -1299,7 +1331,9 @@ is freed once per allocation. In particular:
   the cancel;
 * a fill before the exchange's ack keeps the handle until the ack;
 * an unsolicited CANCELLED keeps the handle while a cancel is still pending,
-  until the cancel's own answer.
+  until the cancel's own answer;
+* an order with several cancels outstanding keeps the handle until every
+  one is answered.
 
 Releasing a handle
 ------------------
@@ -1310,7 +1344,8 @@ release command, an order table write (see `Table access`_). The command
 frees the handle when all of these hold:
 
 * the order is finished;
-* every outstanding request of the entry has expired;
+* every outstanding request of the entry has expired, which for cancels means
+  that ``cancels`` is 0 or cancel_expired is set;
 * the generation in the command's data equals the entry's.
 
 Otherwise the command sets its error bit and changes nothing. An answer that
@@ -1350,10 +1385,10 @@ FILL            state live, quantity > 0, buy: price            ``f + quantity
                                                                 otherwise
                                                                 ``f + quantity
                                                                 > q``
-CANCELLED       state live. Solicited: cancel set
+CANCELLED       state live. Solicited: ``cancels`` not 0
 REPLACED        request is replace, price = *p'*, quantity =    ``f > q'``
                 *q'*
-CANCEL_REJECT   cancel set
+CANCEL_REJECT   ``cancels`` not 0
 REPLACE_REJECT  request is replace
 =============== =============================================== ==============
 
@@ -1370,18 +1405,20 @@ ACK             Request cleared
 EXCH_REJECT     Request cleared, state finished
 FILL            ``f`` rises by the quantity, the slot's position moves. With no
                 replace pending, state finished when ``f = q``
-CANCELLED       State finished. Solicited: cancel cleared. Unsolicited: a
-                pending cancel stays until its own answer
+CANCELLED       State finished. Solicited: ``cancels`` down by 1.
+                Unsolicited: a pending cancel stays until its own answer
 REPLACED        ``p = p'``, ``q = q'``, request cleared, state finished when
                 ``f >= q``
-CANCEL_REJECT   Cancel cleared
+CANCEL_REJECT   ``cancels`` down by 1
 REPLACE_REJECT  Request cleared, old values kept, state finished when
                 ``f >= q``
 =============== ==============================================================
 
-Clearing a request or a cancel also clears its expired bit and stops its
-deadline timer. After every effect the handle is freed if the rule in
-`Handles`_ allows it.
+Clearing a request, or lowering ``cancels`` to 0, also clears the expired bit
+and stops the deadline timer, and lowering ``cancels`` to 0 clears
+cancel_gate. An answer that leaves ``cancels`` above 0 changes neither the
+timer nor the two bits (see `Order entries`_). After every effect the handle
+is freed if the rule in `Handles`_ allows it.
 
 Anomalies
 ---------
@@ -2002,12 +2039,20 @@ Each read goes through the lane of its handle, and the walk offers one read at
 a time. A read of a handle at or above its own lane's
 counter finds the handle free, whatever its entry RAM holds, and writes
 nothing. For each live order that belongs to
-a walked scope and has no cancel outstanding (an expired cancel counts as not
-outstanding), it writes a gate cancel into the order's session FIFO. A gate
+a walked scope, whose cancel_gate is clear, and whose ``cancels`` is 0 or
+whose cancel_expired is set, it writes a gate cancel into the order's session
+FIFO. The walk so sends a gate cancel over lost strategy cancels, but never
+over its own. A lost gate cancel keeps cancel_gate set until every cancel of
+the order is answered, so no later walk cancels that order again. While
+``cancels`` is below 3 you can cancel it from the strategy, with one of its
+scopes set to cancel-only. With 3 cancels outstanding and all expired, the
+gate can send no further cancel, so you must cancel the order at the exchange
+another way. Its handle is held until the answers come or the order is
+finished and released. A gate
 cancel takes its session credit ahead of any grant. When the session has no
 free credit, the walk leaves the order for its next pass and goes on, so one
-stalled session never holds up the others. Writing a gate cancel sets the
-entry's cancel bit like any cancel.
+stalled session never holds up the others. Writing a gate cancel counts in the
+entry's ``cancels`` like any cancel and sets its cancel_gate.
 
 The walk offers its reads in these cycles:
 
@@ -2144,7 +2189,8 @@ Ack-deadline wheel
 Every new order, replace and cancel the gate sends, gate cancels included,
 expects an answer from the exchange. Timer wheels time each outstanding
 request from the cycle its message starts on egress. Each handle has two
-timers, one for its new order or replace request and one for its cancel.
+timers, one for its new order or replace request and one for its newest
+cancel.
 
 There is one wheel per lane, and wheel *L* holds the timers of lane *L*'s
 handles only. The two wheels are alike, run the same ticks and work apart
@@ -2156,11 +2202,12 @@ When a message starts, the egress mux reports the handle and the kind of
 timer on its session's start queue of the wheel of the handle. The wheel
 links the handle's timer into the bucket of its due time (the start cycle
 plus ``ack_timeout``) through per-timer previous and next pointers and stores
-the due time. When a lane clears a request or a cancel, it unlinks that timer
-in its own wheel at once, so a wheel never holds an answered request and
-never delays a free. An answer that
-arrives while its start is still queued, or in the cycle the start enters
-its queue, withdraws the start.
+the due time. When a lane clears a request, or lowers an order's cancels to
+0, it unlinks that timer in its own wheel at once, so a wheel never holds a
+timer with nothing outstanding and never delays a free. Such an answer that arrives while
+its start is still queued, or in the cycle the start enters its queue,
+withdraws the start. An answer that leaves cancels above 0 sends no unlink,
+because the timer then times the newest cancel.
 
 Timer state
 -----------
@@ -2232,8 +2279,8 @@ start's own first issue, when an unlink withdrew a restarted start in the
 cycle of that issue, and the session then offers nothing in that one cycle
 only.
 
-A drop-copy record that clears a request or a cancel whose expired bit is
-clear sends an unlink of that timer to the wheel of its lane 2 cycles after
+A drop-copy record that clears a request, or lowers ``cancels`` to 0, while
+the expired bit is clear sends an unlink of that timer to the wheel of its lane 2 cycles after
 its decision, which is cycle *c* + 11 for a record whose last beat is accepted
 in cycle *c*. No other lane operation sends one. The unlink withdraws the
 timer's queued starts, its waiting reports and a pending relink of it at the
@@ -2481,7 +2528,8 @@ beat, or of beat 3 when that beat has no ``tlast``.
 
 The report is decided 6 cycles after its select, and that decision cycle is
 the cause cycle of its trip. The lane discards the report if an earlier
-operation has already cleared the request. It does so also when a new order
+operation has already cleared the request, or for a cancel has brought
+``cancels`` to 0. It does so also when a new order
 has taken the freed handle before the report's decision, and leaves that new
 order's request unexpired and its account untripped. Otherwise it sets the
 expired bit and raises DC_ACK_DEADLINE for the order's account. Records come
@@ -2646,7 +2694,7 @@ RAM             Data                                   Data   Check Codeword
 Slot table      The stored slot entry: the fields of   247    9     256
                 the slot table layout and the two
                 35-bit headrooms
-Order entries   The fields of the order table layout   216    9     225
+Order entries   The fields of the order table layout   218    9     227
 Free list       Generation and local index of a free   23     6     29
                 handle
 =============== ====================================== ====== ===== =========
@@ -2659,7 +2707,8 @@ column has bit *j* set. The columns of data bits 0 to *n* - 1 are, in order:
   order, then every value of weight 5, 7 and 9 in increasing order, as far as
   the data width needs;
 * for the order entry, the weight-3 and weight-5 values (210 columns) and
-  then the weight-7 values 0x07F, 0x0FE, 0x13F, 0x19F, 0x1E7 and 0x1F9;
+  then the weight-7 values 0x07F, 0x0FE, 0x13F, 0x19F, 0x1CF, 0x1E7, 0x1F3
+  and 0x1F9;
 * for the free list, the 20 weight-3 values and then the weight-5 values
   0x1F, 0x2F and 0x37.
 
@@ -2675,15 +2724,16 @@ headrooms are not shown.
 ============= ================== ============= ================= =========== ==========
 Slot word     Field              Order entry   Field             Free list   Field
 ============= ================== ============= ================= =========== ==========
-[246:215]     long_limit         [215:214]     state             [22:13]     generation
-[214:183]     short_limit        [213:212]     request           [12:0]      local index
-[182:151]     position           [211]         request_expired
-[150:119]     open_buy           [210]         cancel
-[118:87]      open_sell          [209]         cancel_expired
-[86:82]       account            [208]         price_tracked
-[81:70]       symbol             [207]         new_price_tracked
-[69:35]       long headroom      [206:197]     generation
-[34:0]        short headroom     [196:193]     port
+[246:215]     long_limit         [217:216]     state             [22:13]     generation
+[214:183]     short_limit        [215:214]     request           [12:0]      local index
+[182:151]     position           [213]         request_expired
+[150:119]     open_buy           [212:211]     cancels
+[118:87]      open_sell          [210]         cancel_expired
+[86:82]       account            [209]         cancel_gate
+[81:70]       symbol             [208]         price_tracked
+[69:35]       long headroom      [207]         new_price_tracked
+[34:0]        short headroom     [206:197]     generation
+\             \                  [196:193]     port
 \             \                  [192:188]     account
 \             \                  [187:175]     slot
 \             \                  [174:163]     symbol
@@ -2859,7 +2909,11 @@ count, notional, timer or ladder changes. The desk reconciles positions and
 held quantities from its own records, and can then free a repaired entry with
 the release command. An order repair at or above the lane's never-used
 counter, a repair of the symbol table or the ladders, and a repair from the
-safety port end with the error bit set and change nothing. A repair is
+safety port end with the error bit set and change nothing. So does an order
+repair of an entry that no operation can leave: state 3, request 3,
+request_expired set with request 0, cancel_expired or cancel_gate set with
+``cancels`` 0, ``cancels`` 3 with cancel_gate clear, or state free with any
+field but the generation not 0. A repair is
 otherwise selected and spaced as a slot table write or an order table command
 of its table.
 
@@ -3283,10 +3337,12 @@ Bits        Field              Meaning
 [214]       new_price_tracked
 [217:216]   state              0 free, 1 live, 2 finished
 [219:218]   request            0 none, 1 new order, 2 replace
-[220]       cancel             Cancel outstanding
+[220]       Reads 0
 [221]       request_expired
 [222]       cancel_expired
+[223]       cancel_gate
 [233:224]   generation
+[235:234]   cancels            Cancels outstanding, 0 to 3
 =========== ================== ===============================================
 
 The layout of table 3 is given under `Reading the ladders`_.
@@ -3649,11 +3705,12 @@ a full queue                      cycle leaves in the same cycle
 ERROR_ADDR: a write and a read    The write's address is kept when
 SLVERR                            ``bvalid`` and ``rvalid`` rise in the same
                                   cycle, else the later response's
-Ack-deadline wheel: a start and   An answer that arrives while its start is
-the start's answer                queued withdraws the start, and one that
-                                  arrives as the start is linked unlinks it in
-                                  the next cycle. A report that finds its
-                                  request answered is discarded
+Ack-deadline wheel: a start and   An answer that clears the request or
+the start's answer                brings cancels to 0 withdraws a queued
+                                  start, and one that arrives as the start is
+                                  linked unlinks it in the next cycle. A
+                                  report that finds its request cleared, or
+                                  its order's cancels at 0, is discarded
 Ack-deadline wheel: an unlink and The unlink wins. The walk removes the timer
 the bucket walk on one timer      without a report, and a report of it still
                                   waiting for a lane slot is withdrawn
@@ -3663,8 +3720,9 @@ the offer of its timer's report   cycle, and a report selected then is
                                   withdrawn from the next cycle
 Ack-deadline wheel: a start of a  The start removes the timer and is issued
 timer still linked                again to link it with its new due time. An
-                                  answer that arrives from its first issue
-                                  until its second withdraws it
+                                  answer that clears the request or brings
+                                  cancels to 0 from its first issue until its
+                                  second withdraws it
 Ack-deadline wheel: a link        The link does not write the lap and lowers
 into the loaded bucket in the     the walk's running lap, and the end writes
 cycle of the walk's end           the running lap with the link's included

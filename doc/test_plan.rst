@@ -418,6 +418,21 @@ it
 Cancel bucket depth lowered below its tokens    test-top-cancel-depth-lower   pl_ingress_cover.cover_cancel_bucket_empty
 Port and account rate depths lowered below      test-top-rate-depth-lower     pl_top_cover.cover_reject_port_rate
 their tokens
+Second cancel over an expired strategy cancel   test-lane-cancels             pl_lane_cover.cover_cancel_over_expired_cancel
+Gate cancel over an expired strategy cancel     test-lane-cancels             pl_lane_cover.cover_gate_over_expired_cancel
+Gate cancel over two expired strategy cancels   test-lane-cancels             pl_lane_cover.cover_gate_over_two_expired
+Strategy cancel over an expired gate cancel     test-lane-cancels             pl_lane_cover.cover_cancel_over_expired_gate
+Third cancel admitted after a gate cancel       test-lane-cancels             pl_lane_cover.cover_cancel_third_after_gate
+Cancel refused at two without a gate cancel     test-lane-cancels             pl_lane_cover.cover_cancel_refused_two_without_gate
+Cancel refused at three, all expired            test-lane-cancels             pl_lane_cover.cover_cancel_refused_three
+An answer lowers two cancels to one             test-lane-cancels             pl_lane_cover.cover_cancel_answer_two_to_one
+An answer lowers three cancels to two           test-lane-cancels             pl_lane_cover.cover_cancel_answer_three_to_two
+The newest of two cancels unwound               test-lane-cancels             pl_lane_cover.cover_cancel_unwind_from_two
+The newest of three cancels unwound             test-lane-cancels             pl_lane_cover.cover_cancel_unwind_from_three
+A cancel unwound after its answer               test-lane-cancels             pl_lane_cover.cover_cancel_unwind_at_zero
+Walk passes over its own expired gate cancel    test-lane-cancels             pl_lane_cover.cover_walk_refused_by_gate
+Release command with two cancels outstanding    test-lane-cancels             pl_lane_cover.cover_release_two_cancels
+Order repair refused for an unreachable entry   test-lane-cancels             pl_lane_cover.cover_repair_refused
 =============================================== ============================= ==========================================
 
 The slot forwarding distance counts operations of one lane between an
@@ -570,6 +585,41 @@ Register access rules and ERROR_ADDR            test-top-registers
 Tenant windows                                  test-top-registers
 Table commands, their errors and the release    test-top-registers, test-top-ack-deadline
 command
+A gate cancel over a lost strategy cancel, both test-top-cancel-over-walk
+answered 40 cycles apart, nothing tripped and
+the handle freed once
+A cancel re-sent over an expired one, answered  test-top-cancel-over-resent
+CANCELLED then CANCEL_REJECT
+Both of two cancels rejected, the order live    test-top-cancel-two-rejects
+with no cancel and cancelled again
+A third strategy cancel refused ORDER_STATE     test-top-cancel-third
+with two outstanding and no gate cancel, the
+newer running or expired, and admitted over an
+expired gate cancel, then a fourth refused
+No gate cancel over the walk's own expired      test-top-cancel-walk-own
+gate cancel, while a later walk cancels others
+Release with two cancels outstanding, refused   test-top-cancel-release
+until the newer expires, and order repairs
+refused for unreachable encodings
+A second cancel killed on egress unwound from   test-top-cancel-unwind-second
+2 with cancel_expired set, then the walk's gate
+cancel over the first
+The newer of two cancels answered first, and    test-top-cancel-answer-order
+the older one's deadline reported again
+Two strategy cancels lost, then a gate cancel   test-top-cancel-lost-twice
+in the third place, and all three answered
+A strategy cancel and a gate cancel lost, a     test-top-cancel-gate-lost
+third from the strategy after a reset to
+cancel-only, a fourth refused, and no second
+gate cancel from a later walk
+A queued cancel answered before it is sent,     test-top-cancel-unwind-zero
+then killed on egress, its unwind changing
+nothing, and the handle freed once
+Every unreachable order entry encoding refused  test-top-cancel-repair-refused
+by a repair with the entry unchanged, and
+reachable ones taken
+A new order on a handle released with cancels   test-top-cancel-new-order-clear
+outstanding reads every other field 0
 Statistics counters                             test-top-reasons, test-top-watchdogs
 Reference prices and feed gaps                  test-top-price-gap
 Drop-copy record timing                         test-top-dc-timing
@@ -766,8 +816,14 @@ new orders coming, so that the freed handle is taken again 4 cycles after the
 record's decision and before the report's. The test fails on any trip, and
 unless every report is decided after that new order, one of them is selected
 in the unlink's cycle, and the new order's entry reads back with its request
-pending and not expired. At the top level no test aims an answer at the few cycles between the
-wheel's report and its lane slot.
+pending and not expired. The rows that name test-lane-cancels were read from
+its coverage data. There the testbench also stands in for the kill controller,
+offers missed-deadline reports and walk reads of chosen handles, grants every
+gate credit, and reads the entry back after each step of a case. Each case
+fails on a trip other than its own missed deadlines. Its repair case writes
+each refused encoding in turn, expects the error bit for each, and then reads
+the entry back unchanged. At the top level no test aims an answer at the few
+cycles between the wheel's report and its lane slot.
 
 test-top-echo-extra sends its extra echo only once the session's statistics
 show as many echoes matched as messages sent, with no echo trip, so nothing is

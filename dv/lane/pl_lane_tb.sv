@@ -31,6 +31,9 @@ module pl_lane_tb;
   logic [LANES-1:0][1:0] lane_arb_credit_session;
   logic [3:0] lane_arb_gate_request;
   logic lane_kill_walk_ready;
+  logic walk_valid;
+  logic [HANDLE_W-1:0] walk_handle;
+  logic [NUM_SCOPES-1:0] walked;
   logic lane_kill_walk_done, lane_kill_walk_left, lane_kill_walk_sent;
   logic [1:0] lane_kill_walk_session;
   logic [14:0] lane_kill_handle_count;
@@ -88,11 +91,11 @@ module pl_lane_tb;
       .lane_arb_credit_valid(lane_arb_credit_valid),
       .lane_arb_credit_session(lane_arb_credit_session),
       .lane_arb_gate_request(lane_arb_gate_request),
-      .arb_lane_gate_grant(4'b0),
-      .kill_lane_walk_valid(1'b0),
-      .kill_lane_walk_handle('0),
+      .arb_lane_gate_grant(lane_arb_gate_request),
+      .kill_lane_walk_valid(walk_valid),
+      .kill_lane_walk_handle(walk_handle),
       .lane_kill_walk_ready(lane_kill_walk_ready),
-      .kill_lane_walked('0),
+      .kill_lane_walked(walked),
       .lane_kill_walk_done(lane_kill_walk_done),
       .lane_kill_walk_left(lane_kill_walk_left),
       .lane_kill_walk_sent(lane_kill_walk_sent),
@@ -153,7 +156,10 @@ module pl_lane_tb;
   typedef struct {
     int state;  // 0 free 1 live 2 finished
     int request;  // 0 none 1 new 2 replace
-    bit cancel;
+    bit request_expired;
+    int cancels;
+    bit cancel_expired;
+    bit cancel_gate;
     int gen;
     int port, account, slot, symbol, session, side;
     longint unsigned p, q, f, np, nq;
@@ -219,6 +225,13 @@ module pl_lane_tb;
 
   // Statistics
   int n_admit, n_reject, n_trip, n_table, n_dc, n_paired;
+  int n_deadline_trips, n_walk_reads, n_gate_cancels, n_releases;
+
+  // Walked scopes as the lane's walk sees them, one cycle after the input
+  logic [NUM_SCOPES-1:0] walked_model;
+
+  // Data of the last repair of each handle, which the command itself does not carry
+  logic [255:0] repair_data[int];
 
   // Wheel stand-in, which reports the timer of a request or cancel that a record has just answered
   bit reports_mode;
@@ -309,10 +322,41 @@ module pl_lane_tb;
     return handle < HANDLE_DEPTH && handle / 2 < m_fresh[handle%2];
   endfunction
 
+  // Lower the cancel count; the expired bit and gate mark go with the last cancel
+  function automatic m_entry_t cancel_lowered(m_entry_t e);
+    if (e.cancels != 0) e.cancels--;
+    if (e.cancels == 0) begin
+      e.cancel_expired = 0;
+      e.cancel_gate = 0;
+    end
+    return e;
+  endfunction
+
+  // Order table word of an entry no operation leaves, which a repair must refuse
+  function automatic bit repair_unreachable(logic [255:0] d);
+    logic [255:0] fields;
+    fields = d;
+    fields[255:236] = '0;
+    fields[233:224] = '0;
+    fields[220] = 1'b0;
+    fields[215] = 1'b0;
+    fields[211:210] = '0;
+    fields[207:204] = '0;
+    fields[199:197] = '0;
+    fields[191:188] = '0;
+    fields[175:173] = '0;
+    return d[217:216] == 2'd3 || d[219:218] == 2'd3 || (d[219:218] == 2'd0 && d[221]) ||
+        (d[235:234] == 2'd0 && (d[222] || d[223])) || (d[235:234] == 2'd3 && !d[223]) ||
+        (d[217:216] == 2'd0 && fields != '0);
+  endfunction
+
+  // Cycle of the decision that last took each handle
+  longint unsigned m_alloc_cycle[int];
+
   function automatic void release_handle(int handle);
     m_entry_t e;
     e = m_entry[handle];
-    if (e.state == 2 && e.request == 0 && !e.cancel) begin
+    if (e.state == 2 && e.request == 0 && e.cancels == 0) begin
       freed_op[handle] = op_count[handle%2];
       lowers.push_back('{due: cycle + 4, lane: handle % 2, port: e.port});
       e.state = 0;
@@ -428,8 +472,10 @@ module pl_lane_tb;
             a.np = msg.price;
             a.nq = msg.quantity;
             a.request = 2;
+            a.request_expired = 0;
           end else begin
-            a.cancel = 1;
+            a.cancels = e.cancels + 1;
+            a.cancel_expired = 0;
           end
         end
         band  = (o.px * longint'(o.band)) >> 16;
@@ -457,8 +503,9 @@ module pl_lane_tb;
                   e.side != msg.side))))
           reason = RSN_ORDER_MISMATCH;
         else if (msg.mtype != MSG_NEW && (e.state != 1 ||
-                 (msg.mtype == MSG_CANCEL && e.cancel) ||
-                 (msg.mtype == MSG_REPLACE && (e.request != 0 || e.cancel))))
+                 (msg.mtype == MSG_CANCEL && ((e.cancels != 0 && !e.cancel_expired) ||
+                  e.cancels == 3 || (e.cancels == 2 && !e.cancel_gate))) ||
+                 (msg.mtype == MSG_REPLACE && (e.request != 0 || e.cancels != 0))))
           reason = RSN_ORDER_STATE;
         else if (msg.mtype == MSG_REPLACE && msg.quantity <= e.f) reason = RSN_BELOW_FILLED;
         else if (is_order && !slot_ok(e, a)) reason = RSN_SLOT_LIMIT;
@@ -519,6 +566,7 @@ module pl_lane_tb;
         pl_cause_e  cause;
         longint unsigned fsum, top;
         bit fails, over;
+        bit stops_request, stops_cancel;
         r   = o.op.payload.dropcopy.record;
         tok = r.token;
         n_dc++;
@@ -535,10 +583,12 @@ module pl_lane_tb;
             DC_ACK: begin
               fails |= e.request != 1 || r.price != e.p || r.quantity != e.q;
               a.request = 0;
+              a.request_expired = 0;
             end
             DC_EXCH_REJECT: begin
               fails |= e.request != 1;
               a.request = 0;
+              a.request_expired = 0;
               a.state   = 2;
             end
             DC_FILL: begin
@@ -551,9 +601,9 @@ module pl_lane_tb;
               if (e.request != 2 && fsum >= e.q) a.state = 2;
             end
             DC_CANCELLED: begin
-              fails |= e.state != 1 || (r.solicited && !e.cancel);
+              fails |= e.state != 1 || (r.solicited && e.cancels == 0);
+              if (r.solicited) a = cancel_lowered(e);
               a.state = 2;
-              if (r.solicited) a.cancel = 0;
             end
             DC_REPLACED: begin
               fails |= e.request != 2 || r.price != e.np || r.quantity != e.nq;
@@ -561,15 +611,17 @@ module pl_lane_tb;
               a.p = e.np;
               a.q = e.nq;
               a.request = 0;
+              a.request_expired = 0;
               if (e.f >= e.nq) a.state = 2;
             end
             DC_CANCEL_REJECT: begin
-              fails |= !e.cancel;
-              a.cancel = 0;
+              fails |= e.cancels == 0;
+              a = cancel_lowered(e);
             end
             default: begin
               fails |= e.request != 2;
               a.request = 0;
+              a.request_expired = 0;
               if (e.f >= e.q) a.state = 2;
             end
           endcase
@@ -606,17 +658,20 @@ module pl_lane_tb;
             m_entry[int'(tok.handle)] = a;
             release_handle(int'(tok.handle));
 
-            // Expect the unlink of the timer the record answers, from stage 8
-            if (e.request != 0 && a.request == 0 || e.cancel && !a.cancel) begin
+            // Expect the unlink of the timer the record stops, from stage 8. An answer that
+            // leaves a cancel outstanding, or ends an expired one, stops none.
+            stops_request = e.request != 0 && a.request == 0 && !e.request_expired;
+            stops_cancel = e.cancels != 0 && a.cancels == 0 && !e.cancel_expired;
+            if (stops_request || stops_cancel) begin
               unlink_expect[longint'(o.select_cycle + 8) * LANES + o.lane] =
-                  2 * int'(tok.handle) + int'(e.cancel && !a.cancel);
+                  2 * int'(tok.handle) + int'(stops_cancel);
             end
 
             // Report the answered timer before the lane's unlink can withdraw it
-            if (reports_mode && !report_pending && (e.request != 0 && a.request == 0 || e.cancel && !a.cancel)) begin
+            if (reports_mode && !report_pending && (stops_request || stops_cancel)) begin
               report_pending = 1;
               report_handle = h;
-              report_is_cancel = !(e.request != 0 && a.request == 0);
+              report_is_cancel = stops_cancel;
               n_report_offered++;
             end
           end
@@ -640,26 +695,53 @@ module pl_lane_tb;
         case (u.mtype)
           MSG_NEW: begin
             a.request = 0;
+            a.request_expired = 0;
             a.state   = 2;
           end
           MSG_REPLACE: begin
             a.request = 0;
+            a.request_expired = 0;
             if (e.f >= e.q) a.state = 2;
           end
-          default: a.cancel = 0;
+          // The newest cancel is unwound, so the ones left have expired
+          default: begin
+            a = cancel_lowered(e);
+            if (e.cancels >= 2) a.cancel_expired = 1;
+          end
         endcase
         move_exposure(e, a, 0);
         m_entry[h] = a;
         release_handle(h);
       end
       pl_lane_pkg::SRC_DEADLINE: begin
-        bit cancel, outstanding;
+        bit cancel, outstanding, reused;
         cancel = o.op.payload.unwind.unwind.mtype == MSG_CANCEL;
-        n_report_discarded++;
 
-        // The record ahead answered the timer, so the lane must neither trip nor set an expired bit
-        e = m_entry.exists(h) ? m_entry[h] : '{default: 0};
-        outstanding = e.state != 0 && (cancel ? e.cancel : e.request != 0);
+        // A report counts while its request or newest cancel is outstanding and not expired. One
+        // decided within 8 cycles of a new order taking the handle is the order before's.
+        e = (m_entry.exists(h) && current(h)) ? m_entry[h] : '{default: 0};
+        reused = m_alloc_cycle.exists(h) && cycle <= m_alloc_cycle[h] + 8;
+        outstanding = e.state != 0 && (cancel ? e.cancels != 0 && !e.cancel_expired :
+                                                e.request != 0 && !e.request_expired);
+        if (outstanding && !reused) begin
+          a = e;
+          if (cancel) a.cancel_expired = 1;
+          else a.request_expired = 1;
+          m_entry[h] = a;
+          n_trip++;
+          n_deadline_trips++;
+          causes[CAUSE_DC_ACK_DEADLINE]++;
+          x.kind = 3;
+          x.due = o.select_cycle + 6;
+          x.trip.cause = CAUSE_DC_ACK_DEADLINE;
+          x.trip.scope = 6'(16 + e.account);
+          x.trip.detail = '0;
+          x.trip.detail[HANDLE_W-1:0] = HANDLE_W'(h);
+          x.trip.detail[20] = cancel;
+          expects.push_back(x);
+          return;
+        end
+        n_report_discarded++;
         if (outstanding)
           $display("pl_lane_tb: cycle %0d: report of handle %0d (%s) meets a %s admitted after its answer",
                    cycle, h, cancel ? "cancel" : "request", cancel ? "cancel" : "request");
@@ -726,14 +808,98 @@ module pl_lane_tb;
               x.table_rsp.rdata[212] = e.side;
               x.table_rsp.rdata[217:216] = e.state;
               x.table_rsp.rdata[219:218] = e.request;
-              x.table_rsp.rdata[220] = e.cancel;
+              x.table_rsp.rdata[221] = e.request_expired;
+              x.table_rsp.rdata[222] = e.cancel_expired;
+              x.table_rsp.rdata[223] = e.cancel_gate;
               x.table_rsp.rdata[233:224] = e.gen;
+              x.table_rsp.rdata[235:234] = 2'(e.cancels);
             end
           end
-          // Nothing ever expires here, so every release is refused
-          if (c.write) x.table_rsp.error = 1;
+          if (c.write && c.repair) begin
+            // A repair writes every field from its data, unless no operation leaves that entry
+            logic [255:0] d;
+            d = repair_data[int'(c.index)];
+            x.table_rsp.error = repair_unreachable(d) || !current(h);
+            if (!x.table_rsp.error) begin
+              a = '{default: 0};
+              if (m_entry.exists(h)) a = m_entry[h];
+              a.p = d[31:0];
+              a.q = d[63:32];
+              a.f = d[95:64];
+              a.np = d[127:96];
+              a.nq = d[159:128];
+              a.slot = int'(d[172:160]);
+              a.symbol = int'(d[187:176]);
+              a.account = int'(d[196:192]);
+              a.port = int'(d[203:200]);
+              a.session = int'(d[209:208]);
+              a.side = int'(d[212]);
+              a.state = int'(d[217:216]);
+              a.request = int'(d[219:218]);
+              a.request_expired = d[221];
+              a.cancel_expired = d[222];
+              a.cancel_gate = d[223];
+              a.gen = int'(d[233:224]);
+              a.cancels = int'(d[235:234]);
+              m_entry[h] = a;
+            end
+          end else if (c.write) begin
+            // A release frees a finished order whose every outstanding request has expired
+            bit release_ok;
+            release_ok = current(h) && m_entry.exists(h);
+            if (release_ok) begin
+              e = m_entry[h];
+              release_ok = e.state == 2 && (e.request == 0 || e.request_expired) &&
+                  (e.cancels == 0 || e.cancel_expired) && int'(c.generation) == e.gen;
+            end
+            x.table_rsp.error = !release_ok;
+            if (release_ok) begin
+              e.request = 0;
+              e.request_expired = 0;
+              e.cancels = 0;
+              e.cancel_expired = 0;
+              e.cancel_gate = 0;
+              m_entry[h] = e;
+              release_handle(h);
+              n_releases++;
+            end
+          end
         end
         expects.push_back(x);
+      end
+      pl_lane_pkg::SRC_WALK: begin
+        // A gate cancel goes to a live order of a walked scope with no cancel outstanding, or
+        // only expired strategy cancels; the testbench grants every gate credit asked for
+        bit want;
+        e = (m_entry.exists(h) && current(h)) ? m_entry[h] : '{default: 0};
+        want = e.state == 1 && (walked_model[SCOPE_PORT_BASE+e.port] ||
+            walked_model[SCOPE_ACCOUNT_BASE+e.account] || walked_model[SCOPE_SESSION_BASE+e.session] ||
+            walked_model[SCOPE_GLOBAL]) && !e.cancel_gate && (e.cancels == 0 || e.cancel_expired);
+        n_walk_reads++;
+        if (want) begin
+          pl_token_t gate_token;
+          a = e;
+          a.cancels = e.cancels + 1;
+          a.cancel_expired = 0;
+          a.cancel_gate = 1;
+          m_entry[h] = a;
+          n_gate_cancels++;
+          gate_token = '0;
+          gate_token.epoch = EPOCH_W'(m_epoch);
+          gate_token.generation = GEN_W'(e.gen);
+          gate_token.handle = HANDLE_W'(h);
+          x.kind = 0;
+          x.egress = '0;
+          x.egress.msg.port = 4'(e.port);
+          x.egress.msg.mtype = MSG_GATE_CANCEL;
+          x.egress.msg.session = 2'(e.session);
+          x.egress.msg.account = 5'(e.account);
+          x.egress.msg.token = gate_token;
+          x.egress.handle = HANDLE_W'(h);
+          x.egress.stamp = tod[31:0];
+          x.egress.gate = 1;
+          expects.push_back(x);
+        end
       end
       default: ;
     endcase
@@ -822,6 +988,18 @@ module pl_lane_tb;
     t.repair = 0;
     t.index = 14'(index);
     t.wdata = data;
+    table_reqs.push_back(t);
+  endfunction
+
+  function automatic void push_repair(int index, logic [255:0] data);
+    pl_table_req_t t;
+    t.requester = 0;
+    t.table_id = TABLE_ORDER;
+    t.write = 1;
+    t.repair = 1;
+    t.index = 14'(index);
+    t.wdata = data;
+    repair_data[index] = data;
     table_reqs.push_back(t);
   endfunction
 
@@ -978,6 +1156,7 @@ module pl_lane_tb;
   end
 
   bit full_mode;
+  bit cancels_mode;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -994,6 +1173,7 @@ module pl_lane_tb;
     gap_flood_dropcopy = $test$plusargs("gap-flood-dropcopy");
     gap_mode = gap_flood || $test$plusargs("gap-cases");
     reuse_mode = $test$plusargs("reuse");
+    cancels_mode = $test$plusargs("cancels");
     flips_mode = $test$plusargs("flips");
     if ($value$plusargs("scrub=%d", scrub_interval)) cfg.scrub_interval = scrub_interval;
     for (int p = 0; p < 16; p++) begin
@@ -1045,7 +1225,7 @@ module pl_lane_tb;
         if (lane_arb_pop[s]) void'(queue_msgs[s].pop_front());
       end
       // Random stimulus, unless a directed case drives its own
-      if (!gap_mode && !reuse_mode) begin
+      if (!gap_mode && !reuse_mode && !cancels_mode) begin
         if ($urandom_range(0, 99) < 60 && cycle > 400) make_message();
         if ($urandom_range(0, 99) < (full_mode ? 3 : 20) && dc_beats.size() < 8) exchange_step();
         if ($urandom_range(0, 999) < 3 && dc_beats.size() < 8) begin
@@ -1217,6 +1397,14 @@ module pl_lane_tb;
     reg_lane_req_valid = 0;
     reg_lane_req = '0;
     reg_lane_inject = '0;
+    walk_valid = 0;
+    walk_handle = '0;
+    walked = '0;
+    walked_model = '0;
+    n_deadline_trips = 0;
+    n_walk_reads = 0;
+    n_gate_cancels = 0;
+    n_releases = 0;
   end
 
   always @(posedge clk) begin
@@ -1238,8 +1426,9 @@ module pl_lane_tb;
         n_report_withdrawn++;
       end
 
-      // Take the epoch from its register
+      // Take the epoch from its register, and the walked scopes as the walk holds them
       m_epoch = int'(cfg.epoch);
+      walked_model = walked;
 
       // Take the lane order from select, with the symbol state its read a cycle later
       // sees. The order itself follows the source priority and round robin; every
@@ -1405,7 +1594,8 @@ module pl_lane_tb;
             last_new_token = t;
             n_new_tokens++;
             // The exchange sees it, unless egress kills it
-            if (!gap_mode && !reuse_mode && $urandom_range(0, 99) < 5) begin
+            m_alloc_cycle[h] = cycle - 2;
+            if (!gap_mode && !reuse_mode && !cancels_mode && $urandom_range(0, 99) < 5) begin
               pl_unwind_t u;
               u.mtype = MSG_NEW;
               u.handle = t.handle;
@@ -1427,7 +1617,7 @@ module pl_lane_tb;
             end
           end else begin
             if (lane_egr_entry[l] !== x.egress) fail("egress entry");
-            if (exch.exists(
+            if (!cancels_mode && exch.exists(
                     int'(x.egress.handle)
                 ) && exch[int'(x.egress.handle)].token == x.egress.msg.token) begin
               if ($urandom_range(0, 99) < 5) begin
@@ -1609,7 +1799,7 @@ module pl_lane_tb;
         end else begin
           i.table_id = MEM_ENTRY;
           i.index = 13'(handles[$urandom_range(0, handles.size() - 1)] / 2);
-          i.position[0] = 8'($urandom_range(0, 224));
+          i.position[0] = 8'($urandom_range(0, 226));
         end
         reg_lane_inject <= i;
         next_arm = cycle;
@@ -2187,6 +2377,443 @@ module pl_lane_tb;
     if (n_reuse_latest == 0) fail("no report selected in the unlink's cycle met the earliest reuse");
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Further cancels over expired ones, their answers, unwinds, walks, releases and repairs
+  // ---------------------------------------------------------------------------
+
+  localparam int CX_PORT = 8;
+
+  bit         cx_done = 0;
+  int         cx_trips_expected = 0;
+  pl_trip_t   cx_trips[$];
+  int         cx_gates[$];
+  logic [255:0] cx_rdata;
+  bit         cx_error;
+
+  // Trips and gate cancels as the lane sends them
+  always @(posedge clk) begin
+    if (cancels_mode && rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_kill_trip_valid[l]) cx_trips.push_back(lane_kill_trip[l]);
+        if (lane_egr_valid[l] && lane_egr_entry[l].gate) cx_gates.push_back(int'(lane_egr_entry[l].handle));
+      end
+    end
+  end
+
+  // Place a new order of a slot and have the exchange ack it
+  task automatic cx_order(int slot, output pl_token_t t);
+    int tokens;
+    pl_dc_rec_t r;
+    tokens = n_new_tokens;
+    queue_msgs[0].push_back(gap_new_order(CX_PORT, 0, slot));
+    while (n_new_tokens == tokens) @(posedge clk);
+    t = last_new_token;
+    repeat (4) @(posedge clk);
+    r = '0;
+    r.rtype = DC_ACK;
+    r.token = t;
+    r.session = 2'(exch[int'(t.handle)].session);
+    r.side = 1'(exch[int'(t.handle)].side);
+    r.symbol = 12'(exch[int'(t.handle)].symbol);
+    r.price = 32'(exch[int'(t.handle)].p);
+    r.quantity = 32'(exch[int'(t.handle)].q);
+    push_dc(r, 0);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Send a strategy cancel and check that it egresses or is refused with the reason given
+  task automatic cx_cancel(pl_token_t t, pl_reason_e want, string what);
+    pl_msg_t m;
+    bit seen;
+    m = '0;
+    m.mtype = MSG_CANCEL;
+    m.port = 4'(CX_PORT);
+    m.session = 2'(m_entry[int'(t.handle)].session);
+    m.seq = 16'($urandom);
+    m.token = t;
+    queue_msgs[m.session].push_back(m);
+    seen = 0;
+    for (int c = 0; c < 40 && !seen; c++) begin
+      @(posedge clk);
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_egr_valid[l] && !lane_egr_entry[l].gate && lane_egr_entry[l].msg.mtype == MSG_CANCEL &&
+            lane_egr_entry[l].msg.token == t) begin
+          seen = 1;
+          if (want != RSN_NONE) fail($sformatf("%s: cancel sent, expected %s", what, want.name()));
+        end
+        if (lane_rsp_valid[l] && lane_rsp[l].rsp.token == t) begin
+          seen = 1;
+          if (lane_rsp[l].rsp.reason != want)
+            fail($sformatf("%s: cancel refused %s, expected %s", what, lane_rsp[l].rsp.reason.name(),
+                           want == RSN_NONE ? "sent" : want.name()));
+        end
+      end
+    end
+    if (!seen) fail($sformatf("%s: cancel neither sent nor refused", what));
+    repeat (12) @(posedge clk);
+  endtask
+
+  // Report the missed deadline of the order's newest cancel, as the wheel would
+  task automatic cx_report(pl_token_t t, bit trips);
+    @(negedge clk);
+    report_pending = 1;
+    report_handle = int'(t.handle);
+    report_is_cancel = 1;
+    n_report_offered++;
+    while (report_pending) @(posedge clk);
+    if (trips) cx_trips_expected++;
+    repeat (16) @(posedge clk);
+  endtask
+
+  // Offer one walk read of the handle and check whether it writes a gate cancel
+  task automatic cx_walk(pl_token_t t, bit writes, string what);
+    int gates_before;
+    gates_before = cx_gates.size();
+    @(negedge clk);
+    walk_valid = 1;
+    walk_handle = t.handle;
+    do @(posedge clk); while (!lane_kill_walk_ready);
+    @(negedge clk);
+    walk_valid = 0;
+    repeat (16) @(posedge clk);
+    if (cx_gates.size() != gates_before + int'(writes))
+      fail($sformatf("%s: walk wrote %0d gate cancels, expected %0d", what, cx_gates.size() - gates_before,
+                     writes));
+  endtask
+
+  // Answer a cancel: a solicited CANCELLED or a CANCEL_REJECT
+  task automatic cx_answer(pl_token_t t, pl_dc_type_e rtype, bit solicited);
+    pl_dc_rec_t r;
+    r = '0;
+    r.rtype = rtype;
+    r.solicited = solicited;
+    r.token = t;
+    r.session = 2'(exch[int'(t.handle)].session);
+    r.side = 1'(exch[int'(t.handle)].side);
+    r.symbol = 12'(exch[int'(t.handle)].symbol);
+    push_dc(r, 0);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Egress kills the order's newest strategy cancel
+  task automatic cx_unwind(pl_token_t t);
+    pl_unwind_t u;
+    u = '0;
+    u.mtype = MSG_CANCEL;
+    u.handle = t.handle;
+    u.port = 4'(CX_PORT);
+    u.session = 2'(m_entry[int'(t.handle)].session);
+    u.account = 5'(m_entry[int'(t.handle)].account);
+    unwinds.push_back(u);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Run one order table command and keep its response
+  task automatic cx_command(bit write, bit repair, int handle, logic [255:0] data);
+    if (repair) push_repair(handle, data);
+    else push_table(0, TABLE_ORDER, write, handle, data);
+    do @(posedge clk); while (!lane_reg_rsp_valid);
+    cx_rdata = lane_reg_rsp.rdata;
+    cx_error = lane_reg_rsp.error;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Read the entry and check the fields the cancel count keeps
+  task automatic cx_expect(pl_token_t t, int state, int cancels, bit expired, bit gate, string what);
+    cx_command(0, 0, int'(t.handle), '0);
+    if (int'(cx_rdata[217:216]) != state || int'(cx_rdata[235:234]) != cancels ||
+        cx_rdata[222] != expired || cx_rdata[223] != gate || cx_rdata[220] != 1'b0)
+      fail($sformatf("%s: entry %0d reads state %0d cancels %0d expired %0d gate %0d bit 220 %0d, expected %0d %0d %0d %0d 0",
+                     what, t.handle, cx_rdata[217:216], cx_rdata[235:234], cx_rdata[222], cx_rdata[223],
+                     cx_rdata[220], state, cancels, expired, gate));
+    if (state == 0 && int'(cx_rdata[233:224]) != (int'(t.generation) + 1) % 1024)
+      fail($sformatf("%s: freed entry %0d reads generation %0d, expected %0d", what, t.handle,
+                     cx_rdata[233:224], (int'(t.generation) + 1) % 1024));
+  endtask
+
+  task automatic cx_release(pl_token_t t, int generation, bit refused, string what);
+    logic [255:0] d;
+    d = '0;
+    d[233:224] = 10'(generation);
+    cx_command(1, 0, int'(t.handle), d);
+    if (cx_error != refused)
+      fail($sformatf("%s: release error bit %0d, expected %0d", what, cx_error, refused));
+  endtask
+
+  task automatic cx_repair(pl_token_t t, logic [255:0] d, bit refused, string what);
+    cx_command(1, 1, int'(t.handle), d);
+    if (cx_error != refused)
+      fail($sformatf("%s: repair error bit %0d, expected %0d", what, cx_error, refused));
+  endtask
+
+  task automatic cx_check_trips(string what);
+    int deadline_trips;
+    deadline_trips = 0;
+    foreach (cx_trips[i]) begin
+      if (cx_trips[i].cause != CAUSE_DC_ACK_DEADLINE)
+        fail($sformatf("%s: trip %s on handle %0d", what, cx_trips[i].cause.name(),
+                       cx_trips[i].detail[HANDLE_W-1:0]));
+      else deadline_trips++;
+    end
+    if (deadline_trips != cx_trips_expected)
+      fail($sformatf("%s: %0d missed-deadline trips, expected %0d", what, deadline_trips,
+                     cx_trips_expected));
+    $display("pl_lane_tb: cycle %0d: %s done, %0d trips", cycle, what, cx_trips.size());
+  endtask
+
+  initial begin
+    pl_token_t t;
+    logic [255:0] d;
+    logic [255:0] read;
+    if (cancels_mode) begin
+      wait (init_done);
+      wait (cycle >= 400 && table_reqs.size() == 0);
+      repeat (100) @(posedge clk);
+
+      // Walk over an expired strategy cancel: CANCELLED, then CANCEL_REJECT 40 cycles later
+      cx_order(0, t);
+      walked[SCOPE_ACCOUNT_BASE+m_entry[int'(t.handle)].account] = 1'b1;
+      cx_cancel(t, RSN_NONE, "walk case");
+      cx_report(t, 1);
+      cx_expect(t, 1, 1, 1, 0, "walk case, cancel expired");
+      cx_walk(t, 1, "walk case");
+      cx_expect(t, 1, 2, 0, 1, "walk case, gate cancel written");
+      cx_walk(t, 0, "walk case, second pass");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 2, 1, 0, 1, "walk case, first answer");
+      repeat (20) @(posedge clk);
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "walk case, second answer");
+      walked = '0;
+      cx_check_trips("walk case");
+
+      // Re-send over an expired cancel under cancel-only, a third cancel refused, then both answered
+      cx_order(1, t);
+      kill_state.account_cancel_only[m_entry[int'(t.handle)].account] <= 1'b1;
+      cx_cancel(t, RSN_NONE, "re-send case");
+      cx_cancel(t, RSN_ORDER_STATE, "re-send case, cancel over an outstanding one");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "re-send case, cancel over the expired one");
+      cx_expect(t, 1, 2, 0, 0, "re-send case, second cancel");
+      cx_cancel(t, RSN_ORDER_STATE, "re-send case, third cancel");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 2, 1, 0, 0, "re-send case, first answer");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "re-send case, second answer");
+      kill_state <= '0;
+      cx_check_trips("re-send case");
+
+      // Two CANCEL_REJECTs, with the newer cancel expired too
+      cx_order(2, t);
+      cx_cancel(t, RSN_NONE, "two rejects case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "two rejects case, second cancel");
+      cx_report(t, 1);
+      cx_expect(t, 1, 2, 1, 0, "two rejects case, both expired");
+      cx_cancel(t, RSN_ORDER_STATE, "two rejects case, third cancel");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 1, 1, 0, "two rejects case, first reject");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 0, 0, 0, "two rejects case, second reject");
+      cx_answer(t, DC_CANCELLED, 0);
+      cx_expect(t, 0, 0, 0, 0, "two rejects case, unsolicited CANCELLED");
+      cx_check_trips("two rejects case");
+
+      // Release with two cancels outstanding, the newer not yet expired and then expired
+      cx_order(3, t);
+      cx_cancel(t, RSN_NONE, "release case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "release case, second cancel");
+      cx_answer(t, DC_CANCELLED, 0);
+      cx_expect(t, 2, 2, 0, 0, "release case, unsolicited CANCELLED");
+      cx_release(t, int'(t.generation), 1, "release case, newer cancel not expired");
+      cx_report(t, 1);
+      cx_release(t, (int'(t.generation) + 1) % 1024, 1, "release case, wrong generation");
+      cx_release(t, int'(t.generation), 0, "release case, both expired");
+      cx_expect(t, 0, 0, 0, 0, "release case, released");
+      cx_check_trips("release case");
+
+      // Release with one cancel outstanding, not yet expired and then expired
+      cx_order(6, t);
+      cx_cancel(t, RSN_NONE, "one cancel release case");
+      cx_answer(t, DC_CANCELLED, 0);
+      cx_expect(t, 2, 1, 0, 0, "one cancel release case, unsolicited CANCELLED");
+      cx_release(t, int'(t.generation), 1, "one cancel release case, cancel not expired");
+      cx_report(t, 1);
+      cx_release(t, int'(t.generation), 0, "one cancel release case, cancel expired");
+      cx_expect(t, 0, 0, 0, 0, "one cancel release case, released");
+      cx_check_trips("one cancel release case");
+
+      // A second strategy cancel killed on egress, then the walk
+      cx_order(4, t);
+      walked[SCOPE_ACCOUNT_BASE+m_entry[int'(t.handle)].account] = 1'b1;
+      cx_cancel(t, RSN_NONE, "unwind case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "unwind case, second cancel");
+      cx_unwind(t);
+      cx_expect(t, 1, 1, 1, 0, "unwind case, second cancel unwound");
+      cx_walk(t, 1, "unwind case");
+      cx_expect(t, 1, 2, 0, 1, "unwind case, gate cancel written");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 0, 0, 0, 0, "unwind case, both answered");
+      walked = '0;
+      cx_check_trips("unwind case");
+
+      // The walk never goes over its own expired gate cancel; a strategy cancel may
+      cx_order(5, t);
+      walked[SCOPE_SESSION_BASE+m_entry[int'(t.handle)].session] = 1'b1;
+      cx_walk(t, 1, "gate case");
+      cx_report(t, 1);
+      cx_expect(t, 1, 1, 1, 1, "gate case, gate cancel expired");
+      cx_walk(t, 0, "gate case, over the expired gate cancel");
+      cx_cancel(t, RSN_NONE, "gate case, strategy cancel over the expired gate cancel");
+      cx_expect(t, 1, 2, 0, 1, "gate case, strategy cancel");
+      cx_unwind(t);
+      cx_expect(t, 1, 1, 1, 1, "gate case, strategy cancel unwound");
+      cx_walk(t, 0, "gate case, after the unwind");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 0, 0, 0, "gate case, gate cancel answered");
+      cx_walk(t, 1, "gate case, next pass");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 0, 0, 0, 0, "gate case, freed");
+      walked = '0;
+      cx_check_trips("gate case");
+
+      // The newer cancel answered first: the older one's deadline is reported again
+      cx_order(8, t);
+      cx_cancel(t, RSN_NONE, "answer order case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "answer order case, second cancel");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 1, 0, 0, "answer order case, newer answered");
+      cx_report(t, 1);
+      cx_expect(t, 1, 1, 1, 0, "answer order case, older reported again");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 0, 0, 0, 0, "answer order case, freed");
+      cx_check_trips("answer order case");
+
+      // Two lost strategy cancels, then the walk takes the third place
+      cx_order(10, t);
+      cx_cancel(t, RSN_NONE, "two lost cancels case");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_NONE, "two lost cancels case, second cancel");
+      cx_report(t, 1);
+      cx_cancel(t, RSN_ORDER_STATE, "two lost cancels case, third strategy cancel");
+      walked[SCOPE_PORT_BASE+CX_PORT] = 1'b1;
+      cx_walk(t, 1, "two lost cancels case");
+      cx_expect(t, 1, 3, 0, 1, "two lost cancels case, gate cancel written");
+      cx_report(t, 1);
+      cx_expect(t, 1, 3, 1, 1, "two lost cancels case, gate cancel expired");
+      cx_walk(t, 0, "two lost cancels case, over its own gate cancel");
+      walked = '0;
+      cx_cancel(t, RSN_ORDER_STATE, "two lost cancels case, cancel over three");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 2, 1, 1, "two lost cancels case, first answer");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 2, 1, 1, 1, "two lost cancels case, second answer");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "two lost cancels case, third answer");
+      cx_check_trips("two lost cancels case");
+
+      // A strategy cancel in the third place after a gate cancel, unwound and sent again
+      cx_order(11, t);
+      walked[SCOPE_SESSION_BASE+m_entry[int'(t.handle)].session] = 1'b1;
+      cx_cancel(t, RSN_NONE, "third cancel case");
+      cx_report(t, 1);
+      cx_walk(t, 1, "third cancel case");
+      walked = '0;
+      cx_report(t, 1);
+      cx_expect(t, 1, 2, 1, 1, "third cancel case, both expired");
+      cx_cancel(t, RSN_NONE, "third cancel case, third cancel");
+      cx_expect(t, 1, 3, 0, 1, "third cancel case, third cancel");
+      cx_cancel(t, RSN_ORDER_STATE, "third cancel case, cancel over an outstanding third");
+      cx_unwind(t);
+      cx_expect(t, 1, 2, 1, 1, "third cancel case, third cancel unwound");
+      cx_cancel(t, RSN_NONE, "third cancel case, third cancel sent again");
+      cx_report(t, 1);
+      cx_expect(t, 1, 3, 1, 1, "third cancel case, all expired");
+      cx_cancel(t, RSN_ORDER_STATE, "third cancel case, fourth cancel");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 2, 2, 1, 1, "third cancel case, first answer");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 2, 1, 1, 1, "third cancel case, second answer");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "third cancel case, third answer");
+      cx_check_trips("third cancel case");
+
+      // An unwind that finds no cancel outstanding, after the exchange answered the cancel
+      cx_order(12, t);
+      cx_cancel(t, RSN_NONE, "early answer case");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 0, 0, 0, "early answer case, answered");
+      cx_unwind(t);
+      cx_expect(t, 1, 0, 0, 0, "early answer case, unwound");
+      cx_cancel(t, RSN_NONE, "early answer case, next cancel");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_expect(t, 0, 0, 0, 0, "early answer case, freed");
+      cx_check_trips("early answer case");
+
+      // Repairs of an entry no operation leaves are refused, a repair of the entry as read is not
+      cx_order(9, t);
+      cx_command(0, 0, int'(t.handle), '0);
+      read = cx_rdata;
+      d = read;
+      d[235:234] = 2'd3;
+      cx_repair(t, d, 1, "repair of three cancels without a gate cancel");
+      d = read;
+      d[222] = 1'b1;
+      cx_repair(t, d, 1, "repair of no cancel, expired");
+      d = read;
+      d[223] = 1'b1;
+      cx_repair(t, d, 1, "repair of no cancel, gate");
+      d = read;
+      d[217:216] = 2'd3;
+      cx_repair(t, d, 1, "repair of state 3");
+      d = read;
+      d[219:218] = 2'd3;
+      cx_repair(t, d, 1, "repair of request 3");
+      d = read;
+      d[219:218] = 2'd0;
+      d[221] = 1'b1;
+      cx_repair(t, d, 1, "repair of no request, expired");
+      d = read;
+      d[217:216] = 2'd0;
+      cx_repair(t, d, 1, "repair of a free entry with fields");
+      cx_command(0, 0, int'(t.handle), '0);
+      if (cx_rdata != read) fail("repair case: a refused repair changed the entry");
+      d = '0;
+      d[233:224] = 10'(t.generation + 1);
+      cx_repair(t, d, 0, "repair of a free entry");
+      cx_expect(t, 0, 0, 0, 0, "repair of a free entry");
+      d = read;
+      cx_repair(t, d, 0, "repair of the entry as read");
+      d[235:234] = 2'd3;
+      d[222] = 1'b1;
+      d[223] = 1'b1;
+      cx_repair(t, d, 0, "repair of three cancels after a gate cancel");
+      cx_expect(t, 1, 3, 1, 1, "repair of three cancels after a gate cancel");
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 1, 2, 1, 1, "repair case, answer from three");
+      d[235:234] = 2'd2;
+      d[222] = 1'b1;
+      d[223] = 1'b1;
+      cx_repair(t, d, 0, "repair of two cancels");
+      cx_expect(t, 1, 2, 1, 1, "repair of two cancels");
+      cx_answer(t, DC_CANCELLED, 1);
+      cx_answer(t, DC_CANCEL_REJECT, 0);
+      cx_expect(t, 0, 0, 0, 0, "repair case, both answered");
+      cx_check_trips("repair case");
+      cx_done = 1;
+    end
+  end
+
+  function automatic void cancels_report();
+    $display("pl_lane_tb: %0d missed-deadline trips, %0d walk reads, %0d gate cancels, %0d releases",
+             n_deadline_trips, n_walk_reads, n_gate_cancels, n_releases);
+    if (!cx_done) fail("the cancel cases did not finish");
+  endfunction
+
   // Progress
   always @(posedge clk) begin
     if (cycle != 0 && cycle % 25000 == 0) begin
@@ -2211,6 +2838,7 @@ module pl_lane_tb;
     if (readback_freed && n_order_gap_held == 0) fail("no order command met a new order within the gap");
     if (gap_mode) gap_report();
     if (reuse_mode) reuse_report();
+    if (cancels_mode) cancels_report();
     if (reports_mode) begin
       $display("pl_lane_tb: %0d answered timers reported, %0d withdrawn by an unlink, %0d taken, %0d discarded",
                n_report_offered, n_report_withdrawn, n_report_taken, n_report_discarded);

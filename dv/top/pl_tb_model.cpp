@@ -19,6 +19,9 @@ constexpr uint64_t kLaneKillDelay = 3;
 constexpr uint64_t kEgressKillDelay = 4;
 // Cycles from a scope change to the event ring record time
 constexpr uint64_t kRingDelay = 2;
+// Cycles from the walk's lane decision that writes a gate cancel to its start from an empty egress FIFO. A gate
+// cancel that waited behind other messages was written earlier, which the model does not see.
+constexpr uint64_t kGateWriteToStart = 4;
 // Cycles from a strategy heartbeat's accepted beat to the heartbeat cycle h of its watchdog. The
 // specification does not give this cycle, and the block's port watchdog expiries place it here.
 constexpr uint64_t kStrategyHeartbeatDelay = 2;
@@ -35,6 +38,9 @@ constexpr uint64_t kStopGrace = 7;
 constexpr uint64_t kUnwindPassLatency = 8;
 constexpr uint64_t kUnwindOffer = 3;
 constexpr uint64_t kUnwindWait = 16;
+// A cancel's KILLED reject stamped this long after its last beat is taken to come from egress, after a lane pass.
+// Both kinds of KILLED reject are out 4 cycles after their stamp, so only the delay tells them apart.
+constexpr uint64_t kQueuedKill = 256;
 constexpr uint64_t kLaneDecision = 6;
 
 // A free-list word's RAM address is the block's own, so a MEMORY_ERROR record of the free list is matched without
@@ -95,6 +101,8 @@ void Model::reset(uint64_t cycle) {
   // Messages cut by the reset are never decided
   hidden_passes.clear();
   unwind_ghosts.clear();
+  egress_killed_cancels.clear();
+  hidden_cancels.clear();
 
   // Timers die with the reset, so nothing waits for their reports
   timers.clear();
@@ -548,6 +556,7 @@ Model::PairSnapshot Model::pair_save(const std::vector<Event>& group, uint64_t c
   snap.smp = smp;
   snap.hidden_passes = hidden_passes;
   snap.unwind_ghosts = unwind_ghosts;
+  snap.hidden_cancels = hidden_cancels;
   snap.smp_doubts = smp_doubts;
   snap.smp_killed = smp_killed;
   uint64_t counters[12] = {decisions,         mismatches,        dropcopy_applied,   handles_freed,
@@ -627,6 +636,7 @@ void Model::pair_restore(const PairSnapshot& snap) {
   smp = snap.smp;
   hidden_passes = snap.hidden_passes;
   unwind_ghosts = snap.unwind_ghosts;
+  hidden_cancels = snap.hidden_cancels;
   smp_doubts = snap.smp_doubts;
   smp_killed = snap.smp_killed;
   uint64_t* counters[12] = {&decisions,         &mismatches,        &dropcopy_applied,   &handles_freed,
@@ -650,9 +660,10 @@ std::vector<std::pair<std::string, uint64_t>> Model::pair_digest(const std::vect
     std::string name = "handle " + std::to_string(h) + " ";
     add(name + "state", o.state);
     add(name + "request", o.request);
-    add(name + "cancel", o.cancel_pending);
+    add(name + "cancels", o.cancels);
     add(name + "request_expired", o.request_expired);
     add(name + "cancel_expired", o.cancel_expired);
+    add(name + "cancel_gate", o.cancel_gate);
     add(name + "generation", o.generation);
     add(name + "price", o.price);
     add(name + "quantity", o.qty);
@@ -702,7 +713,7 @@ void Model::process(const Event& e) {
     case EV_TRIP:
       apply_trip(e.port, e.addr, e.cycle, e.data[0], e.data[1]);
       break;
-    case EV_GATE: apply_gate(e.beats[0], e.port, e.cycle); break;
+    case EV_GATE: apply_gate(e.beats[0], e.port, e.beats[1], e.cycle); break;
     case EV_DEADLINE:
       if (e.id >= 0) timer_due(e.id, e.cycle);
       else apply_report(e.addr, e.port, e.cycle);
@@ -931,6 +942,7 @@ void Model::on_response(int port, const std::vector<uint64_t>& beats, uint64_t s
   }
   if (r.kind == RSP_REJECT && r.reason == RSN_KILLED && (s.intent.type == MSG_NEW || s.intent.type == MSG_REPLACE))
     smp_killed.push_back(s.id);
+  if (killed && s.intent.type == MSG_CANCEL && decision > s.last_cycle + kQueuedKill) egress_killed_cancels.push_back(s.id);
   Event e;
   e.id = s.id;
   push_event(decision, EV_DECISION, e);
@@ -970,9 +982,9 @@ void Model::on_egress(int session, const std::vector<uint64_t>& beats, uint64_t 
       report.fail(cycle, "egress %d: gate cancel header 0x%016llx", session, (unsigned long long)beats[0]);
     gate_cancels.push_back(rec.token);
     Event e;
-    e.beats = {rec.token};
+    e.beats = {rec.token, start};
     e.port = session;
-    push_event(start, EV_GATE, e);
+    push_event(start - kGateWriteToStart, EV_GATE, e);
     rec.sent_id = -1;
     egress_log.push_back(rec);
     egress_ports[session].push_back(-1);
@@ -1832,8 +1844,8 @@ int Model::predict(const Sent& s, uint64_t cycle, bool* uncertain_kill, bool* un
                                   entry->symbol != m.symbol || entry->side != m.side))
       return RSN_ORDER_MISMATCH;
     if (entry->state == ORDER_FINISHED) return RSN_ORDER_STATE;
-    if (m.type == MSG_CANCEL && entry->cancel_pending && !entry->cancel_expired) return RSN_ORDER_STATE;
-    if (m.type == MSG_REPLACE && (entry->request != REQ_NONE || entry->cancel_pending)) return RSN_ORDER_STATE;
+    if (m.type == MSG_CANCEL && entry->cancel_blocked()) return RSN_ORDER_STATE;
+    if (m.type == MSG_REPLACE && (entry->request != REQ_NONE || entry->cancels)) return RSN_ORDER_STATE;
     if (m.type == MSG_REPLACE && m.qty <= entry->filled) return RSN_BELOW_FILLED;
   }
   if (m.type == MSG_CANCEL) return RSN_NONE;
@@ -2122,10 +2134,10 @@ void Model::decide(Sent& s, uint64_t cycle) {
     }
     if (m.type != MSG_NEW) {
       const Order& o = orders[token_handle(m.token)];
-      report.info("  token 0x%012llx; entry token 0x%012llx state %d request %d%s cancel %d%s, request started in "
-                  "cycle %llu, cancel in cycle %llu", (unsigned long long)m.token, (unsigned long long)o.token,
-                  o.state, o.request, o.request_expired ? " expired" : "", o.cancel_pending,
-                  o.cancel_expired ? " expired" : "", (unsigned long long)o.request_start,
+      report.info("  token 0x%012llx; entry token 0x%012llx state %d request %d%s cancels %d%s%s, request started "
+                  "in cycle %llu, cancel in cycle %llu", (unsigned long long)m.token, (unsigned long long)o.token,
+                  o.state, o.request, o.request_expired ? " expired" : "", o.cancels,
+                  o.cancel_expired ? " expired" : "", o.cancel_gate ? " gate" : "", (unsigned long long)o.request_start,
                   (unsigned long long)o.cancel_start);
     }
   }
@@ -2138,6 +2150,19 @@ void Model::decide(Sent& s, uint64_t cycle) {
     if (s.rsp.token != want)
       report.fail(cycle, "response %d: reject of %s seq %u carries token 0x%llx, expected 0x%llx", s.port,
                   type_name(m.type), m.seq, (unsigned long long)s.rsp.token, (unsigned long long)want);
+
+    // Unwind a killed cancel that the model counted from its lane pass
+    auto hidden = std::find(hidden_cancels.begin(), hidden_cancels.end(), s.id);
+    if (hidden != hidden_cancels.end()) {
+      hidden_cancels.erase(hidden);
+      Order& o = orders[token_handle(m.token)];
+      if (o.allocated && o.state != ORDER_FREE && o.token == m.token) {
+        report.debug("[%8llu] model: unwind of the cancel of handle %u from %d cancels", (unsigned long long)cycle,
+                     token_handle(m.token), o.cancels);
+        o.unwind_cancel();
+        free_if_done(o, token_handle(m.token), cycle);
+      }
+    }
     return;
   }
 
@@ -2230,7 +2255,11 @@ void Model::decide(Sent& s, uint64_t cycle) {
                   (unsigned long long)s.rsp.token, (unsigned long long)m.token);
     Order& o = orders[token_handle(m.token)];
     if (m.type == MSG_CANCEL) {
-      o.cancel_pending = true;
+      if (o.cancels == 3)
+        report.fail(cycle, "cancel of handle %u admitted with three cancels outstanding (Order checks)",
+                    token_handle(m.token));
+      else
+        o.cancels++;
       o.cancel_expired = false;
       o.cancel_start = s.egress_start;
     } else {
@@ -2365,7 +2394,7 @@ void Model::check_exposure(const Order& o, uint64_t cycle) {
 }
 
 void Model::free_if_done(Order& o, uint32_t h, uint64_t cycle) {
-  if (o.state != ORDER_FINISHED || o.request != REQ_NONE || o.cancel_pending) return;
+  if (o.state != ORDER_FINISHED || o.request != REQ_NONE || o.cancels) return;
   o.state = ORDER_FREE;
   o.freed_cycle = cycle;
   o.generation = (o.generation + 1) & 0x3FF;
@@ -2420,9 +2449,9 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
     apply_trip(kScopeGlobal, CAUSE_DC_UNKNOWN_TOKEN, cycle, detail);
     return;
   }
-  report.debug("[%8llu] model: drop copy %d handle %u price %u qty %u cum %u; entry state %d request %d cancel %d "
+  report.debug("[%8llu] model: drop copy %d handle %u price %u qty %u cum %u; entry state %d request %d cancels %d "
                "p %u q %u f %u p' %u q' %u side %d/%d", (unsigned long long)cycle, r.type, h, r.price, r.qty, r.cum, o.state,
-               o.request, o.cancel_pending, o.price, o.qty, o.filled, o.new_price, o.new_qty, r.side, o.side);
+               o.request, o.cancels, o.price, o.qty, o.filled, o.new_price, o.new_qty, r.side, o.side);
   bool pending_replace = o.request == REQ_REPLACE;
   bool fields = r.session == o.session && r.side == o.side && r.symbol == o.symbol;
   bool ok = fields;
@@ -2439,12 +2468,12 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
       over = uint64_t(o.filled) + r.qty > top;
       break;
     }
-    case DC_CANCELLED: ok &= o.state == ORDER_LIVE && (!r.solicited || o.cancel_pending); break;
+    case DC_CANCELLED: ok &= o.state == ORDER_LIVE && (!r.solicited || o.cancels); break;
     case DC_REPLACED:
       ok &= pending_replace && r.price == o.new_price && r.qty == o.new_qty;
       over = o.filled > o.new_qty;
       break;
-    case DC_CANCEL_REJECT: ok &= o.cancel_pending; break;
+    case DC_CANCEL_REJECT: ok &= o.cancels != 0; break;
     case DC_REPLACE_REJECT: ok &= pending_replace; break;
   }
   if (!ok || over) {
@@ -2469,7 +2498,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
       break;
     case DC_CANCELLED:
       o.state = ORDER_FINISHED;
-      if (r.solicited) o.cancel_pending = false, o.cancel_expired = false;
+      if (r.solicited) o.lower_cancels();
       break;
     case DC_REPLACED:
       o.price = o.new_price;
@@ -2478,7 +2507,7 @@ void Model::apply_dropcopy(const std::vector<uint64_t>& beats, uint64_t cycle) {
       o.request_expired = false;
       if (o.filled == o.qty) o.state = ORDER_FINISHED;
       break;
-    case DC_CANCEL_REJECT: o.cancel_pending = false; o.cancel_expired = false; break;
+    case DC_CANCEL_REJECT: o.lower_cancels(); break;
     case DC_REPLACE_REJECT:
       // Fills above the kept quantity can arrive while the replace was pending; such an order is done too
       o.request = REQ_NONE;
@@ -2531,8 +2560,7 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
     return;
   }
   bool request_open = o.request != REQ_NONE && !o.request_expired;
-  bool cancel_open = o.cancel_pending && !o.cancel_expired;
-  bool ok = o.allocated && o.state == ORDER_FINISHED && !request_open && !cancel_open && gen == o.generation;
+  bool ok = o.allocated && o.state == ORDER_FINISHED && !request_open && !o.cancel_running() && gen == o.generation;
   if (ok == error)
     report.fail(cycle, "release of handle %u ended with error %d, model expects %d (Releasing a handle)", handle,
                 error, !ok);
@@ -2542,19 +2570,23 @@ void Model::apply_release(uint32_t handle, const uint32_t* data, bool error, uin
   }
   mem.write(MEM_ENTRY, lane, local, decided, true);
   o.request = REQ_NONE;
-  o.cancel_pending = false;
+  o.cancels = 0;
+  o.cancel_expired = o.cancel_gate = false;
   smp_apply(o, handle, o.price_tracked, o.new_price_tracked, o.price, o.new_price, cycle);
   free_if_done(o, handle, cycle);
   close_timers(handle, cycle);
 }
 
-// A gate cancel was written for an order of a walked scope
-void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
+// A gate cancel was written for an order of a walked scope. It counts from the walk's write, and its timer
+// runs from its start on egress
+void Model::apply_gate(uint64_t token, int session, uint64_t start, uint64_t cycle) {
   Order& o = orders[token_handle(token)];
   bool current = o.allocated && o.state != ORDER_FREE && o.token == token;
-  if (!current || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired) || o.session != session) {
+  if (!current || o.state != ORDER_LIVE || !o.walk_cancels() || o.session != session) {
     report.fail(cycle, "gate cancel on session %d for token 0x%012llx, which is not a live order of that session "
-                "without a cancel (Mass-cancel walk)", session, (unsigned long long)token);
+                "that the walk cancels (cancels %d%s%s) (Mass-cancel walk)", session, (unsigned long long)token,
+                current ? o.cancels : -1, current && o.cancel_expired ? " expired" : "",
+                current && o.cancel_gate ? ", cancel_gate set" : "");
     return;
   }
   if (mem_flips(MEM_ENTRY, lane_of(token_handle(token)), lane_index(token_handle(token))) == 2)
@@ -2566,9 +2598,10 @@ void Model::apply_gate(uint64_t token, int session, uint64_t cycle) {
                   walked[scope_of_session(o.session)] || walked[kScopeGlobal];
   if (!in_scope)
     report.fail(cycle, "gate cancel for handle %u, whose scopes were never walked", token_handle(token));
-  o.cancel_pending = true;
+  o.cancels++;
   o.cancel_expired = false;
-  o.cancel_start = cycle;
+  o.cancel_gate = true;
+  o.cancel_start = start;
   close_timers(token_handle(token), cycle);
 }
 
@@ -2602,7 +2635,7 @@ bool Model::timer_waiting(uint64_t token) const {
 bool Model::timer_open(const Timer& t) const {
   const Order& o = orders[token_handle(t.token)];
   if (!o.allocated || o.state == ORDER_FREE || o.token != t.token) return false;
-  if (t.cancel) return o.cancel_pending && !o.cancel_expired && o.cancel_start == t.start;
+  if (t.cancel) return o.cancel_running() && o.cancel_start == t.start;
   return o.request != REQ_NONE && !o.request_expired && o.request_start == t.start;
 }
 
@@ -2706,10 +2739,11 @@ void Model::check_report_slot(const Timer& t, uint64_t cycle) {
 // A drop-copy record that clears an unexpired request or cancel unlinks its timer two cycles after its decision
 void Model::dropcopy_unlinks(const std::vector<uint64_t>& beats, uint64_t cycle) {
   uint32_t handle = token_handle(beats.size() > 1 ? beats[1] : 0);
+  if (beats.size() > 1) count_hidden_cancels(beats[1] & kTokenMask, cycle);
   const Order& o = orders[handle];
   auto open = [&](bool cancel) {
     if (!o.allocated || o.state == ORDER_FREE) return false;
-    return cancel ? o.cancel_pending && !o.cancel_expired : o.request != REQ_NONE && !o.request_expired;
+    return cancel ? o.cancel_running() : o.request != REQ_NONE && !o.request_expired;
   };
   bool request_before = open(false), cancel_before = open(true);
   uint64_t request_start = o.request_start, cancel_start = o.cancel_start;
@@ -2719,6 +2753,34 @@ void Model::dropcopy_unlinks(const std::vector<uint64_t>& beats, uint64_t cycle)
     wheel_of(handle).unlink(cycle + 2, handle, false);
   if (cancel_before && (!open(true) || o.cancel_start != cancel_start))
     wheel_of(handle).unlink(cycle + 2, handle, true);
+}
+
+// The model decides a cancel killed on egress at its KILLED stamp, as if it had never passed its lane. That holds
+// unless a drop-copy record of its order comes between the pass and the kill, so such a record first counts the
+// cancel from its earliest pass, and the KILLED decision then unwinds it. The cancel never started, so it has no
+// timer of its own.
+void Model::count_hidden_cancels(uint64_t token, uint64_t cycle) {
+  while (!egress_killed_cancels.empty() && sent[egress_killed_cancels.front()].decision_cycle + 1024 < cycle)
+    egress_killed_cancels.erase(egress_killed_cancels.begin());
+  Order& o = orders[token_handle(token)];
+  if (!o.allocated || o.state == ORDER_FREE || o.token != token) return;
+  for (int id : egress_killed_cancels) {
+    const Sent& s = sent[id];
+    if (s.intent.token != token || s.decision_cycle <= cycle || s.last_cycle + kUnwindPassLatency > cycle) continue;
+    if (std::find(hidden_cancels.begin(), hidden_cancels.end(), id) != hidden_cancels.end()) continue;
+    if (o.cancel_blocked()) {
+      report.fail(cycle, "port %d cancel seq %u of handle %u was killed on egress, so it passed its lane, but the "
+                  "model's entry refuses it (Order checks)", s.port, s.intent.seq, token_handle(token));
+      continue;
+    }
+    report.debug("[%8llu] model: cancel seq %u of handle %u passed its lane before this record and is killed on "
+                 "egress in cycle %llu", (unsigned long long)cycle, s.intent.seq, token_handle(token),
+                 (unsigned long long)s.decision_cycle);
+    hidden_cancels.push_back(id);
+    o.cancels++;
+    o.cancel_expired = false;
+    o.cancel_start = 0;
+  }
 }
 
 // A due timer whose window has closed without a report
@@ -3035,7 +3097,7 @@ void Model::apply_report(uint32_t detail, int scope, uint64_t cycle) {
     t.reported = UINT64_MAX;
     t.closed = UINT64_MAX;
     if (o.allocated && o.token == t.token) {
-      if (t.cancel && o.cancel_pending && o.cancel_start == t.start) o.cancel_expired = false;
+      if (t.cancel && o.cancels && o.cancel_start == t.start) o.cancel_expired = false;
       if (!t.cancel && o.request != REQ_NONE && o.request_start == t.start) o.request_expired = false;
     }
   }
@@ -3189,7 +3251,9 @@ void Model::check_table_read(int table, uint32_t index, const uint32_t* data, bo
     expect("new_price_tracked", field(214, 1), o.new_price_tracked);
     expect("state", field(216, 2), o.state);
     expect("request", field(218, 2), o.request);
-    expect("cancel", field(220, 1), o.cancel_pending);
+    expect("bit 220", field(220, 1), 0);
+    expect("cancel_gate", field(223, 1), o.cancel_gate);
+    expect("cancels", field(234, 2), o.cancels);
     if (!before || field(221, 1) != before->request_expired)
       expect("request_expired", field(221, 1), o.request_expired);
     if (!before || field(222, 1) != before->cancel_expired)
@@ -3598,7 +3662,7 @@ int Model::live_orders_in_scope(int scope, int skip_session, int only_session,
                                 std::vector<uint64_t>* tokens) const {
   int count = 0;
   for (const auto& o : orders) {
-    if (!o.allocated || o.state != ORDER_LIVE || (o.cancel_pending && !o.cancel_expired)) continue;
+    if (!o.allocated || o.state != ORDER_LIVE || !o.walk_cancels()) continue;
     if (o.session == skip_session || (only_session >= 0 && o.session != only_session)) continue;
     bool in = scope == kScopeGlobal || scope == scope_of_port(o.port) || scope == scope_of_account(o.account) ||
               scope == scope_of_session(o.session);

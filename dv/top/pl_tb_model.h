@@ -89,9 +89,10 @@ struct Order {
   bool allocated = false;
   int state = ORDER_FREE;
   int request = REQ_NONE;
-  bool cancel_pending = false;
+  int cancels = 0;
   bool request_expired = false;
   bool cancel_expired = false;
+  bool cancel_gate = false;
   uint32_t generation = 0;
   uint64_t token = 0;
   int port = 0;
@@ -112,6 +113,30 @@ struct Order {
   bool price_tracked = false;
   bool new_price_tracked = false;
   uint64_t freed_cycle = 0;
+
+  // The newest cancel is outstanding and has not expired
+  bool cancel_running() const { return cancels && !cancel_expired; }
+
+  // A strategy cancel is refused ORDER_STATE. Without a gate cancel the strategy fills two places only, so that
+  // the walk keeps the third
+  bool cancel_blocked() const { return cancel_running() || cancels == 3 || (cancels == 2 && !cancel_gate); }
+
+  // The walk writes a gate cancel for this order when it is live in a walked scope
+  bool walk_cancels() const { return !cancel_gate && (cancels == 0 || cancel_expired); }
+
+  // One cancel answered. Above 0 the timer and both bits stay, and the last one clears them
+  void lower_cancels() {
+    if (cancels) cancels--;
+    if (!cancels) cancel_expired = cancel_gate = false;
+  }
+
+  // The newest cancel unwound. The older ones left have all expired, and with none outstanding nothing changes
+  void unwind_cancel() {
+    if (!cancels) return;
+    cancels--;
+    cancel_expired = cancels != 0;
+    if (!cancels) cancel_gate = false;
+  }
 };
 
 // One level of a self-match ladder
@@ -480,6 +505,12 @@ class Model {
     uint64_t to = 0;
   };
   std::vector<UnwindGhost> unwind_ghosts;
+
+  // Cancels killed on egress, whose lane pass the model does not see, and those of them it counted at an answer
+  // that came between the pass and the kill
+  std::vector<int> egress_killed_cancels;
+  std::vector<int> hidden_cancels;
+  void count_hidden_cancels(uint64_t token, uint64_t cycle);
   void add_unwind_ghost(const Sent& s, uint64_t stamp);
   bool unwind_ghost_explains(const Sent& s, uint64_t cycle, int observed);
   void resolve_hidden_pass(const Sent& s, uint64_t cycle);
@@ -612,7 +643,7 @@ class Model {
   std::array<uint32_t, kScopes> wd_pending{};
   void watchdog_heartbeat(int index, uint64_t cycle);
   bool cause_cleared(int scope, uint64_t cycle) const;
-  void apply_gate(uint64_t token, int session, uint64_t cycle);
+  void apply_gate(uint64_t token, int session, uint64_t start, uint64_t cycle);
   std::array<bool, kScopes> walked{};
 
   // Walked set that refuses a two-key reset, and the cycle each scope joined it
@@ -756,6 +787,7 @@ class Model {
     SmpCounts smp;
     std::vector<HiddenPass> hidden_passes;
     std::vector<UnwindGhost> unwind_ghosts;
+    std::vector<int> hidden_cancels;
     std::vector<SmpDoubt> smp_doubts;
     std::vector<int> smp_killed;
     uint64_t counters[12] = {};

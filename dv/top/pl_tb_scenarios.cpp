@@ -1188,6 +1188,7 @@ std::vector<ScenarioEntry> all_scenarios() {
   lane_scenarios(list);
   ecc_scenarios(list);
   config_scenarios(list);
+  cancel_scenarios(list);
   return list;
 }
 

@@ -92,5 +92,6 @@ void throughput_scenarios(std::vector<ScenarioEntry>& list);
 void lane_scenarios(std::vector<ScenarioEntry>& list);
 void ecc_scenarios(std::vector<ScenarioEntry>& list);
 void config_scenarios(std::vector<ScenarioEntry>& list);
+void cancel_scenarios(std::vector<ScenarioEntry>& list);
 
 }  // namespace pl
