@@ -194,8 +194,8 @@ list. The slot RAM word grows from 247 to 256 bits, the entry word from 216 to 2
 the free-list word from 23 to 29, which fit the same macros, so the full design still
 holds 2,208 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros. The runs below were
 made on commit ``2856e89`` with a clean tree. The entry word has since grown to 218 data
-bits (a 227-bit codeword), which still fits the same macros, and the runs were not
-repeated at that width.
+bits (a 227-bit codeword), which still fits the same macros, and the runs of release
+1.3.1 follow this table.
 
 ======================================  =====  ==========  =======  =========  =================================
 Make target                             Slack  Unrepaired  Cells    Registers  Worst path by the estimate
@@ -238,8 +238,43 @@ holds 2,208 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros, 16 more tha
 1.2, because each lap RAM of 1,024 words of 16 bits takes 8 macros, as the bucket head
 RAM does.
 
-No run has a negative slack by the layout estimate. The full design meets the clock
-with 41.5 ps. Five units are met by less than 5 ps:
+Release 1.3.1 counts each order's outstanding cancels in the entry, which widens it to
+218 data bits, and writes a message whose scope is closed into its egress FIFO dead,
+in place of the drop queue. The runs below were made on commit ``2fa7838`` with a clean
+tree, whose RTL is this tree's.
+
+========================================  ======  ==========  =======  =========  =================================
+Make target                               Slack   Unrepaired  Cells    Registers  Worst path by the estimate
+========================================  ======  ==========  =======  =========  =================================
+``make synth``                            21.8    -697.5      755,599  161,601    ``qty_after_s3_q[0]`` of lane 1's
+                                                                                  order match to ``dq_s4_q[31]``
+                                                                                  of its exposure unit
+``make synth-unit UNIT=pl_lane``          49.9    -801.7      300,158  49,726     lane 0's collar band multiply,
+                                                                                  ``band_s3_q[2]`` to
+                                                                                  ``band_partial_s4_q[62]``
+``make synth-unit UNIT=pl_lane_core``     -117.7  -256.3      70,821   11,623     a read-bank register of the
+                                                                                  entry RAM through the entry
+                                                                                  decoder to the port
+                                                                                  ``lane_smp_symbol_s1[10]``
+``make synth-unit UNIT=pl_order_table``   28.4    -83.8       15,969   1,327      a read-bank register of the
+                                                                                  entry RAM to the port
+                                                                                  ``ord_lane_status_s1[9]``
+``make synth-unit UNIT=pl_egress``        8.8     -14.8       44,742   11,049     ``read_index_q[1]`` of session 1
+                                                                                  to its ``dead_q[4]``
+========================================  ======  ==========  =======  =========  =================================
+
+The lane core's own run misses the clock on the path that release 1.3 met there by 27.6
+ps, from the entry RAM through the decoder to the ladder read address. It carries the
+unit's output budget of 375 ps. In the two-lane wrapper and the full design, where the
+address goes to the ladder crossbar with no port budget, the path is not among the
+worst, and the layout below meets the clock. The same run also shows an internal path
+of the static check missing by 27.8 ps from an operation register of fan-out 28 that the
+estimate leaves to the layout to buffer. The cancel logic is in the order match stage
+and the walk, off both paths, and the decoder on the first gained two data columns.
+
+In the generated table above, which is that of release 1.2, no run has a negative
+slack by the layout estimate, and the full design meets the clock with 41.5 ps. Five
+units are met by less than 5 ps:
 
 =================  ==========  ==========================================  ====================================================  =====
 Unit               Slack (ps)  Start                                       End                                                   Depth
@@ -307,8 +342,8 @@ The encoder and decoder of the protected RAMs are combinational, so each is time
 wrapper that registers its inputs and outputs (``pl_secded_enc_timing`` and
 ``pl_secded_dec_timing``), at each data width. The wrapper's registers have enables, as
 a pipeline register of the lane has. The runs below were made on commit ``f766386``
-with a clean tree, when the order entry had 216 data bits. The codec has not been timed
-at the entry's present 218 bits. The delay is the arrival of the worst path at the output register by
+with a clean tree, except those at 218 bits, which were made on commit ``2fa7838`` with
+a clean tree. The delay is the arrival of the worst path at the output register by
 the layout estimate, counted from the clock edge at the input register, so it includes
 the clock-to-output time of that register.
 
@@ -316,16 +351,15 @@ the clock-to-output time of that register.
 Make target                                                            Slack    Unrepaired  Depth  Cells  Registers  Delay
 =====================================================================  =======  ==========  =====  =====  =========  ========
 ``make synth-unit UNIT=pl_secded_dec_timing SYN_PARAMS="DATA_W=247"``  18.5     341.7       13     2,411  516        1,779 ps
-``make synth-unit UNIT=pl_secded_dec_timing SYN_PARAMS="DATA_W=216"``  104.8    351.1       20     2,119  454        1,693 ps
+``make synth-unit UNIT=pl_secded_dec_timing SYN_PARAMS="DATA_W=218"``  141.2    380.6       16     2,145  458        1,655 ps
 ``make synth-unit UNIT=pl_secded_dec_timing SYN_PARAMS="DATA_W=23"``   721.1    915.2       11     293    62         1,076 ps
 ``make synth-unit UNIT=pl_secded_enc_timing SYN_PARAMS="DATA_W=247"``  537.5    792.3       9      1,904  505        1,259 ps
-``make synth-unit UNIT=pl_secded_enc_timing SYN_PARAMS="DATA_W=216"``  637.7    871.7       8      1,666  443        1,159 ps
+``make synth-unit UNIT=pl_secded_enc_timing SYN_PARAMS="DATA_W=218"``  528.9    789.5       9      1,688  447        1,268 ps
 ``make synth-unit UNIT=pl_secded_enc_timing SYN_PARAMS="DATA_W=23"``   1,003.4  1,158.1     6      195    54         793 ps
 =====================================================================  =======  ==========  =====  =====  =========  ========
 
 The decoder's worst path runs from a data register through a syndrome tree and the
-flag logic into the ``uncorrectable`` register at 247 bits and the ``corrected``
-register at 216. Nothing else in the wrapper needs the time, so the synthesis tool
+flag logic into the ``uncorrectable`` register at 247 and 218 bits. Nothing else in the wrapper needs the time, so the synthesis tool
 builds the trees from full adders as three-input XORs, the smallest form, and stretches
 the path to the clock. The delay is therefore what the area build leaves and not the
 fastest the decoder can be. The unrepaired netlist of the 247-bit wrapper reaches the
@@ -339,10 +373,10 @@ the unit port budgets of 375 ps at both ends and leaves the path 1,066 ps:
 Make target                                                     Slack  Unrepaired  Depth  Cells  Port to port
 ==============================================================  =====  ==========  =====  =====  ============
 ``make synth-unit UNIT=pl_secded_dec SYN_PARAMS="DATA_W=247"``  9.6    121.1       11     1,125  1,013 ps
-``make synth-unit UNIT=pl_secded_dec SYN_PARAMS="DATA_W=216"``  8.4    113.3       12     1,055  1,014 ps
+``make synth-unit UNIT=pl_secded_dec SYN_PARAMS="DATA_W=218"``  5.5    113.8       16     1,062  1,016 ps
 ``make synth-unit UNIT=pl_secded_dec SYN_PARAMS="DATA_W=23"``   85.6   149.2       14     113    939 ps
 ``make synth-unit UNIT=pl_secded_enc SYN_PARAMS="DATA_W=247"``  51.4   223.6       8      386    971 ps
-``make synth-unit UNIT=pl_secded_enc SYN_PARAMS="DATA_W=216"``  124.0  291.6       5      353    892 ps
+``make synth-unit UNIT=pl_secded_enc SYN_PARAMS="DATA_W=218"``  38.7   258.1       8      363    977 ps
 ``make synth-unit UNIT=pl_secded_enc SYN_PARAMS="DATA_W=23"``   415.1  519.6       6      32     602 ps
 ==============================================================  =====  ==========  =====  =====  ============
 
@@ -481,6 +515,26 @@ Registers                                   168,268
 Core area (um2)                             345,910
 Setup worst slack, WC / BC (ps)             127.4 / 807.6
 Hold worst slack, WC / BC (ps)              41.5 / 7.8
+==========================================  ===========================================
+
+Release 1.3.1 was laid out with ``make pnr NUM_CORES=4 SYN_THREADS=4`` on commit
+``2fa7838``, whose RTL, constraints and layout settings are this tree's, in 16 minutes,
+with the hold uncertainty of 35 ps before the clock tree and 15 ps after it. A run that
+kept 35 ps of hold after the clock tree, on commit ``c0d5dd4``, inserted 67,841 hold
+buffers and ended with 1,199 router DRC violations and a failed extraction. The clock
+tree's insertion delay in this layout is 435 to 541 ps at the slow corner, so 15 ps is
+about 3 percent of it. It passes the check:
+
+==========================================  ===========================================
+Figure                                      Value
+==========================================  ===========================================
+Router DRC violations                       0
+Signal nets / unrouted nets                 823,671 / 0
+Cells in the synthesized netlist / macros   706,256 / 108
+Registers                                   163,944
+Core area (um2)                             339,241
+Setup worst slack, WC / BC (ps)             92.3 / 806.7
+Hold worst slack, WC / BC (ps)              29.0 / 11.6
 ==========================================  ===========================================
 
 Equivalence
