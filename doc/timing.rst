@@ -479,7 +479,7 @@ with the port delays taken from the ideal clock edge found 29,329 endpoints that
 hold by up to 423 ps after the clock tree and inserted 57,833 hold buffers there.
 
 Release 1.2.1 was laid out with ``make pnr NUM_CORES=4 SYN_THREADS=4`` on commit
-``6df553f``, whose RTL, constraints and layout settings are this tree's, in 29 minutes
+``6df553f``, whose RTL, constraints and layout settings were that release's, in 29 minutes
 (about 5 of synthesis and 24 of layout) on a machine shared with other jobs. Its lap RAMs
 add 16 ``fakeregfile_128x64`` macros. It passes the check:
 
@@ -497,7 +497,7 @@ Hold worst slack, WC / BC (ps)              33.6 / 12.3
 ==========================================  ===========================================
 
 Release 1.3 was laid out with ``make pnr NUM_CORES=4`` on commit ``2856e89``, whose RTL,
-constraints and layout settings are this tree's. The wider protected words fit the same
+constraints and layout settings were that release's. The wider protected words fit the same
 macros, so the macro count is unchanged. The first run synthesized and placed the
 design in 11 minutes and was killed for memory at clock tree synthesis, with a peak of
 8.3 GB, while CI and an equivalence proof shared the machine. The same target, run again
@@ -575,8 +575,11 @@ lane's order table). The register keeps its value whenever that default is selec
 never reaches it.
 
 The first two rows of the table are the run of ``make equiv EQUIV_THREADS=3`` on the
-layout of commit ``6df553f`` above, whose RTL is this tree's, in 22 minutes with other
-jobs on the machine. Its reference again named the one source of x described above, and
+layout of commit ``2fa7838`` above, whose RTL is this tree's, in 12 minutes with other
+jobs on the machine. Its reference named the one source of x described above, each
+proof compared the 108 macros at their pins, and the control check passed on both
+netlists. The rows of ``2856e89`` and ``6df553f`` are those of releases 1.3 and 1.2.1.
+The run of ``6df553f`` took 22 minutes with other jobs on the machine. Its reference again named the one source of x described above, and
 each proof compared the 108 macros at their pins. The routed row's cell and register
 counts were not taken. The rows that follow are the run of ``make equiv
 EQUIV_THREADS=3`` on the layout of a copy of commit ``b4af481``, whose shipped RTL is
@@ -596,6 +599,8 @@ don't care.
 ==============================  =========  =========  ==========  ===========
 Netlist                         Cells      Registers  Proof time  Result
 ==============================  =========  =========  ==========  ===========
+Synthesized, ``2fa7838``        706,256    163,944    296 s       Equivalent
+Routed, ``2fa7838``                                   408 s       Equivalent
 Synthesized, ``2856e89``        722,831    168,268    750 s       Equivalent
 Routed, ``2856e89``                                   354 s       Equivalent
 Synthesized, ``6df553f``        704,519    165,154    627 s       Equivalent
@@ -652,6 +657,28 @@ out) with the platform's RVT cell models and the macro models of ``dv/macros``:
   the test fails if any tready, tvalid, session inhibit or AXI4-Lite ready or valid
   output is unknown on any of the 2,000 cycles after release, or if the ingress ports
   never become ready.
+
+Release 1.3.1 ran both targets on commit ``2fa7838``, whose RTL and harness are this
+tree's, with the netlist that ``make pnr`` synthesized from it and laid out (706,256
+cells and 163,944 registers). Each ``make gls-top`` run below took under a minute with
+its harness build. The netlist matched the model in every passing run, and ``make
+gls-reset`` found every ingress port ready 260 cycles after release. The kill scenario
+of the last row failed with 6,296 mismatches, all TABLE_FULL rejects that the netlist
+gives and the model does not expect, because that scenario fills more handles than the
+layout sizes hold and the harness fits its tables to those sizes only for the
+throughput scenario. It is not counted as a result.
+
+===========================================================================================================  ======
+``GLS_SCENARIO`` of ``make gls-top``, or the target                                                          Result
+===========================================================================================================  ======
+``make gls-reset``                                                                                           Pass
+``--scenario=ecc-single --seed=203 +verilator+rand+reset+2``                                                 Pass
+``--scenario=idle-latency +verilator+rand+reset+2``                                                          Pass
+``--scenario=one-port +verilator+rand+reset+2``                                                              Pass
+``--scenario=cancel-over-walk --seed=221 +verilator+seed+221 +verilator+rand+reset+2``                       Pass
+``--scenario=cancel-third --seed=224 +verilator+seed+224 +verilator+rand+reset+2``                           Pass
+``--scenario=kill --scope=account:7 --action=cancel-on-kill --seed=4 --expect-walk +verilator+rand+reset+2``  Fail
+===========================================================================================================  ======
 
 Release 1.3 ran both targets on commit ``2856e89``, with its harness and the netlist
 that ``make pnr`` synthesized from it and laid out (722,831 cells and 168,268
