@@ -668,17 +668,17 @@ gives and the model does not expect, because that scenario fills more handles th
 layout sizes hold and the harness fits its tables to those sizes only for the
 throughput scenario. It is not counted as a result.
 
-===========================================================================================================  ======
-``GLS_SCENARIO`` of ``make gls-top``, or the target                                                          Result
-===========================================================================================================  ======
-``make gls-reset``                                                                                           Pass
-``--scenario=ecc-single --seed=203 +verilator+rand+reset+2``                                                 Pass
-``--scenario=idle-latency +verilator+rand+reset+2``                                                          Pass
-``--scenario=one-port +verilator+rand+reset+2``                                                              Pass
-``--scenario=cancel-over-walk --seed=221 +verilator+seed+221 +verilator+rand+reset+2``                       Pass
-``--scenario=cancel-third --seed=224 +verilator+seed+224 +verilator+rand+reset+2``                           Pass
-``--scenario=kill --scope=account:7 --action=cancel-on-kill --seed=4 --expect-walk +verilator+rand+reset+2``  Fail
-===========================================================================================================  ======
+==============================================================================================================  ======
+``GLS_SCENARIO`` of ``make gls-top``, or the target                                                             Result
+==============================================================================================================  ======
+``make gls-reset``                                                                                              Pass
+``--scenario=ecc-single --seed=203 +verilator+rand+reset+2``                                                    Pass
+``--scenario=idle-latency +verilator+rand+reset+2``                                                             Pass
+``--scenario=one-port +verilator+rand+reset+2``                                                                 Pass
+``--scenario=cancel-over-walk --seed=221 +verilator+seed+221 +verilator+rand+reset+2``                          Pass
+``--scenario=cancel-third --seed=224 +verilator+seed+224 +verilator+rand+reset+2``                              Pass
+``--scenario=kill --scope=account:7 --action=cancel-on-kill --seed=4 --expect-walk +verilator+rand+reset+2``    Fail
+==============================================================================================================  ======
 
 Release 1.3 ran both targets on commit ``2856e89``, with its harness and the netlist
 that ``make pnr`` synthesized from it and laid out (722,831 cells and 168,268
