@@ -61,3 +61,4 @@ $(eval $(call output_run,egress-storm,egress,pl_egress_tb,5,+test=storm))
 
 # A start held behind 7 dead entries in the session served last, with the unwind queue full
 $(eval $(call output_run,egress-hold,egress,pl_egress_tb,6,+test=hold))
+TEST_BUILDS += $(OUTPUT_BUILD)/egress/Vtb $(OUTPUT_BUILD)/egress-4state/files.f
