@@ -1250,7 +1250,8 @@ covers each row.
      - Text and the register header still spoke of one cancel bit.
      - Low
      - Reworded, the header gives the new fields, and [220] reads 0.
-     - test-top-cancel-release, test-top-registers
+     - The test-top-cancel tests read the new fields back. No test uses
+       the header's macros for them.
    * - CR-7 and CR-12
      - A repair could write entries that no operation leaves, and a new
        order did not say it clears the cancel fields.
