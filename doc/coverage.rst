@@ -156,21 +156,21 @@ Results
 =======
 
 The figures below were measured on a fresh clone of this tree, on a machine of 8
-cores, by ``.ci/run``, on commit ``7965b42`` of release 1.3, which differs from this
-tree only in documents. ``make test`` ran 241 tests and all passed, with none listed in
-``dv/known_failures.txt``. ``make coverage`` counted the runs of the 220 tests that run
-in Verilator with coverage counters, and found all 260 cover points hit.
+cores, by ``.ci/run``, on commit ``7b6102b`` of release 1.3.1, which differs from this
+tree only in documents. ``make test`` ran 267 tests and all passed, with none listed in
+``dv/known_failures.txt``. ``make coverage`` counted the runs of the 243 tests that run
+in Verilator with coverage counters, and found all 280 cover points hit.
 
 ============= ================= ============ ================= ============
 Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
 common        135 of 135        100.0%       71 of 71          100.0%
 ingress       300 of 300        100.0%       161 of 161        100.0%
-lane          1973 of 1986      99.3%        831 of 843        98.6%
-output        410 of 410        100.0%       171 of 171        100.0%
+lane          1970 of 1983      99.3%        837 of 849        98.6%
+output        367 of 367        100.0%       153 of 153        100.0%
 control       842 of 842        100.0%       418 of 420        99.5%
 top level     10 of 10          100.0%       none
-**Total**     **3670 of 3683**  **99.6%**    **1652 of 1666**  **99.2%**
+**Total**     **3624 of 3637**  **99.6%**    **1640 of 1654**  **99.2%**
 ============= ================= ============ ================= ============
 
 The top level is ``rtl/pl_top.sv``. The files that hold only declarations,
@@ -179,22 +179,21 @@ continuous assignments or package functions have no points at all, among them
 ``pl_arb_merger.sv`` and ``pl_arb_sorter.sv``. The least covered file is the wheel's
 engine (``pl_ack_wheel_engine.sv``, 95.5% of lines and 91.4% of branches).
 
-The times below are from the same run. ``.ci/run`` took 30 minutes (1,774 s), while the
-layout, an equivalence proof and gate-level runs shared the machine, so the steps ran
-slower than on an idle machine. The step times are taken from the times of the run's
-log files.
+The times below are from the same run. ``.ci/run`` took 19 minutes (1,111 s) on a machine
+that other jobs did not load, with the compiler cache of earlier builds (``CCACHE_DIR``
+set to a warm cache), so the model builds took seconds. A run with an empty cache builds
+the two top-level harnesses for several minutes more, as the earlier release's run of 30
+minutes shows. The step times are taken from the times of the run's log files.
 
 =================================== ==========================================
 Step of the run                     Time
 =================================== ==========================================
 Packages and lint                   under 1 minute
-Model builds before the tests       10 minutes (601 s)
-Top-level harness, alone            154 s of those 10 minutes
-Harness at the layout sizes, alone  63 s of those 10 minutes
-Test runs, 8 at a time              12 minutes
+Model builds before the tests       under 1 minute, from the warm cache
+Test runs, 8 at a time              9 minutes
 Coverage report and elab            under 1 minute
-Mutant step, 63 rows run            4 minutes (233 s)
-Formal proofs, side by side         3 minutes
+Mutant step, 79 rows run            6 minutes (342 s)
+Formal proofs, side by side         3.5 minutes
 =================================== ==========================================
 
 Each SECDED decoder and encoder gathers its parity-check rows from the generated
@@ -214,18 +213,18 @@ complete. ``build/coverage/uncovered.txt`` lists every missed line and branch.
 File                                Lines    Branches
 =================================== ======== =========
 ``lane/pl_ack_wheel_engine.sv``     95.5%    91.4%
-``lane/pl_pair_sequencer.sv``       97.4%    88.4%
+``lane/pl_pair_sequencer.sv``       97.7%    89.8%
 ``lane/pl_dropcopy_ingest.sv``      100.0%   93.8%
-``lane/pl_lane_output.sv``          98.8%    95.0%
-``control/pl_kill_ring.sv``         100.0%   97.2%
+``lane/pl_lane_output.sv``          98.9%    95.2%
+``control/pl_kill_ring.sv``         100.0%   97.3%
 ``control/pl_kill_walk.sv``         100.0%   98.6%
 =================================== ======== =========
 
 Paths are relative to ``rtl/``. The one line and branch that the lane's output
-misses is the default arm of its table readback case (line 120), which no table
+misses is the default arm of its table readback case (line 125), which no table
 number reaches since table 3 holds the self-match ladders. The pair sequencer
-misses the five ``return`` arms of its pairing function ``independent`` (lines 71 to
-83), which Verilator does not count, as below. Every arm runs: the pairing cover
+misses the five ``return`` arms of its pairing function ``independent`` (lines 79 to
+91), which Verilator does not count, as below. Every arm runs: the pairing cover
 points of ``pl_lane_pair_cover`` for a table command alone, a report beside each kind, a
 record beside a cancel and a walk read, and a walk read beside a record are all hit,
 and the pair sequencer's testbench fails unless each pair kind and each refusal occurs.
