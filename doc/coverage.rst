@@ -157,7 +157,7 @@ Results
 
 The figures below were measured on a fresh clone of this tree, on a machine of 8
 cores, by ``.ci/run``, on commit ``7b6102b`` of release 1.3.1, which differs from this
-tree only in documents. ``make test`` ran 267 tests and all passed, with none listed in
+tree only in documents and two mutant rows. ``make test`` ran 267 tests and all passed, with none listed in
 ``dv/known_failures.txt``. ``make coverage`` counted the runs of the 243 tests that run
 in Verilator with coverage counters, and found all 280 cover points hit.
 
