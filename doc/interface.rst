@@ -1878,7 +1878,8 @@ The drain after a trip uses the value the register holds in the trip cycle.
 The scope of an echo cause is the session, and the cause cycle is the cycle
 in which the echo's last beat is accepted, where the echo is also compared.
 For ageing it is the first cycle in which the head's age is at least the
-timeout in use, unless an echo finishes in that cycle.
+timeout in use and the entry was already the head in the cycle before, unless
+an echo finishes in that cycle.
 
 After an echo trip in cycle *c* with timeout *T*, the comparator holds starts
 on the session and drains for late echoes: echoes whose last beat is accepted
