@@ -1879,7 +1879,8 @@ The scope of an echo cause is the session, and the cause cycle is the cycle
 in which the echo's last beat is accepted, where the echo is also compared.
 For ageing it is the first cycle in which the head's age is at least the
 timeout in use and the entry was already the head in the cycle before, unless
-an echo finishes in that cycle.
+an echo finishes in that cycle. For this rule an entry is the head from the cycle
+after its push.
 
 After an echo trip in cycle *c* with timeout *T*, the comparator holds starts
 on the session and drains for late echoes: echoes whose last beat is accepted

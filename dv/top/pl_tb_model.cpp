@@ -1109,9 +1109,12 @@ uint32_t Model::echo_timeout_held(uint64_t cycle) const {
 }
 
 // Called once a cycle, after the pushes and the echo of that cycle. Ageing in cycle c uses the register as held
-// in cycle c - 3 and pauses in a cycle in which an echo finishes.
+// in cycle c - 3 and pauses in a cycle in which an echo finishes. A head ages only once it was the head in the
+// cycle before, which is from the second cycle after its push and from the second cycle after the echo that
+// popped the entry ahead of it.
 void Model::age_echoes(int s, uint64_t now) {
   if (echo_flush_pending[s] || inflight[s].empty() || echo_last_cycle[s] == now || now < 3) return;
+  if (now < inflight[s].front().second + 2 || echo_last_cycle[s] + 1 == now) return;
   uint32_t timeout = echo_timeout_held(now - 3);
   if (timeout == 0 || now - inflight[s].front().second < timeout) return;
   echo_trip(s, CAUSE_ECHO_MISSING, now, inflight[s].front().first);
