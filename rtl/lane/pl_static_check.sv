@@ -7,6 +7,9 @@ module pl_static_check
     input  logic                       clk,
     input  logic                       rst_n,
     input  pl_cfg_t                    cfg,
+    input  logic                       lane_static_valid_s1,
+    input  logic       [  PRICE_W-1:0] lane_static_price_s1,
+    input  logic       [    QTY_W-1:0] lane_static_qty_s1,
     input  logic                       lane_static_valid_s2,
     input  logic                       lane_static_order_s2,
     input  logic       [  PRICE_W-1:0] lane_static_price_s2,
@@ -21,8 +24,25 @@ module pl_static_check
 
   localparam int unsigned BAND_PRODUCT_W = PRICE_W + BAND_W;
   localparam int unsigned BOUND_W = PRICE_W + 1;
+  localparam int unsigned NOTIONAL_PARTS = 4;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned SLICE_W = HALF_W + BYTE_W;
 
   typedef logic [2*HALF_W-1:0] partial_t;
+
+  // Price half times the high and low bytes of a quantity half
+  typedef struct packed {
+    logic [SLICE_W-1:0] high;
+    logic [SLICE_W-1:0] low;
+  } slice_pair_t;
+
+  function automatic slice_pair_t slices_of(logic [HALF_W-1:0] price, logic [HALF_W-1:0] qty);
+    return '{high: price * qty[HALF_W-1:BYTE_W], low: price * qty[BYTE_W-1:0]};
+  endfunction
+
+  function automatic partial_t partial_of(slice_pair_t slices);
+    return {slices.high, {BYTE_W{1'b0}}} + partial_t'(slices.low);
+  endfunction
 
   // Fields carried to the collar compare
   typedef struct packed {
@@ -49,21 +69,38 @@ module pl_static_check
   end
 
   // ---------------------------------------------------------------------------
+  // S1: notional slices
+  // ---------------------------------------------------------------------------
+
+  logic        [1:0][HALF_W-1:0] price_half_s1;
+  logic        [1:0][HALF_W-1:0] qty_half_s1;
+  slice_pair_t [NOTIONAL_PARTS-1:0] notional_slice_s2_q;
+
+  assign price_half_s1 = lane_static_price_s1;
+  assign qty_half_s1 = lane_static_qty_s1;
+
+  // Start each 16x16 partial a stage early as two 16x8 products
+  always_ff @(posedge clk) begin
+    if (lane_static_valid_s1) begin
+      notional_slice_s2_q[0] <= slices_of(price_half_s1[0], qty_half_s1[0]);
+      notional_slice_s2_q[1] <= slices_of(price_half_s1[0], qty_half_s1[1]);
+      notional_slice_s2_q[2] <= slices_of(price_half_s1[1], qty_half_s1[0]);
+      notional_slice_s2_q[3] <= slices_of(price_half_s1[1], qty_half_s1[1]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // S2: notional partial products and the quantity check; symbol data registered
   // ---------------------------------------------------------------------------
 
-  partial_t [       3:0] notional_partial_s3_q;
-  logic     [BAND_W-1:0] band_s3_q;
+  partial_t [NOTIONAL_PARTS-1:0] notional_partial_s3_q;
+  logic     [        BAND_W-1:0] band_s3_q;
 
   always_ff @(posedge clk) begin
     if (lane_static_valid_s2) begin
-      notional_partial_s3_q[0] <= lane_static_price_s2[HALF_W-1:0] * lane_static_qty_s2[HALF_W-1:0];
-      notional_partial_s3_q[1] <= lane_static_price_s2[HALF_W-1:0] *
-          lane_static_qty_s2[QTY_W-1:HALF_W];
-      notional_partial_s3_q[2] <= lane_static_price_s2[PRICE_W-1:HALF_W] *
-          lane_static_qty_s2[HALF_W-1:0];
-      notional_partial_s3_q[3] <= lane_static_price_s2[PRICE_W-1:HALF_W] *
-          lane_static_qty_s2[QTY_W-1:HALF_W];
+      for (int part = 0; part < NOTIONAL_PARTS; part++) begin
+        notional_partial_s3_q[part] <= partial_of(notional_slice_s2_q[part]);
+      end
       band_s3_q <= sym_static_band_s2;
       carry_s3_q <= '{
           order: lane_static_order_s2,
