@@ -1,6 +1,7 @@
 rtl/lane/checkers/pl_secded_model.sv
 rtl/lane/checkers/pl_lane_checker.sv
 rtl/lane/checkers/pl_lane_core_checker.sv
+rtl/lane/checkers/pl_static_check_checker.sv
 rtl/lane/checkers/pl_lane_pair_checker.sv
 rtl/lane/checkers/pl_pair_sequencer_checker.sv
 rtl/lane/checkers/pl_lane_walk_checker.sv

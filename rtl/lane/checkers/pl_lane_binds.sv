@@ -213,3 +213,14 @@ bind pl_exposure pl_exposure_ecc_checker #(
     .repair_s7          (request_s7_q.repair),
     .uncorrectable_s7   (uncorrectable_s7_q)
 );
+
+bind pl_static_check pl_static_check_checker u_static_check_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .valid_s2             (lane_static_valid_s2),
+    .price_s2             (lane_static_price_s2),
+    .qty_s2               (lane_static_qty_s2),
+    .valid_s3             (valid_q[3]),
+    .notional_partial_s3_q(notional_partial_s3_q),
+    .notional_s3          (notional_s3)
+);
