@@ -753,6 +753,13 @@ At the commit stage it fails when the two operations of a cycle changed a
 common slot, handle, account, port, session, egress FIFO, response FIFO or
 ladder bank, judged from what each operation actually changed.
 
+The same tests also run ``pl_static_check_checker``. The static check starts
+its notional multiply in stage 1 and ends it in stage 2, and the checker keeps
+the stage 2 price and quantity of every operation. In stage 3 it fails when a
+16x16 partial or the summed notional differs from the product of those values,
+compared with case equality so that unknown operands must give the same unknown
+result.
+
 The self-match unit testbench drives the unit as the two lanes do, with one
 operation or a bubble a cycle in each lane, and its model applies every
 operation in order to a multiset of tracked prices per symbol and side. It
