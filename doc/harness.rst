@@ -203,6 +203,14 @@ fill-during-replace  Fills while a replace is pending, buy and sell, at the
                      edges of the price and quantity rules
 pairs                Back-to-back messages on one slot where the first is
                      rejected, and replaces at an account's notional limit
+notional-edges       New orders and replaces whose price times quantity is
+                     exactly an account's maximum notional, one above and one
+                     below it, with operands that carry across every byte,
+                     half-word and word of the operands and the product, up
+                     to the largest price and quantity. Each round sends its
+                     orders in one burst, and the reasons ranked around
+                     MAX_NOTIONAL are tried at a product one step above the
+                     limit and at the limit
 ring-overflow        A storm of trips: 12 port watchdogs expiring together
                      every 48 cycles, TRIP writes from both ports, drop-copy
                      anomalies back to back and echo faults on all four

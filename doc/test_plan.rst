@@ -624,6 +624,10 @@ Statistics counters                             test-top-reasons, test-top-watch
 Reference prices and feed gaps                  test-top-price-gap
 Drop-copy record timing                         test-top-dc-timing
 Fills while a replace is pending                test-top-fill-during-replace
+MAX_NOTIONAL at the limit, one above and one    test-top-notional-edges
+below, with products across every byte, half
+and word of the operands up to (2^32 - 1)^2,
+and its rank among the reasons around it
 Tokens from before a reset                      test-top-reset-stale-token, test-top-dc-epoch
 Reset in mid-traffic and the first cycle after  test-top-reset
 Exposure unit boundary and forwarding           test-exposure-directed, test-exposure-random

@@ -1189,6 +1189,7 @@ std::vector<ScenarioEntry> all_scenarios() {
   ecc_scenarios(list);
   config_scenarios(list);
   cancel_scenarios(list);
+  notional_scenarios(list);
   return list;
 }
 

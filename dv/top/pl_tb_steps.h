@@ -93,5 +93,6 @@ void lane_scenarios(std::vector<ScenarioEntry>& list);
 void ecc_scenarios(std::vector<ScenarioEntry>& list);
 void config_scenarios(std::vector<ScenarioEntry>& list);
 void cancel_scenarios(std::vector<ScenarioEntry>& list);
+void notional_scenarios(std::vector<ScenarioEntry>& list);
 
 }  // namespace pl

@@ -111,6 +111,7 @@ TOP_TESTS := \
   faults-3@--scenario=faults~--seed=336~--cycles=20000~+verilator+seed+336 \
   registers@--scenario=registers \
   pairs@--scenario=pairs \
+  notional-edges@--scenario=notional-edges~--seed=241~+verilator+seed+241 \
   watchdogs@--scenario=watchdogs \
   dc-timing@--scenario=dc-timing \
   fill-during-replace@--scenario=fill-during-replace \
