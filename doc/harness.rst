@@ -272,6 +272,9 @@ smp-fill-replace     Fills that reach the larger quantity of a pending replace,
 smp-leave            An account stops participating while its buy is tracked.
                      The buy still crosses sells of other accounts until the
                      exchange confirms its cancel
+smp-entry-symbol     Ladder removals by drop-copy records, a cancel and
+                     unwinds, which take the symbol from the order entry, on
+                     one symbol of each ladder bank, described below
 throughput           Every port backlogged on the 100GbE session model,
                      described below
 lane-account-pair    Two new orders of different accounts offered in one cycle
@@ -768,6 +771,40 @@ decision) or in the next, measured from a first write on the idle desk port.
 Only the first of these selects sees the new value. Both tests take the
 distance reached from the decision stamps and the ``bvalid`` cycle, try a
 case up to three times, and fail when a distance or offset is never reached.
+
+smp-entry-symbol runs on symbols 120 to 123, one in each ladder bank. Account
+10 keeps a buy 40 ticks below the reference price *p* on each symbol for the
+whole run, and account 11 sells. Each case places a buy of account 10 at *p*
+and removes its tracked prices in one of these ways:
+
+* an ACK and a FILL to the full quantity, back to back on the drop-copy stream
+  and so decided 4 cycles apart;
+* a cancel, and an unsolicited CANCELLED decided 5 cycles after it, which
+  finishes the order while the cancel is still outstanding;
+* a replace to *p* + 1, and a FILL to the larger quantity decided 5 cycles
+  after it, which removes both prices;
+* a partial FILL, and a cancel sent so that the handle rule holds it until 5
+  cycles after the FILL, which must change no ladder before the exchange's
+  CANCELLED;
+* a new order at *p* + 2 and a replace to *p* + 1, each killed on egress on a
+  held session and unwound. While the message waits, a ladder read must show
+  its price, and its KILLED reject must be stamped after the TRIP write.
+
+4 cycles between two records and 5 between a strategy message and a record on
+one handle are the closest the pair sequencer allows, so the later operation
+takes the entry from the forwarding of the earlier one's write. The cancel and
+replace cases are timed as in smp-distance and repeated, up to three times,
+until the distance is reached. Every case runs in each bank three times:
+clean, with a single-bit flip in the entry's symbol field (bit 0, 1 or 11 of
+the symbol) and with one in the price, new price or side field. The flip is
+armed through INJECT_BITS so that the write ahead of the reader under test
+plants it. Scrubbing is off, and exactly one corrected entry must be counted
+for each flip. A new order that is killed on egress shows no token, so the
+unwinds take lane 0 handles, whose free list holds only the test's own, and
+the test aims the flip at the handle the specification gives. After each case
+the ladders of the symbol, and of the symbol that a flipped bit would name,
+must hold the anchor buy alone. Sells of account 11 at the removed prices must
+then pass, and one at the anchor must be rejected SELF_MATCH.
 
 Memory protection runs
 ----------------------

@@ -687,6 +687,10 @@ Same-price replace of an order admitted before  test-top-smp-same-price-join
 its account joined keeps the price tracked
 Price of an account that stopped participating  test-top-smp-leave
 crossed until its order is finished
+Ladder removals that take the symbol from an    test-top-smp-entry-symbol
+entry written 4 or 5 cycles earlier, in all
+four banks, clean and with a corrected flip in
+the entry's symbol or another field
 Both orders of every paired cycle give the same Every top-level test
 result
 Throughput targets on the 100GbE session model  test-top-throughput-orders,

@@ -3,8 +3,8 @@
 #include <algorithm>
 #include <string>
 
+#include "pl_tb_ecc.h"
 #include "pl_tb_scenarios.h"
-#include "pl_tb_steps.h"
 
 namespace pl {
 
@@ -1479,6 +1479,437 @@ void scenario_smp_leave(Env& env) {
   finish(env);
 }
 
+// Ladder changes that take their symbol from the order entry
+
+// Entry data bits, which are also codeword bits, of the fields a flip is planted in
+constexpr int kEntryNewPrice = 32;
+constexpr int kEntryPrice = 128;
+constexpr int kEntrySide = 160;
+constexpr int kEntrySymbol = 163;
+
+// Closest lane distances to an earlier operation on the same entry. Records never wait, so one can follow
+// another 4 cycles behind on the stream. A strategy message is held from the cycle after a record's token beat,
+// which leaves at least 5 cycles between the two in either order
+constexpr int kRecordAfterRecord = 4;
+constexpr int kRecordAfterMessage = 5;
+
+enum Flip { FLIP_NONE, FLIP_SYMBOL, FLIP_OTHER };
+enum CaseKind { ACK_FILL, CANCEL_CANCELLED, REPLACE_FILL, UNWIND_NEW, UNWIND_REPLACE, FILL_CANCEL };
+const char* flip_name(Flip f) { return f == FLIP_NONE ? "clean" : f == FLIP_SYMBOL ? "symbol flip" : "other flip"; }
+
+// One symbol of each ladder bank. Account 10 keeps a buy at the anchor price for the whole test and trades the
+// records cases from a lane 1 slot and the unwind cases from a lane 0 slot on session 2. Account 11 sells
+struct BankCase {
+  int bank = 0;
+  int symbol = 0;
+  uint32_t price = 0;
+  uint32_t anchor = 0;
+  Trader records;
+  Trader unwinds;
+  Trader crosser;
+};
+
+struct EntrySymbolTest {
+  Env& env;
+  Latency lat;
+  BankCase banks[4];
+  // Lane 0 frees only by this test's own orders, so its free list is known: new orders take its oldest handle,
+  // or the never-used counter when it is empty
+  std::deque<uint32_t> free_lane0;
+  // Correction of the timing of cancels and of replaces against their records, learned from the distances reached
+  int offset[2] = {};
+  int cases = 0;
+  int flipped = 0;
+
+  explicit EntrySymbolTest(Env& e) : env(e) {}
+
+  const BankCase* bank_of(int symbol) const {
+    for (const auto& b : banks)
+      if (b.symbol == symbol) return &b;
+    return nullptr;
+  }
+
+  uint32_t next_lane0_handle() {
+    env.model->settle(env.cycle);
+    return free_lane0.empty() ? uint32_t(2 * env.model->handles_fresh(0)) : free_lane0.front();
+  }
+
+  void took_lane0(uint32_t handle) {
+    auto it = std::find(free_lane0.begin(), free_lane0.end(), handle);
+    if (it != free_lane0.end()) free_lane0.erase(it);
+  }
+
+  // Every ladder of the case's symbol, and of the symbol a flipped symbol bit would name, holds the anchor alone
+  void expect_settled(const BankCase& b, int flipped_symbol, const char* what) {
+    expect_ladder(env, b.symbol, kBuy, {{b.anchor, 1}}, what);
+    expect_ladder(env, b.symbol, kSell, {}, what);
+    if (flipped_symbol < 0 || flipped_symbol == b.symbol) return;
+    const BankCase* other = bank_of(flipped_symbol);
+    Levels want;
+    if (other) want.push_back({other->anchor, 1});
+    expect_ladder(env, flipped_symbol, kBuy, want, "symbol named by the flipped bit");
+    expect_ladder(env, flipped_symbol, kSell, {}, "symbol named by the flipped bit");
+  }
+
+  // Sells of account 11 at the removed prices pass, and one at the anchor is still rejected
+  void cross(const BankCase& b, std::vector<uint32_t> removed, const char* what) {
+    for (uint32_t price : removed) {
+      char label[120];
+      std::snprintf(label, sizeof label, "%s: sell at p%+d", what, int(price) - int(b.price));
+      Live sell;
+      sell.msg = order_of(b.crosser, kSell, price);
+      sell.port = b.crosser.port;
+      const Sent& s = decide(env, b.crosser.port, sell.msg, RSN_NONE, label);
+      if (outcome(s) == RSN_NONE) {
+        sell.token = s.rsp.token;
+        exchange_reject(env, sell);
+      }
+    }
+    char label[120];
+    std::snprintf(label, sizeof label, "%s: sell at the anchor", what);
+    decide(env, b.crosser.port, order_of(b.crosser, kSell, b.anchor), RSN_SELF_MATCH, label);
+  }
+
+  int flip_position(Flip flip, int kind, int bank) const {
+    if (flip == FLIP_SYMBOL) {
+      const int bits[4] = {0, 1, 11, 1};
+      return kEntrySymbol + bits[bank];
+    }
+    switch (kind) {
+      case ACK_FILL: return kEntrySide;
+      case CANCEL_CANCELLED: return kEntryPrice + bank;
+      case REPLACE_FILL: return kEntryNewPrice + bank;
+      case UNWIND_NEW: return kEntryPrice + 8 + bank;
+      case UNWIND_REPLACE: return kEntryNewPrice + 8 + bank;
+      default: return kEntryPrice + 16 + bank;
+    }
+  }
+
+  int flipped_symbol(const BankCase& b, Flip flip, int kind) const {
+    if (flip != FLIP_SYMBOL) return -1;
+    return b.symbol ^ (1 << (flip_position(flip, kind, b.bank) - kEntrySymbol));
+  }
+
+  // Arms a flip of the entry, whose next write lands it, and returns the counters to compare with afterwards
+  MemCounts plant(Flip flip, int kind, const BankCase& b, uint32_t handle) {
+    MemCounts before = read_counts(env);
+    if (flip == FLIP_NONE) return before;
+    int position = flip_position(flip, kind, b.bank);
+    report.info("[%8llu] flip of entry bit %d armed for handle %u", (unsigned long long)env.cycle, position, handle);
+    arm_injection(env, MEM_ENTRY, lane_of(handle), lane_index(handle), position);
+    return before;
+  }
+
+  // The flip was corrected by exactly one read, and the entry now reads clean
+  void settle_flip(Flip flip, uint32_t handle, const MemCounts& before, const char* what) {
+    if (flip != FLIP_NONE) injection_landed(env, what);
+    env.wait_quiet(4000);
+    MemCounts after = read_counts(env);
+    expect_counts(env, before, after, lane_of(handle), MEM_ENTRY, false, flip == FLIP_NONE ? 0 : 1, what);
+    if (flip != FLIP_NONE) {
+      expect_clean(env, TABLE_ORDER, handle, what);
+      flipped++;
+    }
+  }
+
+  // Sends a strategy message and a record on its order, timed on an idle gate so that the record is decided the
+  // given distance after the message. Returns the distance reached
+  int timed_pair(int port, const Msg& m, const DcRecord& r, int distance, int* id) {
+    env.wait_quiet(4000);
+    env.run(32);
+    int which = m.type == MSG_CANCEL ? 0 : 1;
+    uint64_t base = env.cycle + 64;
+    *id = message_at(env, port, m, base, lat);
+    record_at(env, r, base + distance + offset[which]);
+    env.run_until([&] { return env.model->sent[*id].responded && env.exchange.dropcopy.depth() == 0; }, 4000,
+                  "a message and its record");
+    env.wait_quiet(4000);
+    const Sent& s = env.model->sent[*id];
+    int reached = int(int64_t(env.last_dropcopy_cycle + env.model->dc_latency) - int64_t(s.decision_cycle));
+    if (reached > -50 && reached < 50) offset[which] += distance - reached;
+    return reached;
+  }
+
+  // ACK and a FILL to the full quantity back to back on the stream, the FILL meeting the ACK's write
+  void ack_fill(BankCase& b, Flip flip) {
+    const int kind = ACK_FILL;
+    char what[120];
+    std::snprintf(what, sizeof what, "bank %d, ACK then finishing FILL %d apart, %s", b.bank, kRecordAfterRecord,
+                  flip_name(flip));
+    report.info("[%8llu] %s", (unsigned long long)env.cycle, what);
+    Live o = rest(env, b.records, kBuy, b.price, "buy 10 at p, not acked", false);
+    if (!o.token) return;
+    expect_ladder(env, b.symbol, kBuy, {{b.price, 1}, {b.anchor, 1}}, "buy tracked");
+    uint32_t handle = token_handle(o.token);
+    MemCounts before = plant(flip, kind, b, handle);
+
+    // Both records go out back to back, so that their last beats are 4 cycles apart
+    uint64_t start = env.cycle + 16;
+    for (const DcRecord& r : {record_of(DC_ACK, o, b.price, 10, 0, 0), record_of(DC_FILL, o, b.price, 10, 10, 0)}) {
+      StreamSource::Item item;
+      item.beats = pack_dc(r);
+      item.not_before = start;
+      env.exchange.dropcopy.queue.push_back(item);
+    }
+    env.run_until([&] { return env.exchange.dropcopy.depth() <= 1; }, 1000, "the ACK");
+    uint64_t ack_beat = env.last_dropcopy_cycle;
+    env.run_until([&] { return env.exchange.dropcopy.depth() == 0 && env.last_dropcopy_cycle != ack_beat; }, 1000,
+                  "the FILL");
+    int reached = int(env.last_dropcopy_cycle - ack_beat);
+    if (reached != kRecordAfterRecord)
+      report.fail(env.cycle, "%s: the records were decided %d cycles apart, not %d", what, reached,
+                  kRecordAfterRecord);
+    env.wait_quiet(4000);
+    settle_flip(flip, handle, before, what);
+    expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "filled");
+    expect_settled(b, flipped_symbol(b, flip, kind), "after the FILL");
+    cross(b, {b.price}, "after the FILL");
+    cases++;
+  }
+
+  // A cancel, then an unsolicited CANCELLED at the closest distance, then the answer to the cancel
+  bool cancel_cancelled(BankCase& b, Flip flip) {
+    const int kind = CANCEL_CANCELLED;
+    char what[120];
+    std::snprintf(what, sizeof what, "bank %d, cancel then CANCELLED %d apart, %s", b.bank, kRecordAfterMessage,
+                  flip_name(flip));
+    report.info("[%8llu] %s", (unsigned long long)env.cycle, what);
+    Live o = rest(env, b.records, kBuy, b.price, "buy 10 at p");
+    if (!o.token) return true;
+    uint32_t handle = token_handle(o.token);
+    MemCounts before = plant(flip, kind, b, handle);
+    int id = -1;
+    int reached = timed_pair(b.records.port, cancel_of(o.token, b.records.session),
+                             record_of(DC_CANCELLED, o, b.price, 10, 0, 0), kRecordAfterMessage, &id);
+    const Sent& c = env.model->sent[id];
+    report.info("[%8llu] %s: reached %d", (unsigned long long)env.cycle, what, reached);
+    if (reached != kRecordAfterMessage) {
+      if (flip != FLIP_NONE && (checked_read(env, DESK, reg::INJECT_BITS) >> 31)) disarm_injection(env);
+      if (outcome(c) == RSN_NONE) answer(env, DC_CANCEL_REJECT, o, b.price, 10);
+      env.wait_quiet(4000);
+      return false;
+    }
+    check(env, c, RSN_NONE, "cancel ahead of the record");
+    settle_flip(flip, handle, before, what);
+    expect_entry(env, o, ORDER_FINISHED, REQ_NONE, 0, 0, "cancelled with the cancel still outstanding");
+    expect_settled(b, flipped_symbol(b, flip, kind), "after the CANCELLED");
+    answer(env, DC_CANCEL_REJECT, o, b.price, 10);
+    expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "cancel answered");
+    cross(b, {b.price}, "after the CANCELLED");
+    cases++;
+    return true;
+  }
+
+  // A partial FILL, then a cancel that the handle rule holds until 5 cycles after the FILL, so that it meets the
+  // FILL's write. The cancel must leave the ladders alone, and the exchange's CANCELLED then removes the price
+  void fill_cancel(BankCase& b, Flip flip) {
+    const int kind = FILL_CANCEL;
+    char what[120];
+    std::snprintf(what, sizeof what, "bank %d, partial FILL then cancel %d apart, %s", b.bank, kRecordAfterMessage,
+                  flip_name(flip));
+    report.info("[%8llu] %s", (unsigned long long)env.cycle, what);
+    Live o = rest(env, b.records, kBuy, b.price, "buy 10 at p");
+    if (!o.token) return;
+    uint32_t handle = token_handle(o.token);
+    MemCounts before = plant(flip, kind, b, handle);
+    env.wait_quiet(4000);
+    env.run(32);
+
+    // Unheld, the cancel would be selected 2 cycles after the record, while the record holds its handle
+    uint64_t base = env.cycle + 64;
+    record_at(env, record_of(DC_FILL, o, b.price, 4, 4, 0), base);
+    int id = message_at(env, b.records.port, cancel_of(o.token, b.records.session), base + 2, lat);
+    env.run_until([&] { return env.model->sent[id].responded && env.exchange.dropcopy.depth() == 0; }, 4000,
+                  "a record and a cancel");
+    env.wait_quiet(4000);
+    const Sent& c = env.model->sent[id];
+    int reached = int(int64_t(c.decision_cycle) - int64_t(env.last_dropcopy_cycle + env.model->dc_latency));
+    report.info("[%8llu] %s: reached %d", (unsigned long long)env.cycle, what, reached);
+    if (reached != kRecordAfterMessage)
+      report.fail(env.cycle, "%s: the cancel was decided %d cycles after the FILL, but the handle rule releases it "
+                  "%d cycles after (Operations on one handle)", what, reached, kRecordAfterMessage);
+    check(env, c, RSN_NONE, "cancel held behind the FILL");
+    settle_flip(flip, handle, before, what);
+    expect_entry(env, o, ORDER_LIVE, REQ_NONE, 1, 0, "partly filled, cancel outstanding");
+    expect_ladder(env, b.symbol, kBuy, {{b.price, 1}, {b.anchor, 1}}, "cancel outstanding");
+    expect_ladder(env, b.symbol, kSell, {}, "cancel outstanding");
+    decide(env, b.crosser.port, order_of(b.crosser, kSell, b.price), RSN_SELF_MATCH,
+           "cancel outstanding: sell at p, still tracked");
+    answer(env, DC_CANCELLED, o, b.price, 10, 0, 1);
+    expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "cancelled");
+    expect_settled(b, flipped_symbol(b, flip, kind), "after the CANCELLED");
+    cross(b, {b.price}, "after the CANCELLED");
+    cases++;
+  }
+
+  // A replace to p + 1, then a FILL to the larger quantity at the closest distance, which removes both prices
+  bool replace_fill(BankCase& b, Flip flip) {
+    const int kind = REPLACE_FILL;
+    char what[120];
+    std::snprintf(what, sizeof what, "bank %d, replace then FILL to the larger quantity %d apart, %s", b.bank,
+                  kRecordAfterMessage, flip_name(flip));
+    report.info("[%8llu] %s", (unsigned long long)env.cycle, what);
+    Live o = rest(env, b.records, kBuy, b.price, "buy 10 at p");
+    if (!o.token) return true;
+    uint32_t handle = token_handle(o.token);
+    MemCounts before = plant(flip, kind, b, handle);
+    int id = -1;
+    int reached = timed_pair(b.records.port, replace_of(o.msg, o.token, b.price + 1, 10),
+                             record_of(DC_FILL, o, b.price, 10, 10, 0), kRecordAfterMessage, &id);
+    const Sent& r = env.model->sent[id];
+    report.info("[%8llu] %s: reached %d", (unsigned long long)env.cycle, what, reached);
+    if (reached != kRecordAfterMessage) {
+      if (flip != FLIP_NONE && (checked_read(env, DESK, reg::INJECT_BITS) >> 31)) disarm_injection(env);
+      if (outcome(r) == RSN_NONE) answer(env, DC_REPLACE_REJECT, o, b.price + 1, 10, 10);
+      env.wait_quiet(4000);
+      return false;
+    }
+    check(env, r, RSN_NONE, "replace ahead of the record");
+    settle_flip(flip, handle, before, what);
+    expect_entry(env, o, ORDER_LIVE, REQ_REPLACE, 0, 0, "filled to the larger quantity, replace pending");
+    expect_settled(b, flipped_symbol(b, flip, kind), "after the FILL");
+    answer(env, DC_REPLACE_REJECT, o, b.price + 1, 10, 10);
+    expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "replace refused");
+    cross(b, {b.price, b.price + 1}, "after the FILL");
+    cases++;
+    return true;
+  }
+
+  // Holds session 2, sends the message, trips the port so that egress marks it dead, and releases the session.
+  // While the message waits, the buy ladder must hold the levels given, its new price among them
+  const Sent& kill_on_egress(const BankCase& b, const Msg& m, const Levels& held) {
+    uint64_t lag = env.model->lag;
+    env.model->lag = ~0ULL >> 2;
+    int blocker = hold_session(env, b.unwinds.session);
+    int id = env.send(b.unwinds.port, m);
+    env.run(100);
+
+    // The model learns of the held message only at its KILLED reject, so it cannot check this read
+    expect_ladder(env, b.symbol, kBuy, held, "message passed its lane and waits", false);
+    auto trip = env.post_write(DESK, reg::TRIP, uint32_t(scope_of_port(b.unwinds.port)));
+    env.run_until([&] { return trip->done; }, 1000, "TRIP write");
+    env.run(40);
+    release_session(env, b.unwinds.session, blocker);
+    env.model->lag = lag;
+    env.wait_quiet(8000);
+    const Sent& s = env.model->sent[id];
+    check(env, s, RSN_KILLED, "message marked dead in the held session");
+    if (s.responded && s.decision_cycle < trip->accept_cycle)
+      report.fail(env.cycle, "the held message's KILLED is stamped in cycle %llu, before the TRIP write in cycle "
+                  "%llu, so egress did not kill it and no unwind ran", (unsigned long long)s.decision_cycle,
+                  (unsigned long long)trip->accept_cycle);
+    two_key_reset(env, scope_of_port(b.unwinds.port));
+    arm(env, scope_of_port(b.unwinds.port));
+    return env.model->sent[id];
+  }
+
+  uint32_t entry_generation(uint32_t handle) {
+    uint32_t data[8] = {};
+    read_table(env, TABLE_ORDER, handle, data);
+    return data[7] & 0x3FF;
+  }
+
+  // A new order at p + 2 killed on egress, whose unwind removes its price
+  void unwind_new(BankCase& b, Flip flip) {
+    const int kind = UNWIND_NEW;
+    char what[120];
+    std::snprintf(what, sizeof what, "bank %d, new order unwound, %s", b.bank, flip_name(flip));
+    report.info("[%8llu] %s", (unsigned long long)env.cycle, what);
+    uint32_t handle = next_lane0_handle();
+    uint32_t generation = entry_generation(handle);
+    MemCounts before = plant(flip, kind, b, handle);
+    kill_on_egress(b, order_of(b.unwinds, kBuy, b.price + 2), {{b.price + 2, 1}, {b.anchor, 1}});
+    settle_flip(flip, handle, before, what);
+
+    // The unwind frees the handle at once, so it reads free at the next generation
+    uint32_t after = entry_generation(handle);
+    if (after != ((generation + 1) & 0x3FF))
+      report.fail(env.cycle, "%s: handle %u reads generation %u after the unwind, expected %u (Handles)", what,
+                  handle, after, (generation + 1) & 0x3FF);
+    took_lane0(handle);
+    free_lane0.push_back(handle);
+    expect_settled(b, flipped_symbol(b, flip, kind), "after the unwind");
+    cross(b, {b.price + 2}, "after the unwind");
+    cases++;
+  }
+
+  // A replace to p + 1 killed on egress, whose unwind removes the new price and keeps p
+  void unwind_replace(BankCase& b, Flip flip) {
+    const int kind = UNWIND_REPLACE;
+    char what[120];
+    std::snprintf(what, sizeof what, "bank %d, replace unwound, %s", b.bank, flip_name(flip));
+    report.info("[%8llu] %s", (unsigned long long)env.cycle, what);
+    Live o = rest(env, b.unwinds, kBuy, b.price, "buy 10 at p on session 2");
+    if (!o.token) return;
+    uint32_t handle = token_handle(o.token);
+    took_lane0(handle);
+    MemCounts before = plant(flip, kind, b, handle);
+    kill_on_egress(b, replace_of(o.msg, o.token, b.price + 1, 10), {{b.price + 1, 1}, {b.price, 1}, {b.anchor, 1}});
+    settle_flip(flip, handle, before, what);
+    expect_entry(env, o, ORDER_LIVE, REQ_NONE, 1, 0, "replace unwound");
+    expect_ladder(env, b.symbol, kBuy, {{b.price, 1}, {b.anchor, 1}}, "replace unwound");
+    expect_ladder(env, b.symbol, kSell, {}, "replace unwound");
+    decide(env, b.crosser.port, order_of(b.crosser, kSell, b.price), RSN_SELF_MATCH,
+           "after the unwind: sell at p, still tracked");
+    answer(env, DC_CANCELLED, o, b.price, 10);
+    expect_entry(env, o, ORDER_FREE, REQ_NONE, 0, 0, "cancelled");
+    free_lane0.push_back(handle);
+    expect_settled(b, flipped_symbol(b, flip, kind), "after the CANCELLED");
+    cross(b, {b.price, b.price + 1}, "after the CANCELLED");
+    cases++;
+  }
+};
+
+void scenario_smp_entry_symbol(Env& env) {
+  if (!start(env)) return;
+
+  // Scrub reads off, so that each flip is met only by the operation under test
+  env.write(DESK, reg::SCRUB_INTERVAL, 0);
+  env.run(8);
+  EntrySymbolTest t(env);
+  for (int k = 0; k < 4; k++) {
+    BankCase& b = t.banks[k];
+    b.bank = k;
+    b.symbol = slot_symbol(20 + k);
+    if ((b.symbol & 3) != k) report.fail(env.cycle, "symbol %d is not in ladder bank %d", b.symbol, k);
+    b.price = symbol_price(b.symbol);
+    b.anchor = b.price - 40;
+    b.records = trader(env, 10, 601 + 4 * k, b.symbol, 4 + k, 0);
+    b.unwinds = trader(env, 10, 600 + 4 * k, b.symbol, 8 + k, 2);
+    b.crosser = trader(env, 11, 603 + 4 * k, b.symbol, 12, 1);
+  }
+  set_participants(env, bit(10) | bit(11));
+  t.lat = measure_latency(env, 15);
+  for (auto& b : t.banks) {
+    rest(env, b.records, kBuy, b.anchor, "anchor buy");
+    t.expect_settled(b, -1, "anchor");
+  }
+
+  const Flip flips[3] = {FLIP_NONE, FLIP_SYMBOL, FLIP_OTHER};
+  int missed = 0;
+  for (Flip flip : flips) {
+    for (auto& b : t.banks) {
+      if (env.hung) return;
+      t.ack_fill(b, flip);
+      bool reached = false;
+      for (int attempt = 0; attempt < 3 && !reached; attempt++) reached = t.cancel_cancelled(b, flip);
+      if (!reached) missed++;
+      t.fill_cancel(b, flip);
+      reached = false;
+      for (int attempt = 0; attempt < 3 && !reached; attempt++) reached = t.replace_fill(b, flip);
+      if (!reached) missed++;
+      t.unwind_new(b, flip);
+      t.unwind_replace(b, flip);
+    }
+  }
+  if (missed) report.fail(env.cycle, "%d cases never reached the record %d cycles behind its message", missed,
+                          kRecordAfterMessage);
+  report.info("[%8llu] %d cases in four ladder banks, %d of them with a corrected flip in the entry",
+              (unsigned long long)env.cycle, t.cases, t.flipped);
+  for (auto& b : t.banks) t.expect_settled(b, -1, "every case done");
+  finish(env);
+}
+
 }  // namespace
 
 void smp_scenarios(std::vector<ScenarioEntry>& list) {
@@ -1495,6 +1926,7 @@ void smp_scenarios(std::vector<ScenarioEntry>& list) {
   list.push_back({"smp-same-price-join", scenario_smp_same_price_join});
   list.push_back({"smp-fill-replace", scenario_smp_fill_replace});
   list.push_back({"smp-leave", scenario_smp_leave});
+  list.push_back({"smp-entry-symbol", scenario_smp_entry_symbol});
 }
 
 }  // namespace pl

@@ -141,6 +141,7 @@ TOP_TESTS := \
   smp-same-price-join@--scenario=smp-same-price-join~--seed=91~+verilator+seed+91 \
   smp-fill-replace@--scenario=smp-fill-replace~--seed=92~+verilator+seed+92 \
   smp-leave@--scenario=smp-leave~--seed=93~+verilator+seed+93 \
+  smp-entry-symbol@--scenario=smp-entry-symbol~--seed=242~+verilator+seed+242 \
   throughput-orders@--scenario=throughput~--mac=100g~--mix=orders~--dropcopy=full~--sessions=port~--seed=101~+verilator+seed+101 \
   throughput-cancels@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=idle~--sessions=port~--seed=102~+verilator+seed+102 \
   throughput-cancels-dc@--scenario=throughput~--mac=100g~--mix=cancels~--dropcopy=full~--sessions=port~--seed=103~+verilator+seed+103 \
