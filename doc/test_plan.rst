@@ -624,6 +624,10 @@ Statistics counters                             test-top-reasons, test-top-watch
 Reference prices and feed gaps                  test-top-price-gap
 Drop-copy record timing                         test-top-dc-timing
 Fills while a replace is pending                test-top-fill-during-replace
+MAX_NOTIONAL at the limit, one above and one    test-top-notional-edges
+below, with products across every byte, half
+and word of the operands up to (2^32 - 1)^2,
+and its rank among the reasons around it
 Tokens from before a reset                      test-top-reset-stale-token, test-top-dc-epoch
 Reset in mid-traffic and the first cycle after  test-top-reset
 Exposure unit boundary and forwarding           test-exposure-directed, test-exposure-random
@@ -683,6 +687,10 @@ Same-price replace of an order admitted before  test-top-smp-same-price-join
 its account joined keeps the price tracked
 Price of an account that stopped participating  test-top-smp-leave
 crossed until its order is finished
+Ladder removals that take the symbol from an    test-top-smp-entry-symbol
+entry written 4 or 5 cycles earlier, in all
+four banks, clean and with a corrected flip in
+the entry's symbol or another field
 Both orders of every paired cycle give the same Every top-level test
 result
 Throughput targets on the 100GbE session model  test-top-throughput-orders,
