@@ -85,7 +85,7 @@ module pl_smp_tb #(
   logic                                          rst_n;
   logic                                          smp_lane_init_done;
   logic           [NUM_LANES-1:0]                lane_smp_read_s1;
-  logic           [NUM_LANES-1:0][ SYMBOL_W-1:0] lane_smp_symbol_s1;
+  logic           [NUM_LANES-1:0][ SYMBOL_W-1:0] lane_smp_symbol_s2;
   logic           [NUM_LANES-1:0]                lane_smp_check_s6;
   pl_smp_update_t [NUM_LANES-1:0]                lane_smp_update_s6;
   logic           [NUM_LANES-1:0]                smp_lane_cross_s6;
@@ -103,7 +103,7 @@ module pl_smp_tb #(
       .rst_n                  (rst_n),
       .smp_lane_init_done     (smp_lane_init_done),
       .lane_smp_read_s1       (lane_smp_read_s1),
-      .lane_smp_symbol_s1     (lane_smp_symbol_s1),
+      .lane_smp_symbol_s2     (lane_smp_symbol_s2),
       .lane_smp_check_s6      (lane_smp_check_s6),
       .lane_smp_update_s6     (lane_smp_update_s6),
       .smp_lane_cross_s6      (smp_lane_cross_s6),
@@ -699,10 +699,18 @@ module pl_smp_tb #(
       lane_smp_check_s6 <= check_next;
       lane_smp_update_s6 <= update_next;
 
+      // Symbols of the operations now in S1, driven while they are in S2. Lanes without
+      // one get a random symbol, which the unit must not take.
+      index = int'(cycle % RING);
+      for (int lane = 0; lane < NUM_LANES; lane++) symbol_next[lane] = SYMBOL_W'(rand32());
+      for (int slot = 0; slot < NUM_LANES; slot++)
+      if (in_stage(index, slot, cycle))
+        symbol_next[ring[index][slot].lane] = SYMBOL_W'(ring[index][slot].step.symbol);
+      lane_smp_symbol_s2 <= symbol_next;
+
       // Next operations into S1
       index = int'((cycle + 1) % RING);
       read_next = '0;
-      for (int lane = 0; lane < NUM_LANES; lane++) symbol_next[lane] = SYMBOL_W'(rand32());
       begin
         step_t taken[NUM_LANES];
         int    count;
@@ -718,12 +726,10 @@ module pl_smp_tb #(
             op.step = taken[slot];
             ring[index][slot] = op;
             read_next[op.lane] = reads(op.step);
-            symbol_next[op.lane] = SYMBOL_W'(op.step.symbol);
           end
         end
       end
       lane_smp_read_s1 <= read_next;
-      lane_smp_symbol_s1 <= symbol_next;
       cycle++;
     end else begin
       lane_smp_read_s1 <= '0;

@@ -799,7 +799,7 @@ initial begin
   cycle = 0;
   rst_n = 1'b0;
   lane_smp_read_s1 = '0;
-  lane_smp_symbol_s1 = '0;
+  lane_smp_symbol_s2 = '0;
   lane_smp_check_s6 = '0;
   lane_smp_update_s6 = '0;
   lane_smp_commit_s7 = '0;

@@ -15,7 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_exposure.sv" -match "*'entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane.sv" -match "*'symbol_command_s0'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_core.sv" -match "*'command_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_core.sv" -match "*'msg_s1'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_core.sv" -match "*'command_s1'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_core.sv" -match "*'command_s2'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_commit.sv" -match "*'msg_s6'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_decision.sv" -match "*'lane_op_s6'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/pl_lane_decision.sv" -match "*'lane_before_s6'*"

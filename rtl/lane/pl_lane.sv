@@ -336,7 +336,7 @@ module pl_lane
   logic           [   NUM_LANES-1:0][   ACCOUNT_W-1:0] lane_shared_rate_account_s6;
   logic           [   NUM_LANES-1:0]                   lane_shared_commit_s7;
   logic           [   NUM_LANES-1:0]                   lane_smp_read_s1;
-  logic           [   NUM_LANES-1:0][    SYMBOL_W-1:0] lane_smp_symbol_s1;
+  logic           [   NUM_LANES-1:0][    SYMBOL_W-1:0] lane_smp_symbol_s2;
   logic           [   NUM_LANES-1:0]                   lane_smp_check_s6;
   pl_smp_update_t [   NUM_LANES-1:0]                   lane_smp_update_s6;
   logic           [   NUM_LANES-1:0]                   smp_lane_cross_s6;
@@ -395,7 +395,7 @@ module pl_lane
         .lane_shared_rate_account_s6     (lane_shared_rate_account_s6[l]),
         .lane_shared_commit_s7           (lane_shared_commit_s7[l]),
         .lane_smp_read_s1                (lane_smp_read_s1[l]),
-        .lane_smp_symbol_s1              (lane_smp_symbol_s1[l]),
+        .lane_smp_symbol_s2              (lane_smp_symbol_s2[l]),
         .lane_smp_check_s6               (lane_smp_check_s6[l]),
         .lane_smp_update_s6              (lane_smp_update_s6[l]),
         .smp_lane_cross_s6               (smp_lane_cross_s6[l]),
@@ -468,7 +468,7 @@ module pl_lane
       .rst_n                  (rst_n),
       .smp_lane_init_done     (smp_lane_init_done),
       .lane_smp_read_s1       (lane_smp_read_s1),
-      .lane_smp_symbol_s1     (lane_smp_symbol_s1),
+      .lane_smp_symbol_s2     (lane_smp_symbol_s2),
       .lane_smp_check_s6      (lane_smp_check_s6),
       .lane_smp_update_s6     (lane_smp_update_s6),
       .smp_lane_cross_s6      (smp_lane_cross_s6),

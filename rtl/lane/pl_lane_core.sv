@@ -46,7 +46,7 @@ module pl_lane_core
     output logic             [    ACCOUNT_W-1:0]               lane_shared_rate_account_s6,
     output logic                                               lane_shared_commit_s7,
     output logic                                               lane_smp_read_s1,
-    output logic             [     SYMBOL_W-1:0]               lane_smp_symbol_s1,
+    output logic             [     SYMBOL_W-1:0]               lane_smp_symbol_s2,
     output logic                                               lane_smp_check_s6,
     output pl_smp_update_t                                     lane_smp_update_s6,
     input  logic                                               smp_lane_cross_s6,
@@ -263,24 +263,12 @@ module pl_lane_core
     end
   end
 
-  pl_msg_t       msg_s1;
-  pl_table_cmd_t command_s1;
-  logic          order_s1;
+  pl_msg_t msg_s1;
+  logic    order_s1;
 
   assign msg_s1 = op_q[1].payload.msg;
-  assign command_s1 = op_q[1].payload.table_cmd.command;
   assign order_s1 = op_q[1].source == SRC_MESSAGE &&
       (msg_s1.mtype == MSG_NEW || msg_s1.mtype == MSG_REPLACE);
-
-  // Read the message's symbol for an order, the index for a ladder read, else the entry's
-  always_comb begin
-    lane_smp_symbol_s1 = entry_s1.symbol;
-    if (order_s1) begin
-      lane_smp_symbol_s1 = msg_s1.symbol;
-    end else if (op_q[1].source == SRC_TABLE && command_s1.table_id == TABLE_SMP) begin
-      lane_smp_symbol_s1 = command_s1.index[SYMBOL_W-1:0];
-    end
-  end
 
   // Take a ladder bank only for operations that can check or change the ladders
   always_comb begin
@@ -297,7 +285,7 @@ module pl_lane_core
   end
 
   // ---------------------------------------------------------------------------
-  // S2: static checks and symbol readback
+  // S2: ladder symbol, static checks and symbol readback
   // ---------------------------------------------------------------------------
 
   logic       [63:0] symbol_view_s2;
@@ -307,6 +295,22 @@ module pl_lane_core
 
   assign s2_is_order = op_q[2].source == SRC_MESSAGE &&
       (op_q[2].payload.msg.mtype == MSG_NEW || op_q[2].payload.msg.mtype == MSG_REPLACE);
+
+  pl_table_cmd_t command_s2;
+
+  assign command_s2 = op_q[2].payload.table_cmd.command;
+
+  // Send the message's symbol for an order, the index for a ladder read, else the entry's.
+  // The entry is the one registered in S1, not the S2 exact one, which would put the S6
+  // and S7 forwarding in front of this output.
+  always_comb begin
+    lane_smp_symbol_s2 = entry_s2_q.symbol;
+    if (s2_is_order) begin
+      lane_smp_symbol_s2 = op_q[2].payload.msg.symbol;
+    end else if (op_q[2].source == SRC_TABLE && command_s2.table_id == TABLE_SMP) begin
+      lane_smp_symbol_s2 = command_s2.index[SYMBOL_W-1:0];
+    end
+  end
 
   pl_static_check u_static_check (
       .clk                      (clk),

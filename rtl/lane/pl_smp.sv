@@ -11,7 +11,7 @@ module pl_smp
     input  logic                                             rst_n,
     output logic                                             smp_lane_init_done,
     input  logic           [NUM_LANES-1:0]                   lane_smp_read_s1,
-    input  logic           [NUM_LANES-1:0][    SYMBOL_W-1:0] lane_smp_symbol_s1,
+    input  logic           [NUM_LANES-1:0][    SYMBOL_W-1:0] lane_smp_symbol_s2,
     input  logic           [NUM_LANES-1:0]                   lane_smp_check_s6,
     input  pl_smp_update_t [NUM_LANES-1:0]                   lane_smp_update_s6,
     output logic           [NUM_LANES-1:0]                   smp_lane_cross_s6,
@@ -63,7 +63,7 @@ module pl_smp
   // Only operations that read the ladders are carried, so the valid bits also claim
   // the bank of their symbol in S4 and S7
   logic           [NUM_LANES-1:0][         7:2] valid_q;
-  logic           [NUM_LANES-1:0][SYMBOL_W-1:0] symbol_q    [2:7];
+  logic           [NUM_LANES-1:0][SYMBOL_W-1:0] symbol_q    [3:7];
   pl_smp_update_t [NUM_LANES-1:0]               update_s7_q;
   logic           [NUM_LANES-1:0]               change_s7_q;
   logic           [NUM_LANES-1:0]               write_s7;
@@ -79,14 +79,14 @@ module pl_smp
       end
     end
 
-    // Advance symbols
+    // Advance symbols, which the lane sends a cycle after its read
     always_ff @(posedge clk) begin
-      if (lane_smp_read_s1[lane]) begin
-        symbol_q[2][lane] <= lane_smp_symbol_s1[lane];
+      if (valid_q[lane][2]) begin
+        symbol_q[3][lane] <= lane_smp_symbol_s2[lane];
       end
     end
 
-    for (genvar s = 3; s <= 7; s++) begin : g_symbol
+    for (genvar s = 4; s <= 7; s++) begin : g_symbol
       always_ff @(posedge clk) begin
         if (valid_q[lane][s-1]) begin
           symbol_q[s][lane] <= symbol_q[s-1][lane];

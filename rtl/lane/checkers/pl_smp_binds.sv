@@ -8,7 +8,7 @@ bind pl_smp pl_smp_checker #(
     .rst_n             (rst_n),
     .init_done_q       (init_done_q),
     .lane_smp_read_s1  (lane_smp_read_s1),
-    .lane_smp_symbol_s1(lane_smp_symbol_s1),
+    .lane_smp_symbol_s2(lane_smp_symbol_s2),
     .valid             (valid_q),
     .symbol_s7         (symbol_q[7]),
     .lane_smp_check_s6 (lane_smp_check_s6),

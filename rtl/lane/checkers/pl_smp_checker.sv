@@ -16,7 +16,7 @@ module pl_smp_checker
     input logic                                          rst_n,
     input logic                                          init_done_q,
     input logic           [NUM_LANES-1:0]                lane_smp_read_s1,
-    input logic           [NUM_LANES-1:0][ SYMBOL_W-1:0] lane_smp_symbol_s1,
+    input logic           [NUM_LANES-1:0][ SYMBOL_W-1:0] lane_smp_symbol_s2,
     input logic           [NUM_LANES-1:0][          7:2] valid,
     input logic           [NUM_LANES-1:0][ SYMBOL_W-1:0] symbol_s7,
     input logic           [NUM_LANES-1:0]                lane_smp_check_s6,
@@ -88,9 +88,10 @@ module pl_smp_checker
 
   localparam int unsigned BANK_SELECT_W = 2;
 
-  // Bank rule: two reads of one cycle, and so its two writes, use different banks
-  assert property (@(posedge clk) disable iff (!rst_n) &lane_smp_read_s1 |->
-      lane_smp_symbol_s1[0][BANK_SELECT_W-1:0] != lane_smp_symbol_s1[1][BANK_SELECT_W-1:0])
+  // Bank rule: two reads of one cycle, and so its two writes, use different banks. The
+  // symbols arrive a cycle after the reads, so the rule is checked on them in S2.
+  assert property (@(posedge clk) disable iff (!rst_n) valid[0][2] && valid[1][2] |->
+      lane_smp_symbol_s2[0][BANK_SELECT_W-1:0] != lane_smp_symbol_s2[1][BANK_SELECT_W-1:0])
   else $error("pl_smp_checker: two ladder reads of one cycle in one bank");
 
   assert property (@(posedge clk) disable iff (!rst_n) &write_s7 |->

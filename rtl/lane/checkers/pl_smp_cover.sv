@@ -9,7 +9,6 @@ module pl_smp_cover
     input logic                                             clk,
     input logic                                             rst_n,
     input logic           [NUM_LANES-1:0]                   read_s1,
-    input logic           [NUM_LANES-1:0][    SYMBOL_W-1:0] symbol_s1,
     input logic           [NUM_LANES-1:0][             7:2] valid,
     input logic           [NUM_LANES-1:0][    SYMBOL_W-1:0] symbol_s2,
     input logic           [NUM_LANES-1:0][    SYMBOL_W-1:0] symbol_s3,
@@ -37,6 +36,26 @@ module pl_smp_cover
   logic [NUM_LANES-1:0] ahead_insert_s6;
   logic [NUM_LANES-1:0] ahead_removal_s6;
   logic [NUM_LANES-1:0] ahead_other_lane_s6;
+  logic [NUM_LANES-1:0] write_s8_q;
+  logic [NUM_LANES-1:0][SYMBOL_W-1:0] symbol_s8_q;
+
+  // Keep each write a cycle longer, because a symbol reaches the unit only in S2. A
+  // change that met a read in S1 is counted a cycle later, when the reader is in S2.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s8_q <= '0;
+    end else begin
+      write_s8_q <= write_s7;
+    end
+  end
+
+  for (genvar writer = 0; writer < NUM_LANES; writer++) begin : g_written
+    always_ff @(posedge clk) begin
+      if (write_s7[writer]) begin
+        symbol_s8_q[writer] <= symbol_s7[writer];
+      end
+    end
+  end
 
   for (genvar reader = 0; reader < NUM_LANES; reader++) begin : g_reader
     for (genvar writer = 0; writer < NUM_LANES; writer++) begin : g_writer
@@ -50,8 +69,8 @@ module pl_smp_cover
           symbol_s3[reader] == symbol_s7[writer];
       assign reach[reader][writer][5] = write_s7[writer] && valid[reader][2] &&
           symbol_s2[reader] == symbol_s7[writer];
-      assign reach[reader][writer][6] = write_s7[writer] && read_s1[reader] &&
-          symbol_s1[reader] == symbol_s7[writer];
+      assign reach[reader][writer][6] = write_s8_q[writer] && valid[reader][2] &&
+          symbol_s2[reader] == symbol_s8_q[writer];
     end
 
     // Check resolved against the operation one ahead, from either lane
