@@ -1165,9 +1165,10 @@ covers each row.
      - The entry decoder lies on the path from the entry RAM to the ladder
        read address, so the stage could need a register.
      - Low
-     - Measured first: the decoder fits its stage (``make synth-unit
-       UNIT=pl_lane_core`` and ``make synth``), so no stage was added.
-     - make synth
+     - The self-match unit only registers the symbol before its stage 4
+       read, so the lane core sends it from its stage 2 registers, and the
+       decoder ends at the stage 2 entry register. No stage was added.
+     - make synth-unit UNIT=pl_lane_core, make synth
    * - RP-1
      - Echo ageing turned on with a message in flight tripped the session at
        once. The age limit reached the compare 3 cycles after a write of

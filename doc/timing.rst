@@ -133,202 +133,104 @@ named by register, or by port where the path starts or ends at one.
 
 .. This block is written by make synth-table from the synthesis summaries.
 
-Every row was measured on commit ``b4af4816d43d`` with uncommitted changes.
+Every row was measured on commit ``4e6f03e781c3``.
 
-=================  =====  ==========  =====  ============================================================================================================================  =======  =========
-Unit               Slack  Unrepaired  Depth  Worst path                                                                                                                    Cells    Registers
-=================  =====  ==========  =====  ============================================================================================================================  =======  =========
-pl_top             41.5   -752.9      36     u_lane.g_lane[0].u_core.u_static_check.carry_s5_q[40] to u_lane.g_lane[0].u_core.u_static_check.static_lane_reason_s6[0]      751,993  162,928
-pl_arb_sorter      0.4    -189.6      32     g_stage[3].u_stage.stage_words_q[70] to g_stage[4].u_stage.stage_words_q[99]                                                  14,443   2,640
-pl_arb_merger      17.9   -232.3      24     merge_words_in[69] to g_stage[0].u_stage.stage_words_q[625]                                                                   7,469    1,885
-pl_arb_grant       14.2   57.8        19     merge_grant_words[37] to grant_bucket_refund[11]                                                                              3,736    120
-pl_arbiter         37.7   -76.9       29     u_grant.grant_q[88] to g_bucket[15].u_bucket.refund_q                                                                         84,828   14,763
-pl_framer          22.3   37.1        30     u_skid.main_data_q[32] to msg_q[183]                                                                                          5,540    1,555
-pl_lane_decision   26.5   24.2        18     lane_op_s6[194] to decide_release_s6                                                                                          276      0
-pl_exposure        3.9    -236.6      35     request_s4_q[1] to short_base_s5_q[32]                                                                                        16,499   3,096
-pl_order_table     70.1   -84.6       11     u_entry_ram.g_macros.u_banked.g_select.read_bank_q[4] to ord_lane_entry_s1[184]                                               11,746   1,168
-pl_symbol_table    61.9   84.8        13     lane_sym_symbol_s1[1] to price_valid_s2_q                                                                                     4,277    195
-pl_smp             59.2   -611.0      15     lane_smp_update_s6[168] to smp_lane_cross_s6[1]                                                                               69,084   13,483
-pl_pair_sequencer  3.5    30.8        26     table_seq_command[140] to seq_lane_op_s0[209]                                                                                 4,637    26
-pl_lane_shared     31.7   -199.3      32     cfg[1630] to u_rate_limiter.g_bucket[17].level_q[31]                                                                          52,656   7,502
-pl_lane_core       49.4   -205.2      35     u_static_check.carry_s5_q[8] to u_static_check.static_lane_reason_s6[2]                                                       62,930   10,766
-pl_lane            15.5   -752.8      37     g_lane[0].u_core.u_order_match.qty_before_s3_q[0] to g_lane[0].u_core.u_exposure.dq_s4_q[32]                                  269,100  47,661
-pl_ack_wheel       16.0   -532.7      24     u_engine.walk_tick_q[0] to u_engine.u_prev_ram.g_bank[2].u_ram.g_macros.u_banked.g_bank[2].g_column[0].g_deep.u_macro/ren_in  31,012   3,739
-pl_egress          1.6    -159.5      18     g_session[0].u_session.read_index_q[0] to g_session[0].u_session.out_data_q[53]                                               62,466   15,455
-pl_response        22.1   -63.3       15     egr_rsp[228] to egr_rsp_ready[1]                                                                                              62,164   15,664
-pl_echo            55.3   -106.5      30     cycle_q[1] to age_limit_q[31]                                                                                                 69,552   17,387
-pl_kill            21.8   -84.0       32     u_reset.nonce_q[9] to u_ring.lost_q[28]                                                                                       18,537   4,750
-pl_regfile         28.8   35.7        20     u_desk.aw_addr_q[3] to reg_wdog_timeout_write[23]                                                                             47,398   11,954
-pl_watchdog        305.4  186.8       32     g_timer[3].count_q[0] to g_timer[3].count_q[31]                                                                               5,020    816
-pl_stats           0.9    147.4       19     reg_stats_addr[12] to rdata_q[31]                                                                                             14,255   4,055
-=================  =====  ==========  =====  ============================================================================================================================  =======  =========
+=================  =====  ==========  =====  ========================================================================================================================================================  =======  =========
+Unit               Slack  Unrepaired  Depth  Worst path                                                                                                                                                Cells    Registers
+=================  =====  ==========  =====  ========================================================================================================================================================  =======  =========
+pl_top             68.2   -539.5      32     u_lane.g_lane[0].u_core.u_order_match.qty_after_s3_q[0] to u_lane.u_shared.g_lane[0].after_partial_s4_q[31]                                               758,942  161,961
+pl_arb_sorter      0.4    -189.6      32     g_stage[3].u_stage.stage_words_q[70] to g_stage[4].u_stage.stage_words_q[99]                                                                              14,443   2,640
+pl_arb_merger      17.9   -232.3      24     merge_words_in[69] to g_stage[0].u_stage.stage_words_q[625]                                                                                               7,469    1,885
+pl_arb_grant       14.2   57.8        19     merge_grant_words[37] to grant_bucket_refund[11]                                                                                                          3,736    120
+pl_arbiter         6.1    -96.9       30     u_grant.grant_q[87] to u_request.word_q[154]                                                                                                              83,088   14,763
+pl_framer          22.3   37.1        30     u_skid.main_data_q[32] to msg_q[183]                                                                                                                      5,540    1,555
+pl_lane_decision   0.7    30.4        20     lane_op_s6[193] to decide_consume_s6                                                                                                                      290      0
+pl_exposure        -6.0   -267.4      34     lane_exp_held_qty_before_s3[0] to dq_s4_q[31]                                                                                                             22,334   3,355
+pl_order_table     28.4   -83.8       25     u_entry_ram.u_ram.g_macros.u_banked.g_select.read_bank_q[5] to ord_lane_status_s1[9]                                                                      15,969   1,327
+pl_symbol_table    61.9   84.8        13     lane_sym_symbol_s1[1] to price_valid_s2_q                                                                                                                 4,277    195
+pl_smp             40.0   -561.9      26     update_s7_q[62] to buy_s6_q[74]                                                                                                                           70,316   13,459
+pl_pair_sequencer  7.7    60.2        22     wheel_seq_handle[0] to seq_lane_op_s0[252]                                                                                                                5,637    156
+pl_lane_shared     44.5   -190.7      41     g_lane[1].before_partial_s4_q[16] to before_product_s5_q[115]                                                                                             52,529   7,502
+pl_lane_core       22.4   -318.7      33     u_exposure.request_s4_q[128] to u_exposure.long_base_s5_q[31]                                                                                             71,137   11,815
+pl_lane            8.7    -620.2      32     g_lane[1].u_core.u_exposure.dq_s4_q[0] to g_lane[1].u_core.u_exposure.delta_s5_q[33]                                                                      301,582  50,086
+pl_ack_wheel       6.2    -905.1      29     u_engine.u_prev_ram.g_bank[0].u_ram.g_macros.u_banked.g_select.read_bank_q[1] to u_engine.u_prev_ram.g_bank[3].u_ram.g_macros.u_banked.pending_data_q[2]  32,062   3,844
+pl_egress          8.8    -14.8       19     g_session[1].u_session.read_index_q[1] to g_session[1].u_session.dead_q[4]                                                                                44,742   11,049
+pl_response        22.1   -63.3       15     egr_rsp[228] to egr_rsp_ready[1]                                                                                                                          62,164   15,664
+pl_echo            65.5   -44.2       30     cycle_q[0] to age_limit_q[31]                                                                                                                             69,811   17,393
+pl_kill            0.8    -165.6      16     lane_trip_s1[33] to kill_lane_walk_valid                                                                                                                  20,097   5,174
+pl_regfile         20.4   -154.3      25     u_desk.ar_held_q to data_r2_q[15]                                                                                                                         50,618   12,514
+pl_watchdog        306.6  215.3       32     g_timer[13].count_q[0] to g_timer[13].count_q[31]                                                                                                         5,027    816
+pl_stats           0.9    147.4       19     reg_stats_addr[12] to rdata_q[31]                                                                                                                         14,255   4,055
+=================  =====  ==========  =====  ========================================================================================================================================================  =======  =========
 
-The ``pl_top`` run has 162,928 registers and 718,638 um2 of cells and macros.
+The ``pl_top`` run has 161,961 registers and 724,333 um2 of cells and macros.
 
 .. end generated synthesis table
 
-The uncommitted change of these runs is the unit list in ``tools/synth.mk``, which adds
-the rows of ``pl_smp``, ``pl_pair_sequencer``, ``pl_lane_shared`` and ``pl_lane_core``.
-It does not change what is synthesized. ``pl_lane`` is now the two-lane wrapper, which
-holds both lane cores, the pair sequencer, the shared unit and the self-match unit.
+Every row was measured on one commit, so the table is the timing of this tree. Only
+the exposure unit's own run misses the clock (by 6.0 ps, below), and the full design
+meets it with 68.2 ps. Four runs meet it by less than 1 ps. That is the area trade
+described above, and each of them carries a port budget or a single short stage. The
+sorter's path is the two compare levels of one sort stage, the lane decision unit has
+no registers and its path runs from port to port, the kill controller's runs from the
+lane trip input to the walk request output, and the statistics path runs from the read
+address into the read data register.
 
-Release 1.2.1 changed only the ack-deadline wheel, which gained a lap RAM per wheel
-(``pl_ack_wheel_lap``). Its two runs below were made on commit ``6df553f``, whose RTL is
-this tree's, with a clean tree. The table above keeps the other rows of release 1.2,
-because ``make synth-table`` writes only a complete set of runs and no other unit changed.
+Stage 1 of each lane core holds the entry RAM's read data, the entry decoder and the
+forwarding of entries that the operations in stages 7 and 8 write, and it ends at the
+stage 2 entry register. The architecture marked this path as the one to watch, because
+the entry's symbol selects the self-match ladder word. The self-match unit reads the
+ladders in stage 4 and only registers the symbol before that, so the lane core sends
+it from its stage 2 registers (``lane_smp_symbol_s2``, from the entry register or the
+operation register). The decoder therefore drives no port of the lane core and no
+register of another unit, and no lane stage was added for it. The slot decoder sits
+ahead of the stage 4 forwarding mux. The exposure unit's stage 4 change of the fill
+was moved to stage 3 to make room for the status muxes.
 
-=====================================  =====  ==========  =======  =========  =================================
-Make target                            Slack  Unrepaired  Cells    Registers  Worst path by the estimate
-=====================================  =====  ==========  =======  =========  =================================
-``make synth``                         33.3   -752.9      751,139  163,138    ``price_after_s3_q[18]`` of lane
-                                                                              0's order match to
-                                                                              ``after_partial_s4_q[127]`` of
-                                                                              the shared unit
-``make synth-unit UNIT=pl_ack_wheel``  6.2    -905.1      32,062   3,844      a read-bank register of the
-                                                                              previous RAM to its held write
-                                                                              data
-=====================================  =====  ==========  =======  =========  =================================
-
-Release 1.3 adds ECC with scrubbing to each lane's slot table, order entries and free
-list. The slot RAM word grows from 247 to 256 bits, the entry word from 216 to 225 and
-the free-list word from 23 to 29, which fit the same macros, so the full design still
-holds 2,208 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros. The runs below were
-made on commit ``2856e89`` with a clean tree. The entry word has since grown to 218 data
-bits (a 227-bit codeword), which still fits the same macros, and the runs of release
-1.3.1 follow this table.
-
-======================================  =====  ==========  =======  =========  =================================
-Make target                             Slack  Unrepaired  Cells    Registers  Worst path by the estimate
-======================================  =====  ==========  =======  =========  =================================
-``make synth``                          13.8   -752.8      770,662  165,925    ``dq_s4_q[0]`` of lane 1's
-                                                                               exposure unit to its
-                                                                               ``delta_s5_q[32]``
-``make synth-unit UNIT=pl_lane_core``   27.6   -217.1      70,611   11,587     a read-bank register of the
-                                                                               entry RAM through the entry
-                                                                               decoder to the port
-                                                                               ``lane_smp_symbol_s1[2]``
-``make synth-unit UNIT=pl_exposure``    -6.0   -267.4      22,334   3,355      the port
-                                                                               ``lane_exp_held_qty_before_s3[0]``
-                                                                               to ``dq_s4_q[31]``
-======================================  =====  ==========  =======  =========  =================================
-
-The entry decoder lies between the entry RAM and the ladder read address in stage 1,
-the path that the architecture marked as the one to watch. In the lane core's run it
-carries the unit's output budget of 375 ps and still meets the clock, and in the full
-design, where the address goes to the ladder crossbar with no port budget, it is not
-among the worst paths, so no lane stage was added. The slot decoder sits ahead of the
-stage 4 forwarding mux with about 180 ps to spare before buffering. The exposure unit's
-stage 4 change of the fill was moved to stage 3 to make room for the status muxes.
+The static checks form the notional (price times quantity) over two stages. Stage 1
+makes eight 16 x 8 products of the price halves and the quantity bytes, and stage 2
+joins each pair into one of the four 16 x 16 partial products, which stage 3 sums. A
+whole 16 x 16 product in one stage, taken from the stage 2 price and quantity bits at a
+fan-out of about 28, missed the clock in the lane core's own run. The collar band is
+still one 16 x 16 product in stage 3 (``band_s3_q`` to ``band_partial_s4_q``), which
+meets the clock in every run.
 
 The exposure unit's own run misses the clock by 6.0 ps on the held-quantity subtract
-that forms ``dq`` from two input ports, a path that ECC did not change and that release
-1.2 met by 3.9 ps. It carries the unit's input budget of 375 ps. In the lane core and the
-full design both operands come from registers of the order match stage, and neither run
-has the path among its worst. The same unit met the clock by 3.6 ps in a run before the
-quiet-write fix, which added one compare in stage 4 off this path, so the last
-picoseconds move with the synthesis tool's choices.
+that forms ``dq`` from two input ports. It carries the unit's input budget of 375 ps. In
+the lane core and the full design both operands come from registers of the order match
+stage, and the lane core's run and the full design meet the clock.
 
-The full design's worst unrepaired path is still the ladder bank net described below.
-In the wheel's own run it is now the issue bucket address, which reaches the bucket head
+The worst unrepaired path of the full design is the ladder bank net described below.
+In the wheel's own run it is the issue bucket address, which reaches the bucket head
 and bucket lap RAMs and their forwarding compares (20 loads, about 92 fF) through one
 unbuffered gate, and arrives after 2.7 ns at the lap RAM's forward register. The layout
 buffers that net. The head and lap RAMs keep their 1,024 words at the layout sizes, so
-the layout below carries this net at its full load and met the clock. The full design
-holds 2,208 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros, 16 more than release
-1.2, because each lap RAM of 1,024 words of 16 bits takes 8 macros, as the bucket head
-RAM does.
+the layout below carries this net at its full load.
 
-Release 1.3.1 counts each order's outstanding cancels in the entry, which widens it to
-218 data bits, and writes a message whose scope is closed into its egress FIFO dead,
-in place of the drop queue. The runs below were made on commit ``2fa7838`` with a clean
-tree, whose RTL is this tree's.
-
-========================================  ======  ==========  =======  =========  =================================
-Make target                               Slack   Unrepaired  Cells    Registers  Worst path by the estimate
-========================================  ======  ==========  =======  =========  =================================
-``make synth``                            21.8    -697.5      755,599  161,601    ``qty_after_s3_q[0]`` of lane 1's
-                                                                                  order match to ``dq_s4_q[31]``
-                                                                                  of its exposure unit
-``make synth-unit UNIT=pl_lane``          49.9    -801.7      300,158  49,726     lane 0's collar band multiply,
-                                                                                  ``band_s3_q[2]`` to
-                                                                                  ``band_partial_s4_q[62]``
-``make synth-unit UNIT=pl_lane_core``     -117.7  -256.3      70,821   11,623     a read-bank register of the
-                                                                                  entry RAM through the entry
-                                                                                  decoder to the port
-                                                                                  ``lane_smp_symbol_s1[10]``
-``make synth-unit UNIT=pl_order_table``   28.4    -83.8       15,969   1,327      a read-bank register of the
-                                                                                  entry RAM to the port
-                                                                                  ``ord_lane_status_s1[9]``
-``make synth-unit UNIT=pl_egress``        8.8     -14.8       44,742   11,049     ``read_index_q[1]`` of session 1
-                                                                                  to its ``dead_q[4]``
-========================================  ======  ==========  =======  =========  =================================
-
-The lane core's own run misses the clock on the path that release 1.3 met there by 27.6
-ps, from the entry RAM through the decoder to the ladder read address. It carries the
-unit's output budget of 375 ps. In the two-lane wrapper and the full design, where the
-address goes to the ladder crossbar with no port budget, the path is not among the
-worst, and the layout below meets the clock. The same run also shows an internal path
-of the static check missing by 27.8 ps from an operation register of fan-out 28 that the
-estimate leaves to the layout to buffer. The cancel logic is in the order match stage
-and the walk, off both paths, and the decoder on the first gained two data columns.
-
-In the generated table above, which is that of release 1.2, no run has a negative
-slack by the layout estimate, and the full design meets the clock with 41.5 ps. Five
-units are met by less than 5 ps:
-
-=================  ==========  ==========================================  ====================================================  =====
-Unit               Slack (ps)  Start                                       End                                                   Depth
-=================  ==========  ==========================================  ====================================================  =====
-pl_arb_sorter      0.4         ``g_stage[3].u_stage.stage_words_q[70]``    ``g_stage[4].u_stage.stage_words_q[99]``              32
-pl_stats           0.9         ``reg_stats_addr[12]`` (port)               ``rdata_q[31]``                                       19
-pl_egress          1.6         ``g_session[0].u_session.read_index_q[0]``  ``g_session[0].u_session.out_data_q[53]``             18
-pl_pair_sequencer  3.5         ``table_seq_command[140]`` (port)           ``seq_lane_op_s0[209]`` (port)                        26
-pl_exposure        3.9         ``request_s4_q[1]``                         ``short_base_s5_q[32]``                               35
-=================  ==========  ==========================================  ====================================================  =====
-
-For four of them (the sorter, the statistics, egress and the exposure unit), the
-synthesis tool guessed that a build for speed would leave 778 to 1,101 ps of the period
-unused, so the small slack is the area trade described above and not a path at its
-limit. The sorter's path is the two compare levels of one sort stage. The statistics
-path runs from the read address into the read data register, and the exposure unit's
-from the registered request into the short headroom base. The pair sequencer's path runs
-from the table command input through the choice of the two operations to the lane
-operation output, so it carries the unit budget of 375 ps at both ends. In the full
-design the table command comes from a register, and the lane operation goes into the
-select register and the order-entry read address, with no port budget at either end.
-
-The worst path of the full design by the layout estimate runs in the static checks of
-lane 0, from the order price through the lower collar bound (price plus band) and its
-compare into the static reject reason. The lane core's own run has its worst path in
-the same place (49.4 ps), and the two-lane wrapper's run has it from the order quantity
-of the match stage into the exposure unit's quantity register (15.5 ps), the path of
-the full design in release 1.0. The last few picoseconds therefore move between
-unrelated paths from one run to the next.
-
-The full design holds 2,192 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros.
+The full design holds 2,208 ``fakeregfile_128x64`` and 4 ``fakeram7_256x32`` macros.
 Each lane has 256 macros of order entries, 128 of slots, 64 of free list, 64 of symbol
-table and 392 in its ack-deadline wheel, and the self-match ladders hold 384. The read
-address of a lane's order entries, which fans out to its 256 macros, is the path to
-watch in a layout at full size.
+table and 400 in its ack-deadline wheel, and the self-match ladders hold 384. The
+protected words (slot word 256 bits, entry 227, free-list word 29, check bits included)
+fit the same macros as their data alone. The read address of a lane's order entries,
+which fans out to its 256 macros, is the path to watch in a layout at full size.
 
 Self-match ladder banks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each side of the ladders is split into four bank RAMs of 1,024 words of 376 bits, and
 each bank RAM is 8 row groups of 6 ``fakeregfile_128x64`` macros (48 macros, 384 in
-all). The worst unrepaired path of the full design (-752.9 ps), of the two-lane wrapper
-(-752.8 ps) and of the self-match unit's own run (-611.0 ps) is the same path in a
+all). The worst unrepaired path of the full design (-539.5 ps), of the two-lane wrapper
+(-620.2 ps) and of the self-match unit's own run (-561.9 ps) is the same path in a
 bank's two-port wrapper. One bit of the held write row drives the write address pins
 of all 48 macros of the bank and the read bypass compare through one unbuffered
 inverter, about 50 loads and 264 fF, and arrives after 1.8 ns. The layout buffers that
 net, and the estimate, which counts those buffers, has the self-match unit met with
-59.2 ps. At the reduced sizes of the layout a bank RAM is a single row group, so a
+40.0 ps. At the reduced sizes of the layout a bank RAM is a single row group, so a
 layout at those sizes does not show this net at its full load.
 
-The timer wheel's own run has its worst unrepaired path (-532.7 ps) from a start
-queue's read pointer to the forward register of the bucket head RAM, through nets of
-about 40 loads. The exposure unit's (-236.6 ps) is the quantity change, which the area
-build makes a ripple-carry adder, fed from an input with the unit budget of 375 ps.
+The exposure unit's worst unrepaired path (-267.4 ps) is the held-quantity subtract,
+which the area build makes a ripple-carry adder, fed from an input with the unit budget
+of 375 ps.
 
 The exposure unit offsets both the limit and its cap by the position in parallel, and
 the cap compare only selects between the two sums. No compare or mux therefore lies
@@ -815,8 +717,8 @@ Known issues
 * Narrow two-port tables (the free list) use a quarter of each macro word.
 * The ``fakeregfile`` macros route clean only with the M5 blockage at their pin edge.
   A routable macro view would make the hook unnecessary.
-* At full size the unrepaired paths of the self-match ladder banks (-752.9 ps, the
-  full design's worst), of the timer wheel (-532.7 ps in its own run) and of the
-  exposure unit's quantity change (-236.6 ps in its own run) meet the clock only by
-  the layout estimate, which a layout at full size would have to confirm (see
-  Results).
+* At full size the unrepaired paths of the self-match ladder banks (-539.5 ps, the
+  full design's worst), of the timer wheel's issue bucket address (-905.1 ps in its own
+  run) and of the exposure unit's quantity change (-267.4 ps in its own run) depend on
+  the buffering that only the layout estimate counts, which a layout at full size would
+  have to confirm (see Results).
