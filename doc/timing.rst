@@ -348,7 +348,7 @@ missed it by 6.44 ps at BC once routed.
 
 The layout of the full design at these sizes was run with ``make pnr NUM_CORES=4
 SYN_THREADS=4`` on a copy of commit ``b4af481`` (shipped RTL, constraints and layout
-settings as in this tree) on a machine that other builds kept at a load of 17 to 20, in
+settings of release 1.2) on a machine that other builds kept at a load of 17 to 20, in
 64 minutes (about 6 of synthesis and 57 of layout), with a peak of 10.2 GB in detailed
 routing. It passes the check:
 
@@ -420,7 +420,7 @@ Hold worst slack, WC / BC (ps)              41.5 / 7.8
 ==========================================  ===========================================
 
 Release 1.3.1 was laid out with ``make pnr NUM_CORES=4 SYN_THREADS=4`` on commit
-``2fa7838``, whose RTL, constraints and layout settings are this tree's, in 16 minutes,
+``2fa7838``, whose RTL, constraints and layout settings were that release's, in 16 minutes,
 with the hold uncertainty of 35 ps before the clock tree and 15 ps after it. A run that
 kept 35 ps of hold after the clock tree, on commit ``c0d5dd4``, inserted 67,841 hold
 buffers and ended with 1,199 router DRC violations and a failed extraction. The clock
@@ -438,6 +438,25 @@ Core area (um2)                             339,241
 Setup worst slack, WC / BC (ps)             92.3 / 806.7
 Hold worst slack, WC / BC (ps)              29.0 / 11.6
 ==========================================  ===========================================
+
+Release 1.3.2 was laid out with ``make pnr NUM_CORES=4 SYN_THREADS=4`` on commit
+``4e6f03e``, whose RTL, constraints and layout settings are this tree's, in 37 minutes
+on a machine that other synthesis runs and tests shared. It passes the check:
+
+==========================================  ===========================================
+Figure                                      Value
+==========================================  ===========================================
+Router DRC violations                       0
+Signal nets / unrouted nets                 840,939 / 0
+Cells in the synthesized netlist / macros   710,145 / 108
+Registers                                   164,304
+Core area (um2)                             340,248
+Setup worst slack, WC / BC (ps)             79.2 / 828.2
+Hold worst slack, WC / BC (ps)              44.4 / 9.9
+==========================================  ===========================================
+
+The hold repair inserted 184 buffers at the floorplan, 9,608 after the clock tree and
+11,691 after global routing, and the clock tree has 7,289 buffers.
 
 Equivalence
 -----------
@@ -477,10 +496,11 @@ lane's order table). The register keeps its value whenever that default is selec
 never reaches it.
 
 The first two rows of the table are the run of ``make equiv EQUIV_THREADS=3`` on the
-layout of commit ``2fa7838`` above, whose RTL is this tree's, in 12 minutes with other
-jobs on the machine. Its reference named the one source of x described above, each
-proof compared the 108 macros at their pins, and the control check passed on both
-netlists. The rows of ``2856e89`` and ``6df553f`` are those of releases 1.3 and 1.2.1.
+layout of commit ``4e6f03e`` above, whose RTL is this tree's, in 35 minutes with a CI
+run and gate-level runs on the machine. Its reference named the one source of x
+described above, each proof compared the 108 macros at their pins, and the control
+check passed on both netlists. The rows of ``2fa7838``, ``2856e89`` and ``6df553f`` are
+those of releases 1.3.1, 1.3 and 1.2.1, and the run of ``2fa7838`` took 12 minutes.
 The run of ``6df553f`` took 22 minutes with other jobs on the machine. Its reference again named the one source of x described above, and
 each proof compared the 108 macros at their pins. The routed row's cell and register
 counts were not taken. The rows that follow are the run of ``make equiv
@@ -501,6 +521,8 @@ don't care.
 ==============================  =========  =========  ==========  ===========
 Netlist                         Cells      Registers  Proof time  Result
 ==============================  =========  =========  ==========  ===========
+Synthesized, ``4e6f03e``        710,145    164,304    975 s       Equivalent
+Routed, ``4e6f03e``                                   1,022 s     Equivalent
 Synthesized, ``2fa7838``        706,256    163,944    296 s       Equivalent
 Routed, ``2fa7838``                                   408 s       Equivalent
 Synthesized, ``2856e89``        722,831    168,268    750 s       Equivalent
@@ -560,8 +582,29 @@ out) with the platform's RVT cell models and the macro models of ``dv/macros``:
   output is unknown on any of the 2,000 cycles after release, or if the ingress ports
   never become ready.
 
-Release 1.3.1 ran both targets on commit ``2fa7838``, whose RTL and harness are this
-tree's, with the netlist that ``make pnr`` synthesized from it and laid out (706,256
+Release 1.3.2 ran both targets on commit ``4e6f03e``, whose RTL and harness are this
+tree's, with the netlist that ``make pnr`` synthesized from it and laid out (710,145
+cells and 164,304 registers). Each passing ``make gls-top`` run below took 1 to 3
+minutes with its harness build. The netlist matched the model in every passing run,
+and ``make gls-reset`` found every ingress port ready 260 cycles after release. The
+``notional-edges`` scenario of the last row configures slots 300 and above, which the
+layout sizes do not hold, so the desk's slot writes ended with an error and its orders
+were rejected BAD_SLOT. It was stopped after 16 minutes and is not counted as a result.
+
+==============================================================================================================  ======
+``GLS_SCENARIO`` of ``make gls-top``, or the target                                                             Result
+==============================================================================================================  ======
+``make gls-reset``                                                                                              Pass
+``--scenario=ecc-single --seed=203 +verilator+seed+203 +verilator+rand+reset+2``                                Pass
+``--scenario=idle-latency +verilator+rand+reset+2``                                                             Pass
+``--scenario=one-port +verilator+rand+reset+2``                                                                 Pass
+``--scenario=cancel-over-walk --seed=221 +verilator+seed+221 +verilator+rand+reset+2``                          Pass
+``--scenario=cancel-third --seed=224 +verilator+seed+224 +verilator+rand+reset+2``                              Pass
+``--scenario=notional-edges --seed=241 +verilator+seed+241 +verilator+rand+reset+2``                            Fail
+==============================================================================================================  ======
+
+Release 1.3.1 ran both targets on commit ``2fa7838``, whose RTL and harness were that
+release's, with the netlist that ``make pnr`` synthesized from it and laid out (706,256
 cells and 163,944 registers). Each ``make gls-top`` run below took under a minute with
 its harness build. The netlist matched the model in every passing run, and ``make
 gls-reset`` found every ingress port ready 260 cycles after release. The kill scenario
