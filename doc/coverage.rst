@@ -156,9 +156,9 @@ Results
 =======
 
 The figures below were measured on a fresh clone of this tree, on a machine of 8
-cores, by ``.ci/run``, on commit ``7b6102b`` of release 1.3.1, which differs from this
-tree only in documents and two mutant rows. ``make test`` ran 267 tests and all passed, with none listed in
-``dv/known_failures.txt``. ``make coverage`` counted the runs of the 243 tests that run
+cores, by ``.ci/run``, on commit ``5668a29`` of release 1.3.2, which differs from this
+tree only in documents. ``make test`` ran 269 tests and all passed, with none listed in
+``dv/known_failures.txt``. ``make coverage`` counted the runs of the 245 tests that run
 in Verilator with coverage counters, and found all 280 cover points hit.
 
 ============= ================= ============ ================= ============
@@ -166,11 +166,11 @@ Area          Lines hit         Lines        Branches hit      Branches
 ============= ================= ============ ================= ============
 common        135 of 135        100.0%       71 of 71          100.0%
 ingress       300 of 300        100.0%       161 of 161        100.0%
-lane          1970 of 1983      99.3%        837 of 849        98.6%
+lane          1975 of 1988      99.3%        839 of 851        98.6%
 output        367 of 367        100.0%       153 of 153        100.0%
 control       842 of 842        100.0%       418 of 420        99.5%
 top level     10 of 10          100.0%       none
-**Total**     **3624 of 3637**  **99.6%**    **1640 of 1654**  **99.2%**
+**Total**     **3629 of 3642**  **99.6%**    **1642 of 1656**  **99.2%**
 ============= ================= ============ ================= ============
 
 The top level is ``rtl/pl_top.sv``. The files that hold only declarations,
@@ -179,21 +179,20 @@ continuous assignments or package functions have no points at all, among them
 ``pl_arb_merger.sv`` and ``pl_arb_sorter.sv``. The least covered file is the wheel's
 engine (``pl_ack_wheel_engine.sv``, 95.5% of lines and 91.4% of branches).
 
-The times below are from the same run. ``.ci/run`` took 19 minutes (1,111 s) on a machine
-that other jobs did not load, with the compiler cache of earlier builds (``CCACHE_DIR``
-set to a warm cache), so the model builds took seconds. A run with an empty cache builds
-the two top-level harnesses for several minutes more, as the earlier release's run of 30
-minutes shows. The step times are taken from the times of the run's log files.
+The times below are from the same run. ``.ci/run`` took 44 minutes (2,656 s) on a machine
+that an equivalence proof (3 threads) and gate-level runs loaded, with the compiler
+cache of earlier builds (``CCACHE_DIR`` set to a warm cache). A run with an empty cache
+builds the two top-level harnesses for several minutes more. The step times are taken
+from the times of the run's log files.
 
 =================================== ==========================================
 Step of the run                     Time
 =================================== ==========================================
-Packages and lint                   under 1 minute
-Model builds before the tests       under 1 minute, from the warm cache
-Test runs, 8 at a time              9 minutes
+Packages, lint and model builds     2 minutes (128 s), from the warm cache
+Test runs, 8 at a time              19 minutes (1,127 s)
 Coverage report and elab            under 1 minute
-Mutant step, 79 rows run            6 minutes (342 s)
-Formal proofs, side by side         3.5 minutes
+Mutant step                         15 minutes (922 s)
+Formal proofs, side by side         7.5 minutes (453 s)
 =================================== ==========================================
 
 Each SECDED decoder and encoder gathers its parity-check rows from the generated
